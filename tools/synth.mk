@@ -60,6 +60,7 @@ awk '$$1 == "cells" { print "cells:", $$2 } \
   $$1 == "area" { print "area (um2, macros included):", $$2 }' $(1)/results.rpt
 awk '/^Endpoint/ { sub(/,.*/, "", $$2); print "worst setup slack (ps):", $$NF, "at", $$2; exit }' $(1)/timing.rpt
 sed -n 's/.*\[FLOW-040\] /layout estimate: /p' $(1)/synth.log
+python3 tools/synth_units.py $(1) $(TOP) > $(1)/units.rpt && echo "per unit: $(1)/units.rpt"
 endef
 
 # Full-size synthesis at the slow corner

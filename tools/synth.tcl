@@ -57,6 +57,7 @@ report_results > $out/results.rpt
 report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_checks -path_count 20 > $out/timing.rpt
+report_checks -path_count 1000000 -format end > $out/endpoints.rpt
 report_estimate > $out/estimate.rpt
 report_worst_slack -max > $out/slack.rpt
 report_memories > $out/memories.rpt
