@@ -162,7 +162,8 @@ module fv_axim
       .i_rresp        (i_rresp),
       .i_rlast        (rlast),
       .i_ruser        (i_ruser),
-      .o_err          ()
+      .o_err          (),
+      .o_err_cnt      ()
   );
 
   // ---------------------------------------------------------------------

@@ -168,7 +168,8 @@ module fv_req_in
       .o_rsp_valid   (rsp_valid),
       .i_rsp_ready   (i_rsp_ready),
       .o_rsp         (rsp),
-      .o_err         ()
+      .o_err         (),
+      .o_err_cnt     ()
   );
 
   // ---------------------------------------------------------------------

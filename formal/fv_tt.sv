@@ -138,7 +138,8 @@ module fv_tt
       .o_io_done_err   (),
       .o_clear_valid   (),
       .o_clear_trk     (),
-      .o_err           ()
+      .o_err           (),
+      .o_err_cnt       ()
   );
 
   // ---------------------------------------------------------------------

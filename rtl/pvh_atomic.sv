@@ -44,7 +44,9 @@ module pvh_atomic
     output logic [TRACKERS-1:0] o_evt_operand,
     output logic [TRACKERS-1:0] o_evt_alu,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+
+    output err_cnt_t o_err_cnt
 );
 
   localparam int unsigned ENTRIES = AMO_CAP;
@@ -449,6 +451,8 @@ module pvh_atomic
   assign o_evt_operand = evt_operand_r;
   assign o_evt_alu = evt_alu_r;
   assign o_err = err_r;
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
   // ---------------------------------------------------------------------
   // Assertions

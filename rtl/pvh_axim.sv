@@ -77,7 +77,9 @@ module pvh_axim
     input  logic                       i_rlast,
     input  logic                       i_ruser,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+
+    output err_cnt_t o_err_cnt
 );
 
   // Read entries: trackers first, then block-read slots
@@ -784,6 +786,8 @@ module pvh_axim
   // Fields of the decision that this unit does not use
   logic unused_act;
   assign unused_act = ^{i_act, r_last_r, i_br_addr[5:0], i_bw_addr[5:0]};
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
   // ---------------------------------------------------------------------
   // Assertions

@@ -85,7 +85,9 @@ module pvh_data
     output logic [TRACKERS-1:0] o_evt_full,
     output logic [TRACKERS-1:0] o_evt_wr,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+
+    output err_cnt_t o_err_cnt
 );
 
   localparam int unsigned SLOT_W = $clog2(TRACKERS);
@@ -799,7 +801,7 @@ module pvh_data
 
   // A poisoned atomic leaves the line as it is in memory, so its write job
   // ends without a write
-  assign skip_pick = skip_ready & ~(skip_ready - 1'b1);
+  assign skip_pick = TRACKERS'(lowest_onehot(PICK_W'(skip_ready)));
   assign skip_any  = (skip_ready != '0);
 
   always_comb begin
@@ -1048,6 +1050,8 @@ module pvh_data
   end
 
   assign o_err = err_r;
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
   // ---------------------------------------------------------------------
   // Assertions

@@ -65,7 +65,9 @@ module pvh_dcache
     output logic o_way_free_valid,
     output set_t o_way_free_set,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+
+    output err_cnt_t o_err_cnt
 );
 
   localparam int unsigned SET_W = $clog2(SETS);
@@ -887,6 +889,8 @@ module pvh_dcache
       .o_scrub_ue_valid(o_scrub_ue_valid),
       .o_scrub_ue_line (o_scrub_ue_line)
   );
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
   // ---------------------------------------------------------------------
   // Assertions

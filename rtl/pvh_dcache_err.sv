@@ -80,19 +80,6 @@ module pvh_dcache_err
   logic ue_valid_r;
   line_addr_t ue_line_r;
 
-  function automatic logic [IDX_W-1:0] first_index(logic [ENTRIES_PER_WORD-1:0] vec);
-    logic [IDX_W-1:0] index;
-    logic found;
-    index = '0;
-    found = 1'b0;
-    for (int unsigned bit_index = 0; bit_index < ENTRIES_PER_WORD; bit_index++) begin
-      if (vec[bit_index] && !found) begin
-        index = IDX_W'(bit_index);
-        found = 1'b1;
-      end
-    end
-    return index;
-  endfunction
 
   function automatic line_addr_t entry_line(cfg_t cfg, blk_t blk, logic word,
                                             logic [IDX_W-1:0] index);
@@ -139,38 +126,38 @@ module pvh_dcache_err
     evt = '0;
     evt.valid = work_valid_r;
     if (work_r.tag_fatal != '0) begin
-      index = first_index(work_r.tag_fatal);
+      index = IDX_W'(lowest_index(PICK_W'(work_r.tag_fatal)));
       work_nxt.tag_fatal[index] = 1'b0;
       evt.kind = ERR_FATAL;
       evt.info = {1'b1, 1'b0, 4'd0, way_t'(index), set_t'(work_r.set)};
     end else if (work_r.tag_a_ue != '0) begin
-      index = first_index(work_r.tag_a_ue);
+      index = IDX_W'(lowest_index(PICK_W'(work_r.tag_a_ue)));
       work_nxt.tag_a_ue[index] = 1'b0;
       evt.kind = ERR_UNCORR;
       evt.info = {1'b1, 1'b0, 4'd0, way_t'(index), set_t'(work_r.set)};
     end else if (work_r.tag_b_ue != '0) begin
-      index = first_index(work_r.tag_b_ue);
+      index = IDX_W'(lowest_index(PICK_W'(work_r.tag_b_ue)));
       work_nxt.tag_b_ue[index] = 1'b0;
       evt.kind = ERR_UNCORR;
       evt.info = {1'b1, 1'b1, 4'd0, way_t'(index), set_t'(work_r.set)};
     end else if (work_r.tag_a_corr != '0) begin
-      index = first_index(work_r.tag_a_corr);
+      index = IDX_W'(lowest_index(PICK_W'(work_r.tag_a_corr)));
       work_nxt.tag_a_corr[index] = 1'b0;
       evt.kind = ERR_CORRECTED;
       evt.info = {1'b1, 1'b0, 4'd0, way_t'(index), set_t'(work_r.set)};
     end else if (work_r.tag_b_corr != '0) begin
-      index = first_index(work_r.tag_b_corr);
+      index = IDX_W'(lowest_index(PICK_W'(work_r.tag_b_corr)));
       work_nxt.tag_b_corr[index] = 1'b0;
       evt.kind = ERR_CORRECTED;
       evt.info = {1'b1, 1'b1, 4'd0, way_t'(index), set_t'(work_r.set)};
     end else if (work_r.ent_ue != '0) begin
-      index = first_index(work_r.ent_ue);
+      index = IDX_W'(lowest_index(PICK_W'(work_r.ent_ue)));
       work_nxt.ent_ue[index] = 1'b0;
       evt.kind = ERR_UNCORR;
       evt.addr = entry_line(i_cfg, work_r.blk, work_r.word, index);
       evt.info = {2'b00, work_r.way, work_r.ent_syn[index], work_r.word, index};
     end else begin
-      index = first_index(work_r.ent_corr);
+      index = IDX_W'(lowest_index(PICK_W'(work_r.ent_corr)));
       work_nxt.ent_corr[index] = 1'b0;
       evt.kind = ERR_CORRECTED;
       evt.addr = entry_line(i_cfg, work_r.blk, work_r.word, index);
@@ -206,7 +193,7 @@ module pvh_dcache_err
   assign o_err = err_r;
 
   // Scrub reporter
-  assign ue_pick = first_index(ue_mask_r);
+  assign ue_pick = IDX_W'(lowest_index(PICK_W'(ue_mask_r)));
   assign o_ue_busy = (ue_mask_r != '0);
 
   always_ff @(posedge i_clk) begin

@@ -52,7 +52,9 @@ module pvh_dmem
     input  logic                          i_wr_done_valid,
     input  logic       [             5:0] i_wr_done_idx,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+
+    output err_cnt_t o_err_cnt
 );
 
   localparam int unsigned VICTIMS = 8;
@@ -120,5 +122,7 @@ module pvh_dmem
       .i_wr_done_valid(i_wr_done_valid),
       .i_wr_done_idx  (i_wr_done_idx)
   );
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
 endmodule

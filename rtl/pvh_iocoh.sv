@@ -73,7 +73,9 @@ module pvh_iocoh
     input  logic                i_done_err,
     output logic [TRACKERS-1:0] o_evt_io,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+
+    output err_cnt_t o_err_cnt
 );
 
   localparam int unsigned OPS = IO_TRK_CAP;
@@ -640,6 +642,8 @@ module pvh_iocoh
   // Register fields other units use, and a count kept for the assertions
   logic unused_cfg;
   assign unused_cfg = ^{i_cfg, wq_count};
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
   // ---------------------------------------------------------------------
   // Assertions

@@ -476,6 +476,11 @@ package pvh_pkg;
     logic [15:0] info;   // syndrome, or opcode and phase
   } err_evt_t;
 
+  // Events a unit detects in one cycle, by type. Every event is counted
+  // here even when the unit's o_err detail is dropped or delayed.
+  localparam int unsigned ERR_CNT_W = 4;
+  typedef logic [ERR_TYPES-1:0][ERR_CNT_W-1:0] err_cnt_t;
+
   // ---------------------------------------------------------------------
   // APB register map (byte offsets)
   // ---------------------------------------------------------------------
@@ -568,6 +573,34 @@ package pvh_pkg;
   // Memory byte address of a directory block
   function automatic axi_addr_t dir_block_addr(cfg_t cfg, blk_t blk);
     return cfg.dir_base + axi_addr_t'({blk, 6'd0});
+  endfunction
+
+  // Count of one event, for units that detect at most one a cycle
+  function automatic err_cnt_t err_count_one(logic valid, err_type_e kind);
+    err_cnt_t count;
+    count = '0;
+    count[kind] = ERR_CNT_W'(valid);
+    return count;
+  endfunction
+
+  // Lowest set bit of a request vector up to PICK_W wide
+  localparam int unsigned PICK_W = 64;
+  localparam int unsigned PICK_IDX_W = $clog2(PICK_W);
+  typedef logic [PICK_W-1:0] pick_vec_t;
+
+  function automatic pick_vec_t lowest_onehot(pick_vec_t vec);
+    return vec & (~vec + 1'b1);
+  endfunction
+
+  function automatic logic [PICK_IDX_W-1:0] lowest_index(pick_vec_t vec);
+    logic [PICK_IDX_W-1:0] index;
+    index = '0;
+    for (int i = PICK_W - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        index = PICK_IDX_W'(unsigned'(i));
+      end
+    end
+    return index;
   endfunction
 
   function automatic logic [ACK_W-1:0] popcount16(agent_vec_t vec);

@@ -16,7 +16,8 @@ module pvh_proto
     output dir_entry_t o_entry,
     output logic       o_entry_we,
     output act_t       o_act,
-    output err_evt_t   o_err
+    output err_evt_t   o_err,
+    output err_cnt_t   o_err_cnt
 );
 
   localparam agent_vec_t ALL_AGENTS = agent_vec_t'((32'd1 << AGENTS) - 1);
@@ -515,6 +516,8 @@ module pvh_proto
   // Pass fields that only other units use
   logic unused_ok;
   assign unused_ok = ^{i_pass.amo, i_pass.dword, i_pass.acked};
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
   // ---------------------------------------------------------------------
   // Assertions

@@ -50,13 +50,14 @@ module pvh_ras
     input  line_addr_t i_scrub_ue_line,
 
     // Error events
-    input err_evt_t [ERR_SRCS-1:0] i_err
+    input err_evt_t [ERR_SRCS-1:0] i_err,
+    input err_cnt_t [ERR_SRCS-1:0] i_err_cnt
 );
 
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned UEQ_DEPTH = 8;
   localparam int unsigned OUT_W = 4;
-  localparam int unsigned SRC_CNT_W = $clog2(ERR_SRCS + 1);
+  localparam int unsigned SRC_CNT_W = ERR_CNT_W + unsigned'($clog2(ERR_SRCS + 1));
   localparam logic [3:0] RESV_WB_RESET = 4'd2;
   localparam logic [3:0] RESV_C1_RESET = 4'd1;
   localparam logic [3:0] RESV_C2_RESET = 4'd1;
@@ -367,7 +368,7 @@ module pvh_ras
     for (int unsigned t = 0; t < ERR_TYPES; t++) begin
       type_cnt[t] = '0;
       for (int unsigned s = 0; s < ERR_SRCS; s++) begin
-        type_cnt[t] = type_cnt[t] + SRC_CNT_W'(i_err[s].valid && (i_err[s].kind == err_type_e'(t)));
+        type_cnt[t] = type_cnt[t] + SRC_CNT_W'(i_err_cnt[s][t]);
       end
       type_seen[t] = (type_cnt[t] != '0);
     end

@@ -55,7 +55,9 @@ module pvh_req_in
     input  logic     i_rsp_ready,
     output rsp_msg_t o_rsp,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+
+    output err_cnt_t o_err_cnt
 );
 
   localparam int unsigned SRC_W = (AGENTS > 1) ? $clog2(AGENTS) : 1;
@@ -77,7 +79,7 @@ module pvh_req_in
   localparam int unsigned WQ_AMO = 3;
   localparam int unsigned WCNT_W = $clog2(AGENTS + 1);
   localparam int unsigned ERR_KINDS = 4;
-  localparam int unsigned ERR_CNT_W = 4;
+  localparam int unsigned ERR_PEND_W = 4;
 
   typedef logic [SRC_W-1:0] src_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -803,7 +805,7 @@ module pvh_req_in
   logic [ERR_KINDS-1:0] err_hit;
   err_evt_t err_in[ERR_KINDS];
   err_evt_t err_last_r[ERR_KINDS];
-  logic [ERR_CNT_W-1:0] err_cnt_r[ERR_KINDS];
+  logic [ERR_PEND_W-1:0] err_cnt_r[ERR_KINDS];
   logic [ERR_KINDS-1:0] err_send;
   err_evt_t err_r;
 
@@ -861,7 +863,7 @@ module pvh_req_in
         end
         // Saturates only under a flood of errors of every kind
         if (err_hit[k] && (err_cnt_r[k] != '1)) begin
-          err_cnt_r[k] <= err_cnt_r[k] + 1'b1 - ERR_CNT_W'(err_send[k]);
+          err_cnt_r[k] <= err_cnt_r[k] + 1'b1 - ERR_PEND_W'(err_send[k]);
         end else if (err_send[k]) begin
           err_cnt_r[k] <= err_cnt_r[k] - 1'b1;
         end
@@ -883,6 +885,8 @@ module pvh_req_in
   // Register fields other units use, and arbiter bits this build leaves
   logic unused_in;
   assign unused_in = ^{i_cfg, can1[POOL_IO], can1[POOL_RAS], arb_index};
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
   // ---------------------------------------------------------------------
   // Assertions

@@ -126,6 +126,7 @@ module pvh_top
 
   cfg_t cfg;
   err_evt_t [ERR_SRCS-1:0] err;
+  err_cnt_t [ERR_SRCS-1:0] err_cnt;
 
   // Inbound credit checks
   logic rsp_in_ok;
@@ -336,7 +337,8 @@ module pvh_top
       .o_rsp_valid   (rin_valid),
       .i_rsp_ready   (rin_ready),
       .o_rsp         (rin),
-      .o_err         (err[ERR_SRC_REQ_IN])
+      .o_err         (err[ERR_SRC_REQ_IN]),
+      .o_err_cnt     (err_cnt[ERR_SRC_REQ_IN])
   );
 
   // Trackers
@@ -385,7 +387,8 @@ module pvh_top
       .o_io_done_err   (io_done_err),
       .o_clear_valid   (clear_valid),
       .o_clear_trk     (clear_trk),
-      .o_err           (err[ERR_SRC_TT])
+      .o_err           (err[ERR_SRC_TT]),
+      .o_err_cnt       (err_cnt[ERR_SRC_TT])
   );
 
   // Directory cache pipeline
@@ -434,7 +437,8 @@ module pvh_top
       .o_install_way   (install_way),
       .o_way_free_valid(way_free_valid),
       .o_way_free_set  (way_free_set),
-      .o_err           (err[ERR_SRC_DCACHE])
+      .o_err           (err[ERR_SRC_DCACHE]),
+      .o_err_cnt       (err_cnt[ERR_SRC_DCACHE])
   );
 
   // Transition engine in D3
@@ -449,7 +453,8 @@ module pvh_top
       .o_entry   (proto_entry_out),
       .o_entry_we(proto_we),
       .o_act     (proto_act),
-      .o_err     (err[ERR_SRC_PROTO])
+      .o_err     (err[ERR_SRC_PROTO]),
+      .o_err_cnt (err_cnt[ERR_SRC_PROTO])
   );
 
   // Directory memory
@@ -491,7 +496,8 @@ module pvh_top
       .o_wr_data       (bw_data),
       .i_wr_done_valid (bw_done_valid),
       .i_wr_done_idx   (bw_done_idx),
-      .o_err           (err[ERR_SRC_DMEM])
+      .o_err           (err[ERR_SRC_DMEM]),
+      .o_err_cnt       (err_cnt[ERR_SRC_DMEM])
   );
 
   // Memory master
@@ -553,7 +559,8 @@ module pvh_top
       .i_rresp        (i_m_rresp),
       .i_rlast        (i_m_rlast),
       .i_ruser        (i_m_ruser),
-      .o_err          (err[ERR_SRC_AXIM])
+      .o_err          (err[ERR_SRC_AXIM]),
+      .o_err_cnt      (err_cnt[ERR_SRC_AXIM])
   );
 
   // Line data slots
@@ -608,7 +615,8 @@ module pvh_top
       .i_dat_out_crd      (i_dat_out_crd),
       .o_evt_full         (evt_full),
       .o_evt_wr           (evt_wr),
-      .o_err              (err[ERR_SRC_DATA])
+      .o_err              (err[ERR_SRC_DATA]),
+      .o_err_cnt          (err_cnt[ERR_SRC_DATA])
   );
 
   // Forwards and responses
@@ -661,7 +669,8 @@ module pvh_top
       .o_res          (amo_res),
       .o_evt_operand  (evt_operand),
       .o_evt_alu      (evt_alu),
-      .o_err          (err[ERR_SRC_ATOMIC])
+      .o_err          (err[ERR_SRC_ATOMIC]),
+      .o_err_cnt      (err_cnt[ERR_SRC_ATOMIC])
   );
 
   // I/O coherent slave
@@ -721,7 +730,8 @@ module pvh_top
       .i_done_trk     (io_done_trk),
       .i_done_err     (io_done_err),
       .o_evt_io       (evt_io),
-      .o_err          (err[ERR_SRC_IOCOH])
+      .o_err          (err[ERR_SRC_IOCOH]),
+      .o_err_cnt      (err_cnt[ERR_SRC_IOCOH])
   );
 
   // Registers, errors, maintenance and scrubbing
@@ -756,7 +766,8 @@ module pvh_top
       .o_scrub_word    (scrub_word),
       .i_scrub_ue_valid(scrub_ue_valid),
       .i_scrub_ue_line (scrub_ue_line),
-      .i_err           (err)
+      .i_err           (err),
+      .i_err_cnt       (err_cnt)
   );
 
 endmodule

@@ -74,7 +74,9 @@ module pvh_tt
     output logic o_clear_valid,
     output trk_t o_clear_trk,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+
+    output err_cnt_t o_err_cnt
 );
 
   localparam int unsigned ID_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
@@ -571,17 +573,10 @@ module pvh_tt
     end
   end
 
-  assign relook_pick = relook_ready & ~(relook_ready - 1'b1);
+  assign relook_pick = TRACKERS'(lowest_onehot(PICK_W'(relook_ready)));
   assign relook_any  = (relook_ready != '0);
 
-  always_comb begin
-    relook_trk = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (relook_pick[t]) begin
-        relook_trk = trk_t'(t);
-      end
-    end
-  end
+  assign relook_trk  = trk_t'(lowest_index(PICK_W'(relook_ready)));
 
   assign o_clear_valid = relook_any;
   assign o_clear_trk   = relook_trk;
@@ -1010,6 +1005,8 @@ module pvh_tt
           i_way_free_set,
           arb_index
       };
+
+  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
   // ---------------------------------------------------------------------
   // Assertions

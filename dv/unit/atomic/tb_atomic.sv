@@ -54,6 +54,7 @@ module tb_atomic;
   logic       [TRACKERS-1:0] evt_operand;
   logic       [TRACKERS-1:0] evt_alu;
   err_evt_t                  err;
+  err_cnt_t                  err_cnt;
 
   pvh_atomic #(
       .TRACKERS(TRACKERS)
@@ -81,7 +82,8 @@ module tb_atomic;
       .o_res          (res),
       .o_evt_operand  (evt_operand),
       .o_evt_alu      (evt_alu),
-      .o_err          (err)
+      .o_err          (err),
+      .o_err_cnt      (err_cnt)
   );
 
   // ---------------------------------------------------------------------

@@ -72,6 +72,7 @@ module tb_axim
   logic rlast;
   logic ruser;
   err_evt_t err;
+  err_cnt_t err_cnt;
 
   pvh_axim #(
       .TRACKERS  (TRACKERS),
@@ -131,7 +132,8 @@ module tb_axim
       .i_rresp        (rresp),
       .i_rlast        (rlast),
       .i_ruser        (ruser),
-      .o_err          (err)
+      .o_err          (err),
+      .o_err_cnt      (err_cnt)
   );
 
   // ---------------------------------------------------------------------

@@ -94,6 +94,7 @@ module tb_data;
   logic       [TRACKERS-1:0] evt_full;
   logic       [TRACKERS-1:0] evt_wr;
   err_evt_t                  err;
+  err_cnt_t                  err_cnt;
 
   pvh_data #(
       .AGENTS  (AGENTS),
@@ -146,7 +147,8 @@ module tb_data;
       .i_dat_out_crd      (out_crd),
       .o_evt_full         (evt_full),
       .o_evt_wr           (evt_wr),
-      .o_err              (err)
+      .o_err              (err),
+      .o_err_cnt          (err_cnt)
   );
 
   // ---------------------------------------------------------------------

@@ -80,6 +80,7 @@ module tb_dcache;
   logic way_free_valid;
   set_t way_free_set;
   err_evt_t err;
+  err_cnt_t err_cnt;
 
   pvh_dcache #(
     .AGENTS  (AGENTS),
@@ -126,7 +127,8 @@ module tb_dcache;
     .o_install_way   (install_way),
     .o_way_free_valid(way_free_valid),
     .o_way_free_set  (way_free_set),
-    .o_err           (err)
+    .o_err           (err),
+    .o_err_cnt       (err_cnt)
   );
 
   // ---------------------------------------------------------------------

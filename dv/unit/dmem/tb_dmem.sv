@@ -50,6 +50,7 @@ module tb_dmem;
   logic wr_done_valid;
   logic [5:0] wr_done_idx;
   err_evt_t err;
+  err_cnt_t err_cnt;
 
   pvh_dmem #(
       .AGENTS  (AGENTS),
@@ -89,7 +90,8 @@ module tb_dmem;
       .o_wr_data       (wr_data),
       .i_wr_done_valid (wr_done_valid),
       .i_wr_done_idx   (wr_done_idx),
-      .o_err           (err)
+      .o_err           (err),
+      .o_err_cnt       (err_cnt)
   );
 
   // ---------------------------------------------------------------------

@@ -68,6 +68,7 @@ module tb_iocoh
   logic done_err;
   logic [TRACKERS-1:0] evt_io;
   err_evt_t err;
+  err_cnt_t err_cnt;
 
   pvh_iocoh #(
       .TRACKERS(TRACKERS)
@@ -125,7 +126,8 @@ module tb_iocoh
       .i_done_trk     (done_trk),
       .i_done_err     (done_err),
       .o_evt_io       (evt_io),
-      .o_err          (err)
+      .o_err          (err),
+      .o_err_cnt      (err_cnt)
   );
 
   int errors = 0;

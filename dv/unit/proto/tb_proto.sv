@@ -14,6 +14,7 @@ module tb_proto;
   logic entry_we;
   act_t act;
   err_evt_t err;
+  err_cnt_t err_cnt;
 
   pvh_proto #(
       .AGENTS(AGENTS)
@@ -26,7 +27,8 @@ module tb_proto;
       .o_entry   (entry_out),
       .o_entry_we(entry_we),
       .o_act     (act),
-      .o_err     (err)
+      .o_err     (err),
+      .o_err_cnt (err_cnt)
   );
 
   int errors = 0;

@@ -16,6 +16,12 @@ module tb_ras
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  always_comb begin
+    for (int s = 0; s < ERR_SRCS; s++) begin
+      err_cnt_in[s] = err_count_one(err_in[s].valid, err_in[s].kind);
+    end
+  end
+
   logic psel;
   logic penable;
   logic pwrite;
@@ -41,6 +47,7 @@ module tb_ras
   logic scrub_ue_valid;
   line_addr_t scrub_ue_line;
   err_evt_t [ERR_SRCS-1:0] err_in;
+  err_cnt_t [ERR_SRCS-1:0] err_cnt_in;
 
   pvh_ras #(
       .SETS(SETS)
@@ -71,7 +78,8 @@ module tb_ras
       .o_scrub_word    (scrub_word),
       .i_scrub_ue_valid(scrub_ue_valid),
       .i_scrub_ue_line (scrub_ue_line),
-      .i_err           (err_in)
+      .i_err           (err_in),
+      .i_err_cnt       (err_cnt_in)
   );
 
   int errors = 0;

@@ -50,6 +50,7 @@ module tb_req_in;
   logic rsp_ready;
   rsp_msg_t rsp;
   err_evt_t err;
+  err_cnt_t err_cnt;
 
   pvh_req_in #(
     .AGENTS  (AGENTS),
@@ -90,7 +91,8 @@ module tb_req_in;
     .o_rsp_valid   (rsp_valid),
     .i_rsp_ready   (rsp_ready),
     .o_rsp         (rsp),
-    .o_err         (err)
+    .o_err         (err),
+    .o_err_cnt     (err_cnt)
   );
 
   initial begin

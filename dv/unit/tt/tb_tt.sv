@@ -59,6 +59,7 @@ module tb_tt;
   logic clear_valid;
   trk_t clear_trk;
   err_evt_t err;
+  err_cnt_t err_cnt;
 
   pvh_tt #(
     .AGENTS  (AGENTS),
@@ -105,7 +106,8 @@ module tb_tt;
     .o_io_done_err   (io_done_err),
     .o_clear_valid   (clear_valid),
     .o_clear_trk     (clear_trk),
-    .o_err           (err)
+    .o_err           (err),
+    .o_err_cnt       (err_cnt)
   );
 
   initial begin
