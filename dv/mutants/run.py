@@ -24,11 +24,19 @@ def run_one(row):
         shutil.rmtree(copy)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = copy / path
-    lines = target.read_text().splitlines(keepends=True)
+    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
     index = int(line) - 1
     if index >= len(lines) or old not in lines[index]:
         # Edits above the line move it: take the nearest line with the text
         places = [i for i, text in enumerate(lines) if old in text]
+        if not places:
+            # A unit split into files of its own moves the line to one of them
+            for sibling in sorted((copy / "rtl").glob(f"**/{unit}_*.sv")):
+                sibling_lines = sibling.read_text().splitlines(keepends=True)
+                places = [i for i, text in enumerate(sibling_lines) if old in text]
+                if places:
+                    target, lines = sibling, sibling_lines
+                    break
         if not places:
             return ident, "gone", f"{path}:{line} no longer holds the old text"
         index = min(places, key=lambda i: abs(i - index))
