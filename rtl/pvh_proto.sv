@@ -517,7 +517,8 @@ module pvh_proto
   logic unused_ok;
   assign unused_ok = ^{i_pass.amo, i_pass.dword, i_pass.acked};
 
-  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
+  // Counted where the table finds the error, apart from the record
+  assign o_err_cnt = err_count_one(act.valid && (why != '0), ERR_PROTOCOL);
 
   // ---------------------------------------------------------------------
   // Assertions

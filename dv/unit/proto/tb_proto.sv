@@ -504,6 +504,11 @@ module tb_proto;
     x   = expected(row);
     row_hits[row]++;
     expect_eq(act.valid == x.valid, "act valid", row);
+    // Every protocol error is counted once, in its own cycle
+    for (int e = 0; e < ERR_TYPES; e++) begin
+      expect_eq(int'(err_cnt[e]) == ((x.valid && x.log && e == int'(ERR_PROTOCOL)) ? 1 : 0),
+                $sformatf("error count of type %0d is %0d", e, err_cnt[e]), row);
+    end
     if (!x.valid) begin
       expect_eq(!entry_we && !err.valid, "write or log without a decision", row);
       return;
@@ -693,6 +698,90 @@ module tb_proto;
     end
   endtask
 
+  // An atomic whose lookup finds a line to recover: the recovery lookup,
+  // the RECOVER pass and the lookup after it together send one DBID and
+  // ask for one operand, whatever the entry held.
+  task automatic run_atomic_recovery();
+    for (int n = 0; n < 400; n++) begin
+      int dbids;
+      int operands;
+      trk_t trk;
+      agent_t src;
+      txn_t txn;
+      line_addr_t addr;
+      dir_state_e st;
+      dbids = 0;
+      operands = 0;
+      base_pass(PASS_LOOKUP, OP_ATOMIC);
+      trk = pass.trk;
+      src = pass.src;
+      txn = pass.txn;
+      addr = pass.addr;
+      i_valid = 1'b1;
+      hit = 1'b1;
+      ue = 1'b0;
+      entry_in = '0;
+      case (n % 4)
+        0: ue = 1'b1;
+        1: begin
+          entry_in.state = DIR_PS;
+          entry_in.owner = rand_agent();
+          entry_in.sharers = rand_sharers() | bit_of(rand_agent());
+        end
+        2: begin
+          entry_in.state = DIR_S;
+          entry_in.recover = 1'b1;
+          entry_in.sharers = EVERYONE;
+        end
+        default: begin
+          st = dir_state_e'($urandom_range(2, 0));
+          entry_in.state = st;
+          if (st == DIR_P) entry_in.owner = rand_agent();
+          if (st == DIR_S) entry_in.sharers = rand_sharers() | bit_of(src);
+          ue = 1'b1;
+        end
+      endcase
+      apply_and_check();
+      if (act.rsp_valid && act.rsp_op == RSP_DBID) dbids++;
+      if (act.need.operand) operands++;
+      expect_eq(act.recover, "atomic lookup did not start the recovery", ROW_RECOVERY);
+
+      // Every agent answered the recall
+      base_pass(PASS_RECOVER, OP_ATOMIC);
+      pass.trk = trk;
+      pass.src = src;
+      pass.txn = txn;
+      pass.addr = addr;
+      pass.reply_data = $urandom_range(1, 0);
+      pass.reply = pass.reply_data ? RSP_RECALL_DATA : RSP_RECALL_ACK;
+      pass.acked = EVERYONE;
+      hit = $urandom_range(1, 0);
+      ue = 1'b0;
+      entry_in = dir_entry_t'($urandom);
+      entry_in.sharers &= EVERYONE;
+      apply_and_check();
+      if (act.rsp_valid && act.rsp_op == RSP_DBID) dbids++;
+      if (act.need.operand) operands++;
+
+      // The lookup again, on the I entry the recovery wrote
+      base_pass(PASS_LOOKUP, OP_ATOMIC);
+      pass.trk = trk;
+      pass.src = src;
+      pass.txn = txn;
+      pass.addr = addr;
+      hit = 1'b1;
+      ue = 1'b0;
+      entry_in = '0;
+      apply_and_check();
+      if (act.rsp_valid && act.rsp_op == RSP_DBID) dbids++;
+      if (act.need.operand) operands++;
+
+      expect_eq(dbids == 1, $sformatf("atomic through recovery sent %0d DBIDs", dbids), ROW_AMO_I);
+      expect_eq(operands == 1, $sformatf("atomic through recovery asked for %0d operands",
+                                         operands), ROW_AMO_I);
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     int missing;
@@ -709,6 +798,7 @@ module tb_proto;
 
     run_lookups();
     run_resolves();
+    run_atomic_recovery();
     run_random(200000);
 
     // Every row of the table must have been seen
