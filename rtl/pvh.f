@@ -7,6 +7,11 @@ rtl/common/pvh_arb_rr.sv
 rtl/ram/pvh_ram_sp.sv
 rtl/ram/pvh_ram_1r1w.sv
 rtl/pvh_req_in.sv
+rtl/pvh_tt_pkg.sv
+rtl/pvh_tt_alloc.sv
+rtl/pvh_tt_pass.sv
+rtl/pvh_tt_done.sv
+rtl/pvh_tt_timeout.sv
 rtl/pvh_tt.sv
 rtl/pvh_dcache_tags.sv
 rtl/pvh_dcache_state.sv

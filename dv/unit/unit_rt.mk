@@ -10,7 +10,8 @@ UNIT_RT_SEEDS_PNR := 11 12 13
 
 UNIT_REQ_IN_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/pvh_req_in.sv \
 	dv/unit/req_in/tb_req_in.sv
-UNIT_TT_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/pvh_tt.sv \
+UNIT_TT_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/pvh_tt_pkg.sv rtl/pvh_tt_alloc.sv \
+	rtl/pvh_tt_pass.sv rtl/pvh_tt_done.sv rtl/pvh_tt_timeout.sv rtl/pvh_tt.sv \
 	dv/unit/tt/tb_tt.sv
 
 # $(1) test name, $(2) testbench module, $(3) sources, $(4) reduced-size

@@ -176,11 +176,10 @@ module tb_tt;
     agent_vec_t acked;
     agent_t     owner;
     logic [3:0] reply;
-    bit         logged;
+    bit         counted;      // timed out and counted
     longint     stamp;
     longint     ready_for;    // cycles it could have completed
     longint     amo_for;
-    longint     late_for;     // cycles past its timeout, not logged
   } mtrk_t;
 
   mtrk_t m[TRACKERS];
@@ -198,6 +197,13 @@ module tb_tt;
   bit exp_rsp_err = 0;
   line_addr_t exp_rsp_addr = '0;
   bit exp_kill = 0;
+  // Timeouts: one group of trackers checked a cycle, counted a cycle later,
+  // the lowest of them recorded a cycle after that
+  localparam int unsigned TO_GROUP = (TRACKERS < 8) ? TRACKERS : 8;
+  localparam int unsigned TO_GROUPS = TRACKERS / TO_GROUP;
+  int exp_to_count = 0;
+  int to_pend = -1;
+  int exp_to_rec = -1;
   int first_take = -1;
   bit exp_bypass = 0;
   int exp_bypass_trk = 0;
@@ -220,6 +226,9 @@ module tb_tt;
   int n_io = 0;
   int n_rsp_err = 0;
   int n_timeout = 0;
+  int n_timeout_count = 0;
+  int n_timeout_multi = 0;
+  int n_relook = 0;
   int n_bad = 0;
 
   function automatic longint tick_at(longint c);
@@ -318,6 +327,9 @@ module tb_tt;
     exp_rsp_err = 0;
     exp_kill = 0;
     exp_bypass = 0;
+    exp_to_count = 0;
+    to_pend = -1;
+    exp_to_rec = -1;
   endfunction
 
   // -----------------------------------------------------------------------
@@ -473,8 +485,13 @@ module tb_tt;
       return a;
     end
     if (p.kind == PASS_LOOKUP && !w_recovered[k] && (r == 100 || (r >= 20 && r < 24))) begin
-      // Broadcast recovery: RECALL to every agent
+      // Broadcast recovery: RECALL to every agent. Recalled dirty data
+      // fills the slot before the RECOVER pass.
       w_recovered[k] = 1;
+      if (!w_full[k] && $urandom_range(1) == 0) begin
+        w_full[k] = 1;
+        sched(t + longint'($urandom_range(4, 1)), EV_FULL, k);
+      end
       a.recover = 1;
       a.need.replies = 1;
       a.reply_from = agent_vec_t'((32'd1 << AGENTS) - 1);
@@ -778,6 +795,7 @@ module tb_tt;
   // -----------------------------------------------------------------------
   task automatic model_step();
     longint t;
+    bit relooked;
     t = cycle;
     if (!rst_n) begin
       model_reset();
@@ -796,20 +814,32 @@ module tb_tt;
         int k;
         k = int'(err.info[5:0]);
         n_timeout++;
-        if (k >= TRACKERS || !m[k].live) fail("timeout of a free tracker");
-        else begin
-          if (m[k].logged) fail($sformatf("tracker %0d timed out twice", k));
-          if (cfg.timeout == 0 || tick_at(t - 1) - m[k].stamp < longint'(cfg.timeout)) begin
-            fail($sformatf("tracker %0d timed out early", k));
-          end
-          if (err.addr != m[k].addr || err.info[15:12] != 4'(m[k].op)) fail("timeout fields");
-          m[k].logged = 1;
-        end
+        if (k != exp_to_rec) fail($sformatf("timeout record of tracker %0d, expected %0d", k,
+                                            exp_to_rec));
+        else if (err.addr != m[k].addr || err.info[15:12] != 4'(m[k].op)) fail("timeout fields");
       end else begin
         fail("unexpected error kind");
       end
     end
     if (exp_rsp_err && !(err.valid && err.kind == ERR_PROTOCOL)) fail("protocol error missing");
+    if (exp_to_rec >= 0 && !(err.valid && err.kind == ERR_TIMEOUT)) begin
+      fail($sformatf("timeout record of tracker %0d missing", exp_to_rec));
+    end
+    exp_to_rec = -1;
+
+    // Every event is counted in the cycle after it is detected, whether or
+    // not it gets the record
+    for (int e = 0; e < ERR_TYPES; e++) begin
+      int want;
+      want = (e == int'(ERR_PROTOCOL)) ? int'(exp_rsp_err) :
+          (e == int'(ERR_TIMEOUT)) ? exp_to_count : 0;
+      if (int'(err_cnt[e]) != want) begin
+        fail($sformatf("error count of type %0d is %0d, expected %0d", e, err_cnt[e], want));
+      end
+    end
+    n_timeout_count += exp_to_count;
+    if (exp_to_count > 1) n_timeout_multi++;
+    exp_to_count = 0;
     exp_rsp_err = 0;
 
     if (amo_go_valid) begin
@@ -931,21 +961,33 @@ module tb_tt;
         fail($sformatf("tracker %0d can start its atomic but does not", k));
         m[k].amo_for = 0;
       end
-      if (m[k].live && !m[k].logged && cfg.timeout != 0 && tick_at(
-              t
-          ) - m[k].stamp >= longint'(cfg.timeout)) begin
-        m[k].late_for++;
-        if (m[k].late_for > 2 * TRACKERS + 16) begin
-          fail($sformatf("tracker %0d timeout not logged", k));
-          m[k].logged = 1;
-        end
-      end
       // Data accepted exactly in the phases that can send it
       if (dat_expect[k] != (m[k].live && ((m[k].rphase && m[k].rkind != RK_INV) || m[k].rdata ||
           (m[k].need.data && !m[k].full) ||
           (m[k].op == OP_PUTX && m[k].need.mem_wr && !m[k].full)))) begin
         fail($sformatf("DATA in expectation of tracker %0d", k));
       end
+    end
+
+    // Timeouts of this cycle's group. The lowest one is recorded unless its
+    // tracker completes first or a reply error takes the record.
+    begin
+      int group;
+      int lowest;
+      group  = int'((t - rst_cycle) % longint'(TO_GROUPS));
+      lowest = -1;
+      for (int j = 0; j < int'(TO_GROUP); j++) begin
+        int k;
+        k = group * int'(TO_GROUP) + j;
+        if (m[k].live && !m[k].counted && cfg.timeout != 0 &&
+            tick_at(t) - m[k].stamp >= longint'(cfg.timeout)) begin
+          m[k].counted = 1;
+          exp_to_count++;
+          if (lowest < 0) lowest = k;
+        end
+      end
+      if (to_pend >= 0 && m[to_pend].live) exp_to_rec = to_pend;
+      to_pend = lowest;
     end
 
     // D. The new tracker's lookup went straight to the candidate
@@ -1027,6 +1069,9 @@ module tb_tt;
         end
       end
     end
+
+    // A reply error takes the error record from a timeout
+    if (exp_rsp_err) exp_to_rec = -1;
 
     // Pass taken into D0
     if (pass_valid && pass_ready) begin
@@ -1144,18 +1189,33 @@ module tb_tt;
     end
 
     // Every reply in, and the end of a recovery
+    relooked = 0;
     for (int k = 0; k < TRACKERS; k++) begin
       if (m[k].live && m[k].rphase && m[k].pending == '0 && !m[k].flight && !m[k].due) begin
         m[k].rphase = 0;
         set_due(k, m[k].recover ? PASS_RECOVER : PASS_RESOLVE, t + 1);
         m[k].recover = 0;
       end
+      // One a cycle, lowest first, never beside an allocation
       if (m[k].live && m[k].relook && s_met[k] && !m[k].flight && !m[k].due && !m[k].rphase &&
-          !m[k].parked && !(act.valid && int'(act.trk) == k)) begin
+          !m[k].parked && !(act.valid && int'(act.trk) == k) && !alloc_valid && !relooked) begin
+        relooked = 1;
         m[k].relook = 0;
         set_due(k, PASS_LOOKUP, t + 1);
         m[k].need.mem_wr = 0;
         m[k].wr = 0;
+        // The slot is emptied, so the look-up waits for a line of its own
+        m[k].full = 0;
+        m[k].rdata = 0;
+        m[k].datin = 0;
+        w_full[k] = 0;
+        n_relook++;
+        for (int i = 0; i < ev_q.size(); i++) begin
+          if (ev_q[i].trk == k && ev_q[i].kind inside {EV_FULL, EV_DATIN}) begin
+            ev_q.delete(i);
+            i--;
+          end
+        end
       end
     end
 
@@ -1322,7 +1382,8 @@ module tb_tt;
 
     if (n_chain == 0 || n_kill == 0 || n_same_cycle == 0 || n_bypass == 0 || n_park_same == 0 ||
         n_replay == 0 || n_recover == 0 || n_resolve == 0 || n_amo == 0 || n_io == 0 ||
-        n_rsp_err == 0 || n_timeout == 0 || n_bad == 0 || n_doomed == 0) begin
+        n_rsp_err == 0 || n_timeout == 0 || n_bad == 0 || n_doomed == 0 || n_relook == 0 ||
+        n_timeout_multi == 0) begin
       fail("coverage goal missed");
     end
     $display(
@@ -1330,8 +1391,10 @@ module tb_tt;
         n_alloc, n_free, n_chain, n_kill, n_doomed, n_same_cycle, n_bypass);
     $display("parks %0d (woken at once %0d) replays %0d recoveries %0d resolves %0d", n_park,
              n_park_same, n_replay, n_recover, n_resolve);
-    $display("atomics %0d io %0d reply errors %0d timeouts %0d bad addresses %0d", n_amo, n_io,
-             n_rsp_err, n_timeout, n_bad);
+    $display("atomics %0d io %0d reply errors %0d bad addresses %0d relooks %0d", n_amo, n_io,
+             n_rsp_err, n_bad, n_relook);
+    $display("timeouts counted %0d (several in a cycle %0d times) recorded %0d", n_timeout_count,
+             n_timeout_multi, n_timeout);
     if (errors == 0) $display("PASS tb_tt (%0d cycles)", cycle);
     else $display("FAIL tb_tt: %0d errors", errors);
     $finish;

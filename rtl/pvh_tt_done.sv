@@ -1,0 +1,271 @@
+// Tracker replies and completion. A reply on RSP in is checked against the
+// source and kind its tracker waits for. Trackers whose needs are all met
+// complete, start their atomic or release their I/O operation, one of each
+// a cycle. The readiness vectors are registered before the arbiters; a
+// tracker that is ready stays ready until it is granted, so the grant is
+// never stale.
+module pvh_tt_done
+  import pvh_pkg::*;
+  import pvh_tt_pkg::*;
+#(
+    parameter int unsigned TRACKERS = FULL_TRACKERS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input trk_ctl_t   [TRACKERS-1:0] i_ctl,
+    input line_addr_t [TRACKERS-1:0] i_line,
+    input trk_info_t  [TRACKERS-1:0] i_info,
+    input logic       [TRACKERS-1:0] i_new_mask,
+    input logic       [TRACKERS-1:0] i_cand_hold,
+    input logic                      i_alloc_valid,
+
+    // RSP in, credit-checked
+    input  logic                i_rsp_in_valid,
+    input  rsp_msg_t            i_rsp_in,
+    output logic [TRACKERS-1:0] o_rsp_hit,
+    output logic                o_rsp_is_data,
+    output logic                o_rsp_err,
+    output line_addr_t          o_rsp_line,
+
+    // Look-up after a recovery
+    output logic [TRACKERS-1:0] o_relook_pick,
+    output logic                o_clear_valid,
+    output trk_t                o_clear_trk,
+
+    // Grants
+    output logic [TRACKERS-1:0] o_comp_grant,
+    output logic                o_comp_fire,
+    output trk_t                o_comp_id,
+    output logic [TRACKERS-1:0] o_amo_grant,
+    output logic [TRACKERS-1:0] o_io_grant,
+
+    // Registered results
+    output logic    o_free_valid,
+    output trk_t    o_free_trk,
+    output pool_e   o_free_pool,
+    output logic    o_free_amo,
+    output logic    o_amo_go_valid,
+    output amo_go_t o_amo_go,
+    output logic    o_io_done_valid,
+    output trk_t    o_io_done_trk,
+    output logic    o_io_done_err
+);
+
+  localparam int unsigned ID_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+
+  typedef logic [ID_W-1:0] id_t;
+  typedef logic [TRACKERS-1:0] tvec_t;
+
+  // ---------------------------------------------------------------------
+  // Replies on RSP in
+  // ---------------------------------------------------------------------
+  id_t  rsp_id;
+  logic rsp_trk_ok;
+  logic rsp_expected;
+
+  assign rsp_id = i_rsp_in.trk[ID_W-1:0];
+
+  if (TRACKERS < TRK_MAX) begin : g_trk_range
+    assign rsp_trk_ok = (i_rsp_in.trk < trk_t'(TRACKERS));
+  end else begin : g_trk_full
+    assign rsp_trk_ok = 1'b1;
+  end
+
+  always_comb begin
+    logic from_pending;
+    from_pending = i_ctl[rsp_id].rphase && i_ctl[rsp_id].pending[i_rsp_in.src];
+    case (i_rsp_in.op)
+      RSP_COMP_ACK:
+      rsp_expected = i_ctl[rsp_id].need.comp_ack && !i_ctl[rsp_id].cack &&
+          (i_rsp_in.src == i_info[rsp_id].src);
+      RSP_ACCEPTS, RSP_PUTS, RSP_EJECT, RSP_PUTX:
+      rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_OWNER);
+      RSP_INV_ACK: rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_INV);
+      RSP_RECALL_ACK, RSP_RECALL_DATA:
+      rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_RECALL);
+      RSP_RETRY, RSP_CRD_GRANT, RSP_DBID, RSP_WB_ACK, RSP_UPG_ACK, RSP_ERROR: rsp_expected = 1'b0;
+      default: rsp_expected = 1'b0;
+    endcase
+    rsp_expected = rsp_expected && rsp_trk_ok && i_ctl[rsp_id].valid;
+  end
+
+  assign o_rsp_is_data = (i_rsp_in.op == RSP_PUTS) || (i_rsp_in.op == RSP_PUTX) ||
+      (i_rsp_in.op == RSP_RECALL_DATA);
+  assign o_rsp_err = i_rsp_in_valid && !rsp_expected;
+  assign o_rsp_line = (rsp_trk_ok && i_ctl[rsp_id].valid) ? i_line[rsp_id] : '0;
+
+  always_comb begin
+    o_rsp_hit = '0;
+    o_rsp_hit[rsp_id] = i_rsp_in_valid && rsp_expected;
+  end
+
+  // ---------------------------------------------------------------------
+  // Per-tracker readiness
+  // ---------------------------------------------------------------------
+  tvec_t quiet;
+  tvec_t met;
+  tvec_t comp_ready;
+  tvec_t amo_ready;
+  tvec_t io_ready;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      quiet[t] = i_ctl[t].valid && !i_ctl[t].blocked && !i_ctl[t].preq && !i_cand_hold[t] &&
+          !i_ctl[t].flight && !i_ctl[t].parked && !i_ctl[t].rphase && !i_ctl[t].relook;
+      // Every need but the I/O release
+      met[t] = (!i_ctl[t].need.comp_ack || i_ctl[t].cack) &&
+          (!i_ctl[t].need.data || i_ctl[t].full) && (!i_ctl[t].need.mem_wr || i_ctl[t].wr) &&
+          (!i_ctl[t].need.alu || i_ctl[t].alu) && (!i_ctl[t].need.operand || i_ctl[t].opnd) &&
+          (!i_ctl[t].fwd_need || i_ctl[t].fwd_done) && (!i_ctl[t].rsp_need || i_ctl[t].rsp_done) &&
+          (!i_ctl[t].rdata || i_ctl[t].datin);
+      comp_ready[t] = quiet[t] && !i_new_mask[t] && met[t] &&
+          (!i_ctl[t].need.io || i_ctl[t].io);
+      io_ready[t] = quiet[t] && !i_new_mask[t] && met[t] && i_ctl[t].need.io &&
+          !i_ctl[t].io_sent;
+      amo_ready[t] = quiet[t] && i_ctl[t].need.alu && !i_ctl[t].amo_sent && i_ctl[t].full &&
+          i_ctl[t].opnd;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Look-up after a recovery. The recalled data has been written back, so
+  // the slot is emptied and the request reads memory like any other. One
+  // a cycle, and never beside an allocation, which clears a slot too.
+  // ---------------------------------------------------------------------
+  tvec_t relook_ready;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      relook_ready[t] = i_ctl[t].valid && i_ctl[t].relook && !i_ctl[t].flight &&
+          !i_ctl[t].preq && !i_cand_hold[t] && !i_ctl[t].rphase && !i_ctl[t].parked && met[t] &&
+          !i_alloc_valid;
+    end
+  end
+
+  assign o_relook_pick = TRACKERS'(lowest_onehot(PICK_W'(relook_ready)));
+  assign o_clear_valid = (relook_ready != '0);
+  assign o_clear_trk   = trk_t'(lowest_index(PICK_W'(relook_ready)));
+
+  // ---------------------------------------------------------------------
+  // Completion, atomic start and I/O release, one of each a cycle. Nothing
+  // but its own grant takes a ready tracker out of these states, so the
+  // arbiters work on last cycle's readiness less the grants since.
+  // ---------------------------------------------------------------------
+  tvec_t comp_ready_r;
+  tvec_t amo_ready_r;
+  tvec_t io_ready_r;
+  id_t   comp_index;
+  logic  amo_valid;
+  id_t   amo_index;
+  logic  io_valid;
+  id_t   io_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_ready_r <= '0;
+      amo_ready_r <= '0;
+      io_ready_r <= '0;
+    end else begin
+      comp_ready_r <= comp_ready & ~o_comp_grant;
+      amo_ready_r <= amo_ready & ~o_amo_grant;
+      io_ready_r <= io_ready & ~o_io_grant;
+    end
+  end
+
+  pvh_arb_rr #(
+      .N(TRACKERS)
+  ) u_comp_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (comp_ready_r),
+      .i_advance(1'b1),
+      .o_grant  (o_comp_grant),
+      .o_index  (comp_index),
+      .o_valid  (o_comp_fire)
+  );
+
+  assign o_comp_id = trk_t'(comp_index);
+
+  pvh_arb_rr #(
+      .N(TRACKERS)
+  ) u_amo_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (amo_ready_r),
+      .i_advance(1'b1),
+      .o_grant  (o_amo_grant),
+      .o_index  (amo_index),
+      .o_valid  (amo_valid)
+  );
+
+  pvh_arb_rr #(
+      .N(TRACKERS)
+  ) u_io_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (io_ready_r),
+      .i_advance(1'b1),
+      .o_grant  (o_io_grant),
+      .o_index  (io_index),
+      .o_valid  (io_valid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_free_valid <= 1'b0;
+      o_free_trk <= '0;
+      o_free_pool <= POOL_C0;
+      o_free_amo <= 1'b0;
+      o_amo_go_valid <= 1'b0;
+      o_amo_go <= '0;
+      o_io_done_valid <= 1'b0;
+      o_io_done_trk <= '0;
+      o_io_done_err <= 1'b0;
+    end else begin
+      o_free_valid <= o_comp_fire;
+      o_free_trk <= trk_t'(comp_index);
+      o_free_pool <= i_info[comp_index].pool;
+      o_free_amo <= (i_info[comp_index].op == OP_ATOMIC);
+      o_amo_go_valid <= amo_valid;
+      o_amo_go <= '{
+          trk: trk_t'(amo_index),
+          amo: i_info[amo_index].amo,
+          dword: i_info[amo_index].dword,
+          src: i_info[amo_index].src,
+          txn: i_info[amo_index].txn
+      };
+      o_io_done_valid <= io_valid;
+      o_io_done_trk <= trk_t'(io_index);
+      o_io_done_err <= i_ctl[io_index].error;
+    end
+  end
+
+  // Fields other units use
+  logic unused_rsp;
+  assign unused_rsp = ^{i_rsp_in.dst, i_rsp_in.txn, i_rsp_in.qos, i_rsp_in.amo, i_rsp_in.acks};
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  tvec_t valid_v;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      valid_v[t] = i_ctl[t].valid;
+    end
+  end
+
+  // A registered readiness is still true when it is granted
+  a_comp_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_comp_grant & ~comp_ready) == '0);
+  a_amo_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_amo_grant & ~amo_ready) == '0);
+  a_io_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_io_grant & ~io_ready) == '0);
+  a_comp_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_comp_grant & ~valid_v) == '0);
+`endif
+
+endmodule
