@@ -47,7 +47,8 @@ Units
    * - pvh_tt
      - 64 trackers: allocation, line CAM, wait chains, needs and sticky
        events, pass scheduling, reply checking, timeouts
-     - tracker state in flops, chain links, one registered pass candidate
+     - tracker state, lines and request fields in flops, chain links, one
+       registered pass candidate
    * - pvh_dcache
      - 8-way, 128-set directory-block cache and the D0..D3 pipeline, PLRU,
        pending and protected ways, parking
@@ -309,14 +310,20 @@ RECALL are acknowledged to the home, and RECALL works in every agent state.
 A lookup that finds PS without a tracker, an entry with the recover bit, or
 an uncorrectable entry first runs the recovery. The entry becomes S with all
 16 sharers and recover set, RECALL goes to every agent, and once every reply
-is in a RECOVER pass writes I and the original request looks up again.
+is in a RECOVER pass writes I and the original request looks up again. The
+recovery's own look-up sends nothing to the requester. Before the second
+look-up the tracker empties its slot and forgets the recalled data and its
+memory write, so an ATOMIC gets its one DBID from the second look-up and its
+ALU waits for the line that this look-up reads.
 
 Trackers and serialization
 --------------------------
 
 pvh_tt allocates a tracker in the cycle after the REQ handshake. In the next
 cycle the new line is compared with every active tracker while the LOOKUP
-pass is in D0. A match kills the pass in D1 and links the tracker behind the
+pass is in D0, and the line is checked against the slice hash and the
+directory range. The check result reaches the pass in D0, and it is first
+used in D1. A match kills the pass in D1 and links the tracker behind the
 chain tail. The case where the tail completes in the same cycle as the new
 tracker matches it must wake the new tracker, which the trackers' own
 testbench checks. When a tracker completes it leaves the CAM, wakes its
@@ -337,6 +344,44 @@ RECALL_ACK) after such data is a protocol error.
 Every tracker has a timeout counter on a shared 256-cycle prescaler. On
 expiry it logs one timeout error with the address, opcode and phase, and the
 tracker keeps waiting.
+
+The trackers are split into four submodules around the tracker state, which
+pvh_tt keeps together with its update.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Work
+   * - pvh_tt_alloc
+     - free list, line and request registers, the bad-address check and the
+       line compare of the new tracker
+   * - pvh_tt_pass
+     - pass arbiter and the registered candidate, its bypass and kill
+   * - pvh_tt_done
+     - reply checking, readiness, the look-up after a recovery, and the
+       completion, atomic and I/O arbiters with their output registers
+   * - pvh_tt_timeout
+     - prescaler, timeout checks, error counts and the error record
+
+The line of every tracker is compared at once, so the 64 lines (2,688 bits)
+are registers. The other request fields (26 bits a tracker) are read by the
+pass, reply, completion, atomic and error paths in one cycle, so they are
+registers as well, in an array of their own below the synthesis memory
+limit.
+
+A tracker that is ready to complete, to start its atomic or to release its
+I/O operation stays ready until it is granted, so these readiness vectors
+are registered before their round-robin arbiters. Completion then takes one
+cycle more than the needs alone would, which is off the latency path.
+
+The timeouts are checked for one group of eight trackers a cycle, so a
+tracker is found within eight cycles of its expiry. Every tracker of the
+group that has expired is counted in that cycle, and the lowest of them is
+recorded in the next, unless a reply error takes the record or the tracker
+has completed. The error counts therefore hold every event, and the record
+may miss some.
 
 Home pipeline
 -------------
@@ -516,7 +561,7 @@ Every array over 4,096 bits sits behind the project's RAM wrapper.
 A beat of the data buffer sits in whole macros, so one beat is written
 without touching the other and AXI read data may interleave beats of
 different IDs. Queues, trackers, job tables, the pvh_dmem buffers and the
-atomic operand store are flops.
+atomic operand store are flops, each array below 4,096 bits.
 
 Errors and RAS
 --------------

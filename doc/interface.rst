@@ -497,7 +497,8 @@ tests can derive it from the history of the line.
      - none
    * - ATOMIC
      - any
-     - DBID, the agent sends OPERAND, later ATOMIC_RESULT, the line ends I
+     - exactly one DBID (after any recovery of the line), the agent sends
+       one OPERAND, later ATOMIC_RESULT, the line ends I
      - sharers get INV and the owner RECALL (the requester too if it holds
        the line), all answering the home
 
@@ -555,6 +556,13 @@ them in I with dirty data discarded. An atomic acts on the line after its
 owner has been recalled and every sharer invalidated, and the line ends in
 I. An atomic from the owner itself is served the same way: the owner gets a
 RECALL for its own line while its ATOMIC is outstanding.
+
+A request that finds its line in need of recovery (an uncorrectable entry,
+PS with no operation in progress, or the recover bit) waits while every
+agent gets a RECALL to the home and the line is written I, and is then
+served from I like any other. An ATOMIC gets its DBID only from that second
+look-up, so the requester sees one DBID and sends one OPERAND, and the
+RECALL may reach the requester while its ATOMIC is outstanding.
 
 Atomic results: ADD writes old + operand (modulo 2^64), SWAP writes the
 operand, CAS writes the new value only when old equals the compare value,
