@@ -310,29 +310,29 @@ module fv_tt
   always_comb begin
     logic [2:0] seen;
     id_t cand_id;
-    cand_id = u_tt.cand_r.trk[ID_W-1:0];
+    cand_id = u_tt.u_pass.cand_r.trk[ID_W-1:0];
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       dut_valid[t] = u_tt.ctl_r[t].valid;
       dut_blocked[t] = u_tt.ctl_r[t].blocked;
       dut_tail[t] = u_tt.ctl_r[t].tail;
       dut_flight[t] = u_tt.ctl_r[t].flight;
-      dut_new[t] = u_tt.new_valid_r && (u_tt.new_id_r == id_t'(t));
+      dut_new[t] = u_tt.u_alloc.new_valid_r && (u_tt.u_alloc.new_id_r == id_t'(t));
       older_live[t] = older_r[t] & live_r & ~freeing;
     end
 
     h_live_ok = 1'b1;
     h_info_ok = 1'b1;
-    h_free_list_ok = (u_tt.fl_wr_r == (u_tt.fl_rd_r + id_t'(u_tt.fl_cnt_r))) &&
-        (u_tt.fl_cnt_r <= 3'(TRACKERS)) && (!u_tt.free_valid_r || (free_trk < trk_t'(TRACKERS)));
+    h_free_list_ok = (u_tt.u_alloc.fl_wr_r == (u_tt.u_alloc.fl_rd_r + id_t'(u_tt.u_alloc.fl_cnt_r))) &&
+        (u_tt.u_alloc.fl_cnt_r <= 3'(TRACKERS)) && (!u_tt.o_free_valid || (free_trk < trk_t'(TRACKERS)));
     h_flight_ok = 1'b1;
-    h_cand_ok = !u_tt.cand_valid_r || ((u_tt.cand_r.trk < trk_t'(TRACKERS)) && dut_valid[cand_id] &&
-        live_r[cand_id] && (u_tt.cand_r.addr == line_r[cand_id]) &&
-        (u_tt.cand_r.op == op_r[cand_id]) &&
-        (u_tt.cand_new_r ? (dut_new[cand_id] && !u_tt.cand_doomed_r) :
-                           (!dut_new[cand_id] && (u_tt.cand_doomed_r || !dut_blocked[cand_id])))) &&
-        (!u_tt.cand_valid_r || !u_tt.cand_doomed_r || !active_r[cand_id]);
-    h_one_pass_ok = (!u_tt.kill_r || take_r) &&
-        (!u_tt.new_valid_r || (u_tt.new_addr_r == line_r[u_tt.new_id_r]));
+    h_cand_ok = !u_tt.u_pass.cand_valid_r || ((u_tt.u_pass.cand_r.trk < trk_t'(TRACKERS)) && dut_valid[cand_id] &&
+        live_r[cand_id] && (u_tt.u_pass.cand_r.addr == line_r[cand_id]) &&
+        (u_tt.u_pass.cand_r.op == op_r[cand_id]) &&
+        (u_tt.u_pass.cand_new_r ? (dut_new[cand_id] && !u_tt.u_pass.cand_doomed_r) :
+                           (!dut_new[cand_id] && (u_tt.u_pass.cand_doomed_r || !dut_blocked[cand_id])))) &&
+        (!u_tt.u_pass.cand_valid_r || !u_tt.u_pass.cand_doomed_r || !active_r[cand_id]);
+    h_one_pass_ok = (!u_tt.u_pass.kill_r || take_r) &&
+        (!u_tt.u_alloc.new_valid_r || (u_tt.u_alloc.new_addr_r == line_r[u_tt.u_alloc.new_id_r]));
     h_order_ok = 1'b1;
     h_chain_ok = 1'b1;
     h_tail_ok = 1'b1;
@@ -344,24 +344,24 @@ module fv_tt
       h_live_ok = h_live_ok && (live_r[t] == (dut_valid[t] || freeing[t])) &&
           !(dut_valid[t] && freeing[t]);
       if (dut_valid[t]) begin
-        h_info_ok = h_info_ok && (u_tt.info_r[t].addr == line_r[t]) &&
-            (u_tt.info_r[t].op == op_r[t]) && (u_tt.info_r[t].pool == pool_r[t]);
+        h_info_ok = h_info_ok && (u_tt.u_alloc.line_r[t] == line_r[t]) &&
+            (u_tt.u_alloc.info_r[t].op == op_r[t]) && (u_tt.u_alloc.info_r[t].pool == pool_r[t]);
       end
       // Each free tracker once in the free list or its head, no live one
-      seen = 3'(u_tt.head_valid_r && (u_tt.head_r == id_t'(t)));
+      seen = 3'(u_tt.u_alloc.head_valid_r && (u_tt.u_alloc.head_r == id_t'(t)));
       for (int unsigned i = 0; i < TRACKERS; i++) begin
-        if (3'(i) < u_tt.fl_cnt_r) begin
-          seen = seen + 3'(u_tt.fl_mem_r[u_tt.fl_rd_r+id_t'(i)] == id_t'(t));
+        if (3'(i) < u_tt.u_alloc.fl_cnt_r) begin
+          seen = seen + 3'(u_tt.u_alloc.fl_mem_r[u_tt.u_alloc.fl_rd_r+id_t'(i)] == id_t'(t));
         end
       end
       h_free_list_ok = h_free_list_ok && (seen == (dut_valid[t] ? 3'd0 : 3'd1));
       // Passes in flight
       in_flight_pass = served && (take_trk_r == id_t'(t));
-      hold = u_tt.cand_valid_r && (u_tt.cand_r.trk == trk_t'(t)) && !u_tt.cand_doomed_r;
+      hold = u_tt.u_pass.cand_valid_r && (u_tt.u_pass.cand_r.trk == trk_t'(t)) && !u_tt.u_pass.cand_doomed_r;
       h_flight_ok = h_flight_ok && (dut_flight[t] == (flight_r[t] || in_flight_pass)) &&
           (!flight_r[t] || (kind_r[t] == u_tt.ctl_r[t].pkind)) &&
           (!in_flight_pass || (take_kind_r == u_tt.ctl_r[t].pkind)) &&
-          (!hold || (u_tt.cand_r.kind == u_tt.ctl_r[t].pkind)) &&
+          (!hold || (u_tt.u_pass.cand_r.kind == u_tt.ctl_r[t].pkind)) &&
           !(flight_r[t] && in_flight_pass) && (!flight_r[t] || (dut_valid[t] && active_r[t])) &&
           (!active_r[t] || (live_r[t] && !dut_blocked[t] && !dut_new[t]));
       h_one_pass_ok = h_one_pass_ok &&
@@ -455,6 +455,11 @@ module fv_tt
       h_chain : assert (h_chain_ok);
       h_tail : assert (h_tail_ok);
       h_new : assert (h_new_ok);
+      // Registered readiness is still current
+      h_ready :
+      assert (((u_tt.u_done.comp_ready_r & ~u_tt.u_done.comp_ready) == '0) &&
+              ((u_tt.u_done.amo_ready_r & ~u_tt.u_done.amo_ready) == '0) &&
+              ((u_tt.u_done.io_ready_r & ~u_tt.u_done.io_ready) == '0));
       h_free_pool :
       assert (!free_valid || ((free_pool == pool_r[free_id]) &&
                                             (free_amo == (op_r[free_id] == OP_ATOMIC))));
