@@ -85,7 +85,6 @@ module pvh_tt
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
   localparam logic [AGENTS_MAX-1:0] AGENT_MASK = AGENTS_MAX'((32'd1 << AGENTS) - 1);
 
-  typedef logic [ID_W-1:0] id_t;
   typedef logic [TRACKERS-1:0] tvec_t;
 
   function automatic logic is_io_op(trk_op_e op);
