@@ -786,7 +786,7 @@ bits [9:0].
      - RO, W1C
      - 0
      - [2:0] KIND of the first error (RO), [8] VALID (W1C, clears OVF
-       too), [9] OVF, a further error came while VALID was set (W1C)
+       too), [9] OVF, an error was not recorded while VALID was set (W1C)
    * - 0x04C, 0x050
      - ERR_ADDR_LO, HI
      - RO
@@ -797,6 +797,12 @@ bits [9:0].
      - RO
      - 0
      - [15:0] syndrome, or opcode and phase, of the first error
+   * - 0x058
+     - ERR_LOST
+     - RW
+     - 0
+     - [31:0] saturating count of errors not recorded in ERR_FIRST, any
+       write clears it
    * - 0x060 + 4t
      - ERR_COUNT0 to 6
      - RW
@@ -830,6 +836,21 @@ one, and an event in the same cycle as the clearing write sets its bit
 again. o_irq is the OR of the ERR_STATUS bits whose ERR_IRQ_EN bit is set,
 registered, so it follows a change of either register one cycle later. The
 first error is kept until software clears ERR_FIRST.VALID.
+
+Every error event is counted in ERR_COUNT of its type, even where the unit
+that found it drops or delays its details. An event reaches ERR_STATUS,
+ERR_COUNT, ERR_FIRST and ERR_LOST two cycles after the unit reports it, and
+a write to one of these registers acts before the events of its cycle, so an
+event in the cycle of a clear is counted again. ERR_FIRST records the
+details of at most one event a cycle, the one from the lowest unit, and only
+while VALID is clear. Every other event adds one to ERR_LOST and, if VALID is
+set or being set, sets OVF. When a unit reports an event's details a cycle
+or more after its count, ERR_LOST counts the event at first and steps back
+when ERR_FIRST records it, and it never goes below zero. So, once no details
+are in flight, the ERR_COUNT registers add up to ERR_LOST plus the events
+that ERR_FIRST recorded, counted from the last clear of all of them. For
+example, three events in one cycle with VALID clear record the lowest unit's
+event, set OVF and add two to ERR_LOST.
 
 Writing MAINT_CMD with GO set while MAINT_BUSY is clear starts an operation.
 Without RANGE it flushes or invalidates the line in MAINT_ADDR. With RANGE

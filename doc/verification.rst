@@ -111,7 +111,8 @@ coverage closure needs every one hit at least once in the test list.
    * - I/O per-ID order
      - two writes and a read with one ID to one line, and with different IDs
    * - errors
-     - every err_type_e logged, ERR_FIRST overflow, counter saturation
+     - every err_type_e logged, ERR_FIRST overflow, counter saturation,
+       ERR_LOST with counts that come without details or before them
    * - reset
      - reset while each channel has a transfer in flight
 

@@ -282,6 +282,17 @@ package pvh_pkg;
     pool_e      pool;
   } trk_req_t;
 
+  // Request held in a source queue of pvh_req_in; the queue names the source
+  typedef struct packed {
+    req_op_e    op;
+    txn_t       txn;
+    line_addr_t addr;
+    qos_t       qos;
+    logic       granted;
+    amo_op_e    amo;
+    dword_idx_t dword;
+  } req_entry_t;
+
   // Internal request from the I/O port or the RAS engine
   typedef struct packed {
     trk_op_e    op;
@@ -507,6 +518,7 @@ package pvh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_LO = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_HI = 12'h050;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_LOST = 12'h058;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT0 = 12'h060;  // one word a type
   localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_MAINT_ADDR_LO = 12'h084;

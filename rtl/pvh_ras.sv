@@ -58,6 +58,8 @@ module pvh_ras
   localparam int unsigned UEQ_DEPTH = 8;
   localparam int unsigned OUT_W = 4;
   localparam int unsigned SRC_CNT_W = ERR_CNT_W + unsigned'($clog2(ERR_SRCS + 1));
+  localparam int unsigned TOTAL_W = ERR_CNT_W + unsigned'($clog2(ERR_SRCS * ERR_TYPES + 1));
+  localparam int unsigned TREE_N = 1 << $clog2(ERR_SRCS * ERR_TYPES);
   localparam logic [3:0] RESV_WB_RESET = 4'd2;
   localparam logic [3:0] RESV_C1_RESET = 4'd1;
   localparam logic [3:0] RESV_C2_RESET = 4'd1;
@@ -100,6 +102,7 @@ module pvh_ras
   line_addr_t err_addr_r;
   logic [15:0] err_info_r;
   logic [31:0] err_count_r[ERR_TYPES];
+  logic [31:0] err_lost_r;
   logic maint_op_r;
   logic maint_range_r;
   line_addr_t maint_addr_r;
@@ -176,6 +179,7 @@ module pvh_ras
       REG_ERR_ADDR_LO: rd_data = err_addr_r[31:0];
       REG_ERR_ADDR_HI: rd_data = 32'(err_addr_r[LINE_W-1:32]);
       REG_ERR_INFO: rd_data = 32'(err_info_r);
+      REG_ERR_LOST: rd_data = err_lost_r;
       REG_MAINT_CMD: rd_data = {maint_busy_r, 29'd0, maint_range_r, maint_op_r};
       REG_MAINT_ADDR_LO: rd_data = maint_addr_r[31:0];
       REG_MAINT_ADDR_HI: rd_data = 32'(maint_addr_r[LINE_W-1:32]);
@@ -345,42 +349,92 @@ module pvh_ras
 
   // ---------------------------------------------------------------------
   // Error log. Events from several units may arrive in one cycle; every
-  // one is counted and the lowest source index is the first.
+  // one is counted and the lowest source index is the first. The sums and
+  // the first pick are registered before they reach the log, so an event
+  // shows in the registers two cycles after its unit reports it.
   // ---------------------------------------------------------------------
-  logic [ERR_SRCS-1:0] evt_valid;
   logic [SRC_CNT_W-1:0] type_cnt[ERR_TYPES];
-  logic [ERR_TYPES-1:0] type_seen;
+  logic [TOTAL_W-1:0] total_cnt;
   err_evt_t first_evt;
-  logic evt_any;
-  logic evt_many;
+  logic [SRC_CNT_W-1:0] type_cnt_r[ERR_TYPES];
+  logic [TOTAL_W-1:0] total_r;
+  err_evt_t first_r;
+  logic [ERR_TYPES-1:0] type_seen;
   logic first_clear;
   logic ovf_clear;
   logic first_held;
+  logic first_take;
+  logic lost_clear;
+  logic unrecorded;
+
+  // Sum and pick. The sums are pairwise trees, so their depth grows with
+  // the log of the number of counts.
+  function automatic logic [TOTAL_W-1:0] tree_sum(logic [TREE_N-1:0][TOTAL_W-1:0] leaf);
+    logic [TREE_N-1:0][TOTAL_W-1:0] node;
+    node = leaf;
+    for (int unsigned step = 1; step < TREE_N; step = step * 2) begin
+      for (int unsigned i = 0; i + step < TREE_N; i = i + 2 * step) begin
+        node[i] = node[i] + node[i+step];
+      end
+    end
+    return node[0];
+  endfunction
 
   always_comb begin
+    logic [TREE_N-1:0][TOTAL_W-1:0] leaf_all;
+    logic [TREE_N-1:0][TOTAL_W-1:0] leaf_type;
+
     first_evt = '0;
     for (int s = ERR_SRCS - 1; s >= 0; s--) begin
-      evt_valid[s] = i_err[s].valid;
       if (i_err[s].valid) begin
         first_evt = i_err[s];
       end
     end
+
+    leaf_all = '0;
     for (int unsigned t = 0; t < ERR_TYPES; t++) begin
-      type_cnt[t] = '0;
+      leaf_type = '0;
       for (int unsigned s = 0; s < ERR_SRCS; s++) begin
-        type_cnt[t] = type_cnt[t] + SRC_CNT_W'(i_err_cnt[s][t]);
+        leaf_type[s] = TOTAL_W'(i_err_cnt[s][t]);
+        leaf_all[t*ERR_SRCS+s] = TOTAL_W'(i_err_cnt[s][t]);
       end
-      type_seen[t] = (type_cnt[t] != '0);
+      type_cnt[t] = SRC_CNT_W'(tree_sum(leaf_type));
+    end
+    total_cnt = tree_sum(leaf_all);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned t = 0; t < ERR_TYPES; t++) begin
+        type_cnt_r[t] <= '0;
+      end
+      total_r <= '0;
+      first_r <= '0;
+    end else begin
+      for (int unsigned t = 0; t < ERR_TYPES; t++) begin
+        type_cnt_r[t] <= type_cnt[t];
+      end
+      total_r <= total_cnt;
+      first_r <= first_evt;
     end
   end
 
-  assign evt_any = (evt_valid != '0);
-  assign evt_many = ((evt_valid & (evt_valid - 1'b1)) != '0);
+  always_comb begin
+    for (int unsigned t = 0; t < ERR_TYPES; t++) begin
+      type_seen[t] = (type_cnt_r[t] != '0);
+    end
+  end
+
+  // Status, first error and overflow
   assign first_clear = wr_at(i_paddr, REG_ERR_FIRST, apb_wr) && i_pwdata[FIRST_VALID];
   assign ovf_clear = wr_at(
       i_paddr, REG_ERR_FIRST, apb_wr
   ) && (i_pwdata[FIRST_VALID] || i_pwdata[FIRST_OVF]);
   assign first_held = err_first_valid_r && !first_clear;
+  assign first_take = first_r.valid && !first_held;
+
+  // More events counted than the one detail taken, if any
+  assign unrecorded = (total_r > TOTAL_W'(first_take));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,17 +452,17 @@ module pvh_ras
         err_status_r <= err_status_r | type_seen;
       end
 
-      if (evt_any && !first_held) begin
+      if (first_take) begin
         err_first_valid_r <= 1'b1;
-        err_first_ovf_r   <= evt_many;
-        err_first_kind_r  <= first_evt.kind;
-        err_addr_r        <= first_evt.addr;
-        err_info_r        <= first_evt.info;
+        err_first_ovf_r   <= unrecorded;
+        err_first_kind_r  <= first_r.kind;
+        err_addr_r        <= first_r.addr;
+        err_info_r        <= first_r.info;
       end else begin
         if (first_clear) begin
           err_first_valid_r <= 1'b0;
         end
-        if (evt_any) begin
+        if (first_held && unrecorded) begin
           err_first_ovf_r <= 1'b1;
         end else if (ovf_clear) begin
           err_first_ovf_r <= 1'b0;
@@ -421,17 +475,51 @@ module pvh_ras
 
   assign o_irq = irq_r;
 
-  // Saturating counters, cleared by any write
-  for (genvar t = 0; t < ERR_TYPES; t++) begin : g_count
-    logic [31:0] base;
-    logic [32:0] sum;
+  // Lost events: every counted event less the one ERR_FIRST takes. A detail
+  // may come a cycle after its count, so the count can step down, but never
+  // below zero. Both sums are formed ahead of the late clear and take.
+  logic [32:0] lost_sum;
+  logic [31:0] lost_keep[2];
+  logic [31:0] lost_new [2];
 
-    assign base = (cnt_sel && (cnt_idx == 3'(unsigned'(t))) && apb_wr) ? '0 : err_count_r[t];
-    assign sum  = {1'b0, base} + 33'(type_cnt[t]);
+  assign lost_clear = wr_at(i_paddr, REG_ERR_LOST, apb_wr);
+  assign lost_sum   = {1'b0, err_lost_r} + 33'(total_r);
+
+  always_comb begin
+    lost_keep[0] = lost_sum[32] ? '1 : lost_sum[31:0];
+    lost_keep[1] = lost_sum[32] ? '1 : (lost_sum[31:0] == '0) ? '0 : lost_sum[31:0] - 1'b1;
+    lost_new[0]  = 32'(total_r);
+    lost_new[1]  = (total_r == '0) ? '0 : 32'(total_r - 1'b1);
+    if (err_lost_r == '1) begin
+      lost_keep[0] = '1;
+      lost_keep[1] = '1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_lost_r <= '0;
+    end else if (lost_clear) begin
+      err_lost_r <= lost_new[first_take];
+    end else begin
+      err_lost_r <= lost_keep[first_take];
+    end
+  end
+
+  // Saturating counters, cleared by any write. The clear selects last so
+  // the APB decode stays off the adder.
+  for (genvar t = 0; t < ERR_TYPES; t++) begin : g_count
+    logic [32:0] sum;
+    logic clear;
+
+    assign sum   = {1'b0, err_count_r[t]} + 33'(type_cnt_r[t]);
+    assign clear = cnt_sel && (cnt_idx == 3'(unsigned'(t))) && apb_wr;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         err_count_r[t] <= '0;
+      end else if (clear) begin
+        err_count_r[t] <= 32'(type_cnt_r[t]);
       end else begin
         err_count_r[t] <= sum[32] ? '1 : sum[31:0];
       end
@@ -476,7 +564,9 @@ module pvh_ras
   logic  maint_at_end;
 
   assign maint_go = wr_at(i_paddr, REG_MAINT_CMD, apb_wr) && i_pwdata[MAINT_GO] && !maint_busy_r;
-  assign req_free = !req_valid_r || i_req_ready;
+  // The request register loads only when empty, which keeps the intake's
+  // ready off the recovery queue and the engine state.
+  assign req_free = !req_valid_r;
   assign load_rec = req_free && !ueq_empty;
   assign load_maint = req_free && ueq_empty && maint_issue_r;
   assign ueq_pop = load_rec;
@@ -583,9 +673,9 @@ module pvh_ras
   assign o_scrub_way   = scrub_way_r;
   assign o_scrub_word  = scrub_word_r;
 
-  // Decode bits and the event valid copy that are not needed
+  // Decode bits that are not needed
   logic unused_bits;
-  assign unused_bits = ^{cnt_off[APB_ADDR_W-1:5], cnt_off[1:0], first_evt.valid};
+  assign unused_bits = ^{cnt_off[APB_ADDR_W-1:5], cnt_off[1:0]};
 
   // ---------------------------------------------------------------------
   // Assertions

@@ -25,6 +25,7 @@
 #define PVH_REG_ERR_ADDR_LO   0x04Cu
 #define PVH_REG_ERR_ADDR_HI   0x050u
 #define PVH_REG_ERR_INFO      0x054u
+#define PVH_REG_ERR_LOST      0x058u
 #define PVH_REG_ERR_COUNT0    0x060u
 #define PVH_REG_ERR_COUNT(t)  (PVH_REG_ERR_COUNT0 + 4u * (unsigned)(t))
 #define PVH_REG_MAINT_CMD     0x080u
@@ -91,6 +92,9 @@
 /* ERR_ADDR_LO/HI hold the line address PA[47:6] */
 #define PVH_ERR_ADDR_HI_MASK 0x3FFu
 #define PVH_ERR_INFO_MASK    0xFFFFu
+
+/* ERR_LOST, events not recorded in ERR_FIRST; saturates, any write clears it */
+#define PVH_ERR_LOST_MAX 0xFFFFFFFFu
 
 /* MAINT_CMD */
 #define PVH_MAINT_OP_FLUSH 0u

@@ -24,6 +24,7 @@ static const unsigned hdr_table[] = {
     PVH_REG_ERR_ADDR_LO,
     PVH_REG_ERR_ADDR_HI,
     PVH_REG_ERR_INFO,
+    PVH_REG_ERR_LOST,
     PVH_REG_ERR_COUNT0,
     PVH_REG_MAINT_CMD,
     PVH_REG_MAINT_ADDR_LO,
@@ -56,6 +57,7 @@ static const unsigned hdr_table[] = {
     PVH_STATUS_SWEEP_DONE,
     PVH_STATUS_ENABLED,
     PVH_STATUS_MAINT_BUSY,
+    PVH_ERR_LOST_MAX,
 };
 
 #ifdef __cplusplus

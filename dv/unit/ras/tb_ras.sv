@@ -1,6 +1,6 @@
 // Register block bench: an APB master, a register model, random error
-// events from every source, a request-intake model for maintenance and
-// recovery, a scrub target and a sweep model.
+// events and counts from every source, a request-intake model for
+// maintenance and recovery, a scrub target and a sweep model.
 `timescale 1ns / 1ps
 
 module tb_ras
@@ -15,12 +15,6 @@ module tb_ras
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
-
-  always_comb begin
-    for (int s = 0; s < ERR_SRCS; s++) begin
-      err_cnt_in[s] = err_count_one(err_in[s].valid, err_in[s].kind);
-    end
-  end
 
   logic psel;
   logic penable;
@@ -116,6 +110,7 @@ module tb_ras
     logic [41:0]     err_addr;
     logic [15:0]     err_info;
     longint unsigned count[7];
+    longint          lost;
     bit              maint_op;
     bit              maint_range;
     logic [41:0]     maint_addr;
@@ -179,6 +174,7 @@ module tb_ras
       12'h04C: v = m.err_addr[31:0];
       12'h050: v = 32'(m.err_addr[41:32]);
       12'h054: v = 32'(m.err_info);
+      12'h058: v = (m.lost > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(m.lost);
       12'h080: begin
         v = {busy, 29'd0, m.maint_range, m.maint_op};
         if (!busy_known) mask[31] = 1'b0;
@@ -289,6 +285,20 @@ module tb_ras
   bit irq_expect = 1'b0;
   bit irq_seen = 1'b0;
 
+  // Counts without details, details a cycle after their count, floods
+  int cnt_only_pct = 0;
+  int late_pct = 0;
+  int flood_pct = 0;
+  err_evt_t late_evt[ERR_SRCS];
+  err_evt_t evt_prev[ERR_SRCS];
+  err_cnt_t cnt_prev[ERR_SRCS];
+  int n_cnt_only = 0;
+  int n_late = 0;
+  int n_flood = 0;
+  int n_lost_down = 0;
+  longint lost_peak = 0;
+  int n_reg_writes[64];
+
   task automatic drive();
     // APB
     if (apb_state == 1) begin
@@ -307,13 +317,34 @@ module tb_ras
       end
     end
 
-    // Error events, several sources in one cycle
+    // Error events, several sources in one cycle. A source counts every
+    // event; its detail may come with the count, a cycle later or never.
     for (int s = 0; s < ERR_SRCS; s++) begin
-      err_in[s] = '0;
-      err_in[s].valid = rst_n && ($urandom_range(0, 99) < err_pct);
-      err_in[s].kind = err_type_e'($urandom_range(0, ERR_TYPES - 1));
-      err_in[s].addr = {$urandom, $urandom};
-      err_in[s].info = 16'($urandom);
+      err_evt_t e;
+      e = '0;
+      e.valid = rst_n && ($urandom_range(0, 99) < err_pct);
+      e.kind = err_type_e'($urandom_range(0, ERR_TYPES - 1));
+      e.addr = {$urandom, $urandom};
+      e.info = 16'($urandom);
+      err_cnt_in[s] = err_count_one(e.valid, e.kind);
+      err_in[s] = e;
+      if (late_evt[s].valid) begin
+        err_in[s]   = late_evt[s];
+        late_evt[s] = '0;
+        n_late++;
+      end else if (e.valid && $urandom_range(0, 99) < late_pct) begin
+        late_evt[s] = e;
+        err_in[s]   = '0;
+      end
+      if (rst_n && $urandom_range(0, 99) < cnt_only_pct) begin
+        int t = $urandom_range(0, ERR_TYPES - 1);
+        err_cnt_in[s][t] = err_cnt_in[s][t] + ERR_CNT_W'($urandom_range(1, 14));
+        n_cnt_only++;
+      end
+      if (rst_n && $urandom_range(0, 999) < flood_pct) begin
+        err_cnt_in[s] = '1;
+        n_flood++;
+      end
     end
 
     // Request intake with the RAS cap of two, completions later
@@ -381,9 +412,10 @@ module tb_ras
     apb_wr_now = (apb_state == 2) && pready && apb_cur.wr;
     if (apb_state == 2 && pready) apb_state = 0;
 
-    // Events of this cycle: status, first error, counters
+    // Events of the cycle before: status, first error, lost count and
+    // counters, with this cycle's register write acting first
     for (int s = 0; s < ERR_SRCS; s++) begin
-      v[s] = err_in[s].valid;
+      v[s] = evt_prev[s].valid;
       if (v[s] && first < 0) first = s;
     end
     begin
@@ -393,34 +425,53 @@ module tb_ras
       bit first_clear = apb_wr && a == 12'h048 && d[8];
       bit ovf_clear = apb_wr && a == 12'h048 && (d[8] || d[9]);
       bit held = m.first_valid && !first_clear;
+      bit take = (first >= 0) && !held;
       logic [6:0] seen = '0;
+      int total = 0;
 
       for (int s = 0; s < ERR_SRCS; s++) begin
-        if (v[s]) seen[err_in[s].kind] = 1'b1;
+        for (int t = 0; t < 7; t++) begin
+          total += int'(cnt_prev[s][t]);
+          if (cnt_prev[s][t] != 0) seen[t] = 1'b1;
+        end
       end
-      n_events += $countones(v);
+      n_events += total;
       if ($countones(v) > 1) n_multi++;
 
       if (apb_wr && a == 12'h040) m.status = (m.status & ~d[6:0]) | seen;
       else m.status |= seen;
 
-      if (first >= 0 && !held) begin
+      if (take) begin
         m.first_valid = 1'b1;
-        m.first_ovf = ($countones(v) > 1);
-        m.first_kind = err_in[first].kind;
-        m.err_addr = err_in[first].addr;
-        m.err_info = err_in[first].info;
+        m.first_ovf = (total > 1);
+        m.first_kind = evt_prev[first].kind;
+        m.err_addr = evt_prev[first].addr;
+        m.err_info = evt_prev[first].info;
       end else begin
         if (first_clear) m.first_valid = 1'b0;
-        if (first >= 0) m.first_ovf = 1'b1;
+        if (held && total > 0) m.first_ovf = 1'b1;
         else if (ovf_clear) m.first_ovf = 1'b0;
       end
+
+      if (apb_wr && a == 12'h058) begin
+        m.lost = total - int'(take);
+        if (m.lost < 0) m.lost = 0;
+      end else if (m.lost < 64'hFFFF_FFFF) begin
+        if (take && total == 0 && m.lost > 0) n_lost_down++;
+        m.lost = m.lost + total - int'(take);
+        if (m.lost < 0) m.lost = 0;
+      end
+      if (m.lost > lost_peak) lost_peak = m.lost;
 
       for (int t = 0; t < 7; t++) begin
         if (apb_wr && a == 12'(12'h060 + 4 * t)) m.count[t] = 0;
         for (int s = 0; s < ERR_SRCS; s++) begin
-          if (v[s] && err_in[s].kind == err_type_e'(t)) m.count[t]++;
+          m.count[t] += cnt_prev[s][t];
         end
+      end
+      for (int s = 0; s < ERR_SRCS; s++) begin
+        evt_prev[s] = err_in[s];
+        cnt_prev[s] = err_cnt_in[s];
       end
 
       if (apb_wr) begin
@@ -576,6 +627,11 @@ module tb_ras
       cycle++;
     end
     model_reset();
+    for (int s = 0; s < ERR_SRCS; s++) begin
+      evt_prev[s] = '0;
+      cnt_prev[s] = '0;
+      late_evt[s] = '0;
+    end
     maint_left.delete();
     maint_active = 1'b0;
     maint_out = 0;
@@ -658,6 +714,7 @@ module tb_ras
           REG_ERR_ADDR_LO,
           REG_ERR_ADDR_HI,
           REG_ERR_INFO,
+          REG_ERR_LOST,
           REG_ERR_COUNT0,
           REG_MAINT_CMD,
           REG_MAINT_ADDR_LO,
@@ -689,7 +746,8 @@ module tb_ras
           1 << 0,
           1 << 1,
           1 << 2,
-          1 << 3
+          1 << 3,
+          32'hFFFF_FFFF
       };
       if (hdr_count() != pkg.size()) fail("header table length");
       foreach (pkg[i]) begin
@@ -705,17 +763,57 @@ module tb_ras
     apb_read(12'h3FC, d);
     apb_read(12'h006, d);
 
-    // Configuration writes with error events arriving from every source
+    // Every offset written in a fresh order each round and read back, with
+    // error events arriving from every source. CTRL and MAINT_CMD start
+    // engines and are written in their own sections below.
     err_pct = 5;
+    for (int round = 0; round < 6; round++) begin
+      logic [11:0] order[$];
+      for (int a = 0; a < 12'h0A0; a += 4) begin
+        if (a != 12'h004 && a != 12'h080) order.push_back(12'(a));
+      end
+      order.shuffle();
+      foreach (order[i]) begin
+        apb_write(order[i], $urandom);
+        apb_read(order[i], d);
+        n_reg_writes[order[i][7:2]]++;
+      end
+      read_all();
+    end
+
+    // Random accesses, mapped or not
     for (int i = 0; i < 300; i++) begin
-      logic [11:0] a = 12'($urandom_range(0, 12'h0A0 / 4)) * 4;
+      logic [11:0] a;
+      a = 12'($urandom_range(0, 12'h0A0 / 4)) * 4;
       if ($urandom_range(0, 9) == 0) a = 12'($urandom_range(0, 12'hFFF));
       if (a == 12'h004 || a == 12'h080) a = 12'h040;
-      if ($urandom_range(0, 1) == 0) apb_write(a, $urandom);
-      else apb_read(a, d);
+      if ($urandom_range(0, 1) == 0) begin
+        apb_write(a, $urandom);
+        if (a < 12'h0A0 && a[1:0] == 0) n_reg_writes[a[7:2]]++;
+      end else begin
+        apb_read(a, d);
+      end
       if ($urandom_range(0, 4) == 0) apb_write(12'h048, 32'($urandom_range(0, 3)) << 8);
       if ($urandom_range(0, 6) == 0) apb_write(12'h044, $urandom);
     end
+
+    // Counts without details, late details and floods, with the lost
+    // count read and cleared now and then
+    err_pct = 3;
+    cnt_only_pct = 3;
+    late_pct = 80;
+    flood_pct = 5;
+    for (int i = 0; i < 150; i++) begin
+      apb_read(12'h058, d);
+      apb_read(12'h048, d);
+      apb_read(12'h060 + 12'($urandom_range(0, 6) * 4), d);
+      if ($urandom_range(0, 1) == 0) apb_write(12'h048, 32'h100);
+      if ($urandom_range(0, 5) == 0) apb_write(12'h058, $urandom);
+      if ($urandom_range(0, 9) == 0) run($urandom_range(1, 5));
+    end
+    cnt_only_pct = 0;
+    late_pct = 0;
+    flood_pct = 0;
     err_pct = 30;
     for (int i = 0; i < 100; i++) begin
       apb_read(12'h060 + 12'($urandom_range(0, 6) * 4), d);
@@ -815,9 +913,19 @@ module tb_ras
              n_slverr, n_events, n_multi, n_scrub);
     $display("maintenance ops %0d, recoveries %0d, scrub gap %0d..%0d", n_maint, n_recover,
              scrub_min_gap, scrub_max_gap);
+    $display(
+        "counts without detail %0d, late details %0d, floods %0d, lost steps down %0d, peak %0d",
+        n_cnt_only, n_late, n_flood, n_lost_down, lost_peak);
     if (n_maint < 100 || n_recover < 20 || n_scrub < 500 || n_multi < 50 || n_slverr < 10 ||
-        !irq_seen || scrub_min_gap != 2)
+        !irq_seen || scrub_min_gap != 2 || n_cnt_only < 50 || n_late < 20 || n_flood < 2 ||
+        n_lost_down < 5 || lost_peak < 200)
       fail("coverage of the run too thin");
+    // Every register but CTRL and MAINT_CMD written with random data at
+    // least five times; those two are written in their own sections
+    for (int a = 0; a < 12'h0A0; a += 4) begin
+      if (a != 12'h004 && a != 12'h080 && n_reg_writes[a/4] < 5)
+        fail($sformatf("offset %03h written %0d times", a, n_reg_writes[a/4]));
+    end
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL errors=%0d", errors);
     $finish;
