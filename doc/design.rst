@@ -42,8 +42,9 @@ Units
    * - pvh_req_in
      - Per-source request queues, inbound credits, tracker allocation,
        RETRY and CRD_GRANT, reservations and caps
-     - 16 queues of 4, retry counts per source and class, age-ordered wait
-       queues, reservation counters
+     - 16 queues of 4 and the inbound credits (pvh_req_in_src), reservation
+       counters (pvh_req_in_pool), retry counts per source and class and
+       age-ordered wait queues (pvh_req_in_wait)
    * - pvh_tt
      - 64 trackers: allocation, line CAM, wait chains, needs and sticky
        events, pass scheduling, reply checking, timeouts

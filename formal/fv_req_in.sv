@@ -430,36 +430,36 @@ module fv_req_in
 
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
-      dut_q_cnt[s] = u_req_in.q_cnt_r[s];
-      dut_q_rd[s] = u_req_in.q_rd_r[s];
-      dut_q_wr[s] = u_req_in.q_wr_r[s];
-      dut_req_held[s] = u_req_in.req_held_r[s];
-      dut_req_owed[s] = u_req_in.req_owed_r[s];
-      dut_req_crd[s] = u_req_in.req_crd_r[s];
+      dut_q_cnt[s] = u_req_in.u_src.q_cnt_r[s];
+      dut_q_rd[s] = u_req_in.u_src.q_rd_r[s];
+      dut_q_wr[s] = u_req_in.u_src.q_wr_r[s];
+      dut_req_held[s] = u_req_in.u_src.req_held_r[s];
+      dut_req_owed[s] = u_req_in.u_src.req_owed_r[s];
+      dut_req_crd[s] = u_req_in.u_src.req_crd_r[s];
       retry_lag[s] = pop_retry[s];
       for (int unsigned i = 0; i < Q_DEPTH; i++) begin
         shadow_t mine;
         logic [1:0] at;
-        at = u_req_in.q_rd_r[s] + 2'(i);
+        at = u_req_in.u_src.q_rd_r[s] + 2'(i);
         mine = sq_r[s][sq_rd_r[s]+2'(pop_retry[s])+2'(i)];
-        q_match[s][i] = (3'(i) >= u_req_in.q_cnt_r[s]) ||
-            ((u_req_in.q_mem_r[s][at].op == mine.op) &&
-             (u_req_in.q_mem_r[s][at].granted == mine.granted) &&
-             (qos_class(u_req_in.q_mem_r[s][at].qos) == mine.cls) &&
-            (u_req_in.q_mem_r[s][at].txn == mine.txn) &&
-            (u_req_in.q_mem_r[s][at].addr[1:0] == mine.addr));
+        q_match[s][i] = (3'(i) >= u_req_in.u_src.q_cnt_r[s]) ||
+            ((u_req_in.u_src.q_mem_r[s][at].op == mine.op) &&
+             (u_req_in.u_src.q_mem_r[s][at].granted == mine.granted) &&
+             (qos_class(u_req_in.u_src.q_mem_r[s][at].qos) == mine.cls) &&
+            (u_req_in.u_src.q_mem_r[s][at].txn == mine.txn) &&
+            (u_req_in.u_src.q_mem_r[s][at].addr[1:0] == mine.addr));
       end
     end
     for (int unsigned p = 0; p < POOLS; p++) begin
-      dut_used[p] = u_req_in.used_r[p];
+      dut_used[p] = u_req_in.u_pool.used_r[p];
     end
     for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-      dut_pend[c] = u_req_in.pend_r[c];
+      dut_pend[c] = u_req_in.u_pool.pend_r[c];
     end
-    dut_pend_amo = u_req_in.pend_amo_r;
-    dut_amo_used = u_req_in.amo_used_r;
-    dut_free = u_req_in.free_r;
-    dut_room_ok = (u_req_in.room_base >= 0);
+    dut_pend_amo = u_req_in.u_pool.pend_amo_r;
+    dut_amo_used = u_req_in.u_pool.amo_used_r;
+    dut_free = u_req_in.u_pool.free_r;
+    dut_room_ok = (u_req_in.u_pool.room_base >= 0);
     dut_claimed = SUM_W'(dut_free) + SUM_W'(dut_pend_amo) + SUM_W'(dut_pend[0]) +
         SUM_W'(dut_pend[1]) + SUM_W'(dut_pend[2]);
     for (int unsigned p = 0; p < POOLS; p++) begin
@@ -524,11 +524,11 @@ module fv_req_in
       credit_ok = (4'(dut_req_held[s]) == agent_req_r[s]) &&
           ((4'(dut_req_held[s]) + 4'(dut_req_owed[s]) + 4'(dut_req_crd[s]) + 4'(dut_q_cnt[s])) ==
            4'(REQ_CREDITS)) &&
-          (4'(u_req_in.rsp_held_r[s]) == agent_rsp_r[s]) &&
-          ((4'(u_req_in.rsp_held_r[s]) + 4'(u_req_in.rsp_owed_r[s]) + 4'(u_req_in.rsp_crd_r[s])) ==
+          (4'(u_req_in.u_src.rsp_held_r[s]) == agent_rsp_r[s]) &&
+          ((4'(u_req_in.u_src.rsp_held_r[s]) + 4'(u_req_in.u_src.rsp_owed_r[s]) + 4'(u_req_in.u_src.rsp_crd_r[s])) ==
            4'(RSP_IN_CREDITS)) &&
-          (4'(u_req_in.dat_held_r[s]) == agent_dat_r[s]) &&
-          ((4'(u_req_in.dat_held_r[s]) + 4'(u_req_in.dat_owed_r[s]) + 4'(u_req_in.dat_crd_r[s])) ==
+          (4'(u_req_in.u_src.dat_held_r[s]) == agent_dat_r[s]) &&
+          ((4'(u_req_in.u_src.dat_held_r[s]) + 4'(u_req_in.u_src.dat_owed_r[s]) + 4'(u_req_in.u_src.dat_crd_r[s])) ==
            4'(DAT_IN_CREDITS));
     end
 
@@ -604,17 +604,17 @@ module fv_req_in
         logic kind;
         to_a = rsp.dst == agent_t'(a);
         kind = (q == QOS_CLASSES) ? rsp.amo : (!rsp.amo && (rsp.qos == 2'(q)));
-        dut_retry[q][a] = (q == QOS_CLASSES) ? u_req_in.amo_retry_r[a] : u_req_in.retry_r[a][q];
+        dut_retry[q][a] = (q == QOS_CLASSES) ? u_req_in.u_wait.amo_retry_r[a] : u_req_in.u_wait.retry_r[a][q];
         model_retry[q][a] = 9'((q == QOS_CLASSES) ? amo_owed_r[a] : owed_r[a][q]) +
             9'(retry_new && to_a && kind) - 9'(grant_new && to_a && kind);
         owed_count = owed_count + 2'(dut_retry[q][a] != '0);
       end
-      wq_ok[q] = (2'(u_req_in.wq_cnt_r[q]) == owed_count) &&
-          (u_req_in.wq_wr_r[q] == (u_req_in.wq_rd_r[q] + 1'(u_req_in.wq_cnt_r[q]))) &&
-          ((u_req_in.wq_cnt_r[q] == '0) ||
-           (dut_retry[q][u_req_in.wq_mem_r[q][u_req_in.wq_rd_r[q]].src] != '0)) &&
-          ((u_req_in.wq_cnt_r[q] != 2'd2) ||
-           (u_req_in.wq_mem_r[q][0].src != u_req_in.wq_mem_r[q][1].src));
+      wq_ok[q] = (2'(u_req_in.u_wait.wq_cnt_r[q]) == owed_count) &&
+          (u_req_in.u_wait.wq_wr_r[q] == (u_req_in.u_wait.wq_rd_r[q] + 1'(u_req_in.u_wait.wq_cnt_r[q]))) &&
+          ((u_req_in.u_wait.wq_cnt_r[q] == '0) ||
+           (dut_retry[q][u_req_in.u_wait.wq_mem_r[q][u_req_in.u_wait.wq_rd_r[q]].src] != '0)) &&
+          ((u_req_in.u_wait.wq_cnt_r[q] != 2'd2) ||
+           (u_req_in.u_wait.wq_mem_r[q][0].src != u_req_in.u_wait.wq_mem_r[q][1].src));
     end
   end
 

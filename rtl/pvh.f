@@ -6,6 +6,9 @@ rtl/common/pvh_fifo.sv
 rtl/common/pvh_arb_rr.sv
 rtl/ram/pvh_ram_sp.sv
 rtl/ram/pvh_ram_1r1w.sv
+rtl/pvh_req_in_src.sv
+rtl/pvh_req_in_pool.sv
+rtl/pvh_req_in_wait.sv
 rtl/pvh_req_in.sv
 rtl/pvh_tt.sv
 rtl/pvh_dcache_tags.sv

@@ -154,6 +154,7 @@ module tb_req_in;
     bit rsp_ready;
     rsp_msg_t rsp;
     err_evt_t err;
+    err_cnt_t err_cnt;
   } rec_t;
 
   rec_t cur;
@@ -182,6 +183,7 @@ module tb_req_in;
   bit m_en = 0;
   int exp_err = 0;
   int obs_err = 0;
+  int obs_err_cnt = 0;
 
   // Coverage
   int n_alloc = 0;
@@ -319,6 +321,10 @@ module tb_req_in;
       if (r.err.kind != ERR_PROTOCOL) begin
         fail("error event of a kind other than protocol");
       end
+    end
+    for (int k = 0; k < ERR_TYPES; k++) begin
+      if (k == int'(ERR_PROTOCOL)) obs_err_cnt += int'(r.err_cnt[k]);
+      else if (r.err_cnt[k] != '0) fail("error count of a kind other than protocol");
     end
 
     if (!r.rst_n) begin
@@ -1040,6 +1046,7 @@ module tb_req_in;
     r.rsp_ready = rsp_ready;
     r.rsp = rsp;
     r.err = err;
+    r.err_cnt = err_cnt;
     return r;
   endfunction
 
@@ -1178,6 +1185,9 @@ module tb_req_in;
       end
     end
     if (obs_err != exp_err) fail($sformatf("errors logged %0d, expected %0d", obs_err, exp_err));
+    if (obs_err_cnt != exp_err) begin
+      fail($sformatf("errors counted %0d, expected %0d", obs_err_cnt, exp_err));
+    end
 
     // The run must have reached the cases it is meant to check
     if (n_retry == 0 || n_retry_amo == 0 || n_grant[0] == 0 || n_grant[2] == 0 ||

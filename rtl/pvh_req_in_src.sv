@@ -1,0 +1,214 @@
+// Inbound credits and source queues of the request intake. Each agent holds
+// credits for REQ, RSP in and DATA in, returned one pulse a cycle a source,
+// and its requests wait in a queue of REQ_CREDITS entries until the intake
+// takes the head. A transfer from a source with no credit is refused here
+// and reported to the parent as an error.
+module pvh_req_in_src
+  import pvh_pkg::*;
+#(
+    parameter int unsigned AGENTS = FULL_AGENTS,
+    parameter int unsigned SRC_W  = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_en,
+
+    // Inbound transfers
+    input  logic     i_req_fire,
+    input  req_msg_t i_req,
+    output logic     o_req_ok,
+    input  logic     i_rsp_fire,
+    input  agent_t   i_rsp_src,
+    output logic     o_rsp_ok,
+    input  logic     i_dat_fire,
+    input  agent_t   i_dat_src,
+    output logic     o_dat_ok,
+
+    // Credit pulses
+    output logic [AGENTS-1:0] o_req_crd,
+    output logic [AGENTS-1:0] o_rsp_crd,
+    output logic [AGENTS-1:0] o_dat_crd,
+
+    // Queue heads
+    input  logic       [AGENTS-1:0] i_pop,
+    output logic       [AGENTS-1:0] o_head_valid,
+    output req_entry_t [AGENTS-1:0] o_head
+);
+
+  localparam int unsigned Q_DEPTH = REQ_CREDITS;
+  localparam int unsigned QPTR_W = $clog2(Q_DEPTH);
+  localparam int unsigned QCNT_W = $clog2(Q_DEPTH + 1);
+  localparam int unsigned CRD_W = 3;
+
+  typedef logic [SRC_W-1:0] src_t;
+
+  // ---------------------------------------------------------------------
+  // Sources: range check and index
+  // ---------------------------------------------------------------------
+  logic req_src_ok;
+  logic rsp_src_ok;
+  logic dat_src_ok;
+  src_t req_src;
+  src_t rsp_src;
+  src_t dat_src;
+
+  assign req_src = i_req.src[SRC_W-1:0];
+  assign rsp_src = i_rsp_src[SRC_W-1:0];
+  assign dat_src = i_dat_src[SRC_W-1:0];
+
+  if (AGENTS < AGENTS_MAX) begin : g_src_range
+    assign req_src_ok = (i_req.src < agent_t'(AGENTS));
+    assign rsp_src_ok = (i_rsp_src < agent_t'(AGENTS));
+    assign dat_src_ok = (i_dat_src < agent_t'(AGENTS));
+  end else begin : g_src_full
+    assign req_src_ok = 1'b1;
+    assign rsp_src_ok = 1'b1;
+    assign dat_src_ok = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // Inbound credits. A source holds held_r credits; owed_r are returned
+  // credits not yet pulsed, one per cycle a source.
+  // ---------------------------------------------------------------------
+  logic [ CRD_W-1:0] req_held_r[AGENTS];
+  logic [ CRD_W-1:0] req_owed_r[AGENTS];
+  logic [AGENTS-1:0] req_crd_r;
+  logic [ CRD_W-1:0] rsp_held_r[AGENTS];
+  logic [ CRD_W-1:0] rsp_owed_r[AGENTS];
+  logic [AGENTS-1:0] rsp_crd_r;
+  logic [ CRD_W-1:0] dat_held_r[AGENTS];
+  logic [ CRD_W-1:0] dat_owed_r[AGENTS];
+  logic [AGENTS-1:0] dat_crd_r;
+
+  logic [AGENTS-1:0] req_take;
+  logic [AGENTS-1:0] req_ret;
+  logic [AGENTS-1:0] rsp_take;
+  logic [AGENTS-1:0] dat_take;
+
+  assign o_req_ok = req_src_ok && (req_held_r[req_src] != '0);
+  assign o_rsp_ok = rsp_src_ok && (rsp_held_r[rsp_src] != '0);
+  assign o_dat_ok = dat_src_ok && (dat_held_r[dat_src] != '0);
+
+  always_comb begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      req_take[s] = i_req_fire && o_req_ok && (req_src == src_t'(s));
+      rsp_take[s] = i_rsp_fire && o_rsp_ok && (rsp_src == src_t'(s));
+      dat_take[s] = i_dat_fire && o_dat_ok && (dat_src == src_t'(s));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        req_held_r[s] <= '0;
+        req_owed_r[s] <= CRD_W'(REQ_CREDITS);
+        rsp_held_r[s] <= '0;
+        rsp_owed_r[s] <= CRD_W'(RSP_IN_CREDITS);
+        dat_held_r[s] <= '0;
+        dat_owed_r[s] <= CRD_W'(DAT_IN_CREDITS);
+      end
+      req_crd_r <= '0;
+      rsp_crd_r <= '0;
+      dat_crd_r <= '0;
+    end else begin
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        // A credit counts as held from the cycle its pulse is driven
+        req_held_r[s] <= req_held_r[s] + CRD_W'(req_crd_r[s]) - CRD_W'(req_take[s]);
+        rsp_held_r[s] <= rsp_held_r[s] + CRD_W'(rsp_crd_r[s]) - CRD_W'(rsp_take[s]);
+        dat_held_r[s] <= dat_held_r[s] + CRD_W'(dat_crd_r[s]) - CRD_W'(dat_take[s]);
+        req_crd_r[s] <= i_en && ((req_owed_r[s] != '0) || req_ret[s]);
+        rsp_crd_r[s] <= i_en && ((rsp_owed_r[s] != '0) || rsp_take[s]);
+        dat_crd_r[s] <= i_en && ((dat_owed_r[s] != '0) || dat_take[s]);
+        req_owed_r[s] <= req_owed_r[s] + CRD_W'(req_ret[s])
+            - CRD_W'(i_en && ((req_owed_r[s] != '0) || req_ret[s]));
+        rsp_owed_r[s] <= rsp_owed_r[s] + CRD_W'(rsp_take[s])
+            - CRD_W'(i_en && ((rsp_owed_r[s] != '0) || rsp_take[s]));
+        dat_owed_r[s] <= dat_owed_r[s] + CRD_W'(dat_take[s])
+            - CRD_W'(i_en && ((dat_owed_r[s] != '0) || dat_take[s]));
+      end
+    end
+  end
+
+  assign o_req_crd = req_crd_r;
+  assign o_rsp_crd = rsp_crd_r;
+  assign o_dat_crd = dat_crd_r;
+
+  // ---------------------------------------------------------------------
+  // Source queues
+  // ---------------------------------------------------------------------
+  req_entry_t q_mem_r[AGENTS][Q_DEPTH];
+  logic [QPTR_W-1:0] q_rd_r[AGENTS];
+  logic [QPTR_W-1:0] q_wr_r[AGENTS];
+  logic [QCNT_W-1:0] q_cnt_r[AGENTS];
+  req_entry_t q_in;
+
+  assign q_in = '{
+          op: i_req.op,
+          txn: i_req.txn,
+          addr: i_req.addr,
+          qos: i_req.qos,
+          granted: i_req.granted,
+          amo: i_req.amo,
+          dword: i_req.dword
+      };
+
+  always_comb begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      o_head[s] = q_mem_r[s][q_rd_r[s]];
+      o_head_valid[s] = (q_cnt_r[s] != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        q_rd_r[s]  <= '0;
+        q_wr_r[s]  <= '0;
+        q_cnt_r[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        if (req_take[s]) begin
+          q_wr_r[s] <= q_wr_r[s] + 1'b1;
+        end
+        if (i_pop[s]) begin
+          q_rd_r[s] <= q_rd_r[s] + 1'b1;
+        end
+        q_cnt_r[s] <= q_cnt_r[s] + QCNT_W'(req_take[s]) - QCNT_W'(i_pop[s]);
+      end
+    end
+  end
+
+  // Queue storage holds no control state
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      if (req_take[s]) begin
+        q_mem_r[s][q_wr_r[s]] <= q_in;
+      end
+    end
+  end
+
+  // A REQ credit comes back when its request leaves the queue
+  assign req_ret = i_pop;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < AGENTS; s++) begin : g_src_asserts
+    a_req_credit_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        4'(req_held_r[s]) + 4'(req_owed_r[s]) + 4'(req_crd_r[s]) + 4'(q_cnt_r[s])
+        == 4'(REQ_CREDITS));
+    a_rsp_credit_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        4'(rsp_held_r[s]) + 4'(rsp_owed_r[s]) + 4'(rsp_crd_r[s]) == 4'(RSP_IN_CREDITS));
+    a_dat_credit_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        4'(dat_held_r[s]) + 4'(dat_owed_r[s]) + 4'(dat_crd_r[s]) == 4'(DAT_IN_CREDITS));
+    a_pop_nonempty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[s] |-> q_cnt_r[s] != '0);
+  end
+`endif
+
+endmodule

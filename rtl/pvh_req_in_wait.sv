@@ -1,0 +1,269 @@
+// Retry counts, wait queues and the grant choice of the request intake.
+// Each class and atomics have a queue of sources in the order they were
+// first retried; a (source, class) sits in its queue once while it has
+// retries and goes to the back after a grant if it still has some. The grant
+// goes to the oldest head past the age limit, else to the highest class
+// whose pool has room, atomics last.
+module pvh_req_in_wait
+  import pvh_pkg::*;
+#(
+    parameter int unsigned AGENTS = FULL_AGENTS,
+    parameter int unsigned SRC_W  = 4,
+    parameter int unsigned WQ_N   = 4
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [15:0] i_age_limit,
+
+    // Room of each queue's pool
+    input logic [WQ_N-1:0] i_room,
+
+    // RETRY sent this cycle
+    input logic             i_retry,
+    input logic             i_retry_amo,
+    input logic [SRC_W-1:0] i_retry_src,
+    input logic [      1:0] i_retry_cls,
+
+    // Grant choice, and the grant taken
+    output logic [ WQ_N-1:0] o_gsel,
+    output logic             o_grant_cand,
+    output logic [SRC_W-1:0] o_grant_src,
+    output logic [      1:0] o_grant_cls,
+    input  logic             i_grant_now
+);
+
+  localparam int unsigned RETRY_W = TXN_W + 1;
+  localparam int unsigned AGE_W = 16;
+  localparam int unsigned WQ_AMO = WQ_N - 1;
+  localparam int unsigned WCNT_W = $clog2(AGENTS + 1);
+
+  typedef logic [SRC_W-1:0] src_t;
+  typedef logic [AGE_W-1:0] age_t;
+
+  typedef struct packed {
+    src_t src;
+    age_t stamp;
+  } waiter_t;
+
+  function automatic src_t next_wptr(src_t ptr);
+    return (ptr == src_t'(AGENTS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  logic [RETRY_W-1:0] retry_r[AGENTS][QOS_CLASSES];
+  logic [RETRY_W-1:0] amo_retry_r[AGENTS];
+  waiter_t wq_mem_r[WQ_N][AGENTS];
+  src_t wq_rd_r[WQ_N];
+  src_t wq_wr_r[WQ_N];
+  logic [WCNT_W-1:0] wq_cnt_r[WQ_N];
+  age_t wq_age_r[WQ_N];
+  age_t now_r;
+
+  logic [WQ_N-1:0] wq_nz;
+  logic [WQ_N-1:0] wq_old;
+  src_t wq_head[WQ_N];
+  logic [WQ_N-1:0] wq_push;
+  logic [WQ_N-1:0] wq_pop;
+  src_t wq_push_src;
+
+  always_comb begin
+    for (int unsigned q = 0; q < WQ_N; q++) begin
+      wq_nz[q]   = (wq_cnt_r[q] != '0);
+      wq_old[q]  = wq_nz[q] && (wq_age_r[q] >= i_age_limit);
+      wq_head[q] = wq_mem_r[q][wq_rd_r[q]].src;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Grant choice
+  // ---------------------------------------------------------------------
+  logic [WQ_N-1:0] gcand;
+  logic [WQ_N-1:0] gold;
+  logic [WQ_N-1:0] gsel;
+  logic [1:0] rank[WQ_N];
+
+  always_comb begin
+    gcand = wq_nz & i_room;
+    gold = gcand & wq_old;
+    rank[0] = 2'd1;
+    rank[1] = 2'd2;
+    rank[2] = 2'd3;
+    rank[WQ_AMO] = 2'd0;
+    gsel = '0;
+    if (gold != '0) begin
+      for (int unsigned q = 0; q < WQ_N; q++) begin
+        gsel[q] = gold[q];
+        for (int unsigned r = 0; r < WQ_N; r++) begin
+          if (r != q && gold[r] && ((wq_age_r[r] > wq_age_r[q]) ||
+              ((wq_age_r[r] == wq_age_r[q]) && (rank[r] > rank[q])))) begin
+            gsel[q] = 1'b0;
+          end
+        end
+      end
+    end else if (gcand[2]) begin
+      gsel[2] = 1'b1;
+    end else if (gcand[1]) begin
+      gsel[1] = 1'b1;
+    end else if (gcand[0]) begin
+      gsel[0] = 1'b1;
+    end else begin
+      gsel[WQ_AMO] = gcand[WQ_AMO];
+    end
+  end
+
+  assign o_gsel = gsel;
+  assign o_grant_cand = (gcand != '0);
+
+  // Granted source and class
+  logic [WQ_N-1:0] grant_q;
+  src_t grant_src;
+  logic [1:0] grant_cls;
+
+  assign grant_q = i_grant_now ? gsel : '0;
+
+  always_comb begin
+    grant_src = '0;
+    grant_cls = '0;
+    for (int unsigned q = 0; q < WQ_N; q++) begin
+      if (gsel[q]) begin
+        grant_src = grant_src | wq_head[q];
+      end
+    end
+    if (gsel[1]) begin
+      grant_cls = 2'd1;
+    end else if (gsel[2]) begin
+      grant_cls = 2'd2;
+    end
+  end
+
+  assign o_grant_src = grant_src;
+  assign o_grant_cls = grant_cls;
+
+  // ---------------------------------------------------------------------
+  // Retry counts, and the wait-queue pushes they cause. One RSP leaves a
+  // cycle, so at most one queue is pushed a cycle.
+  // ---------------------------------------------------------------------
+  always_comb begin
+    wq_push = '0;
+    wq_pop = grant_q;
+    wq_push_src = '0;
+    if (i_retry) begin
+      wq_push_src = i_retry_src;
+      if (i_retry_amo) begin
+        wq_push[WQ_AMO] = (amo_retry_r[i_retry_src] == '0);
+      end else begin
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          if (i_retry_cls == 2'(c)) begin
+            wq_push[c] = (retry_r[i_retry_src][c] == '0);
+          end
+        end
+      end
+    end else if (i_grant_now) begin
+      wq_push_src = grant_src;
+      if (gsel[WQ_AMO]) begin
+        wq_push[WQ_AMO] = (amo_retry_r[grant_src] != RETRY_W'(1'b1));
+      end else begin
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          if (grant_cls == 2'(c)) begin
+            wq_push[c] = (retry_r[grant_src][c] != RETRY_W'(1'b1));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          retry_r[s][c] <= '0;
+        end
+        amo_retry_r[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          retry_r[s][c] <= retry_r[s][c]
+              + RETRY_W'(i_retry && !i_retry_amo && (i_retry_src == src_t'(s)) &&
+                         (i_retry_cls == 2'(c)))
+              - RETRY_W'(grant_q[c] && (grant_src == src_t'(s)));
+        end
+        amo_retry_r[s] <= amo_retry_r[s]
+            + RETRY_W'(i_retry && i_retry_amo && (i_retry_src == src_t'(s)))
+            - RETRY_W'(grant_q[WQ_AMO] && (grant_src == src_t'(s)));
+      end
+    end
+  end
+
+  // Wait queues. wq_age_r is the age of the head, in cycles since it
+  // started waiting.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+      for (int unsigned q = 0; q < WQ_N; q++) begin
+        wq_rd_r[q]  <= '0;
+        wq_wr_r[q]  <= '0;
+        wq_cnt_r[q] <= '0;
+        wq_age_r[q] <= '0;
+      end
+    end else begin
+      now_r <= now_r + 1'b1;
+      for (int unsigned q = 0; q < WQ_N; q++) begin
+        if (wq_push[q]) begin
+          wq_wr_r[q] <= next_wptr(wq_wr_r[q]);
+        end
+        if (wq_pop[q]) begin
+          wq_rd_r[q] <= next_wptr(wq_rd_r[q]);
+        end
+        wq_cnt_r[q] <= wq_cnt_r[q] + WCNT_W'(wq_push[q]) - WCNT_W'(wq_pop[q]);
+        if (wq_pop[q]) begin
+          if (wq_cnt_r[q] > WCNT_W'(1'b1)) begin
+            wq_age_r[q] <= now_r + 1'b1 - wq_mem_r[q][next_wptr(wq_rd_r[q])].stamp;
+          end else begin
+            wq_age_r[q] <= AGE_W'(wq_push[q]);
+          end
+        end else if (wq_nz[q]) begin
+          if (wq_age_r[q] != '1) begin
+            wq_age_r[q] <= wq_age_r[q] + 1'b1;
+          end
+        end else begin
+          wq_age_r[q] <= AGE_W'(wq_push[q]);
+        end
+      end
+    end
+  end
+
+  // Wait-queue storage holds no control state
+  always_ff @(posedge i_clk) begin
+    for (int unsigned q = 0; q < WQ_N; q++) begin
+      if (wq_push[q]) begin
+        wq_mem_r[q][wq_wr_r[q]] <= '{src: wq_push_src, stamp: now_r};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_retry_grant_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_grant_now && i_retry));
+  a_grant_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_now |-> o_grant_cand);
+
+  for (genvar s = 0; s < AGENTS; s++) begin : g_src_asserts
+    a_retry_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        retry_r[s][0] != '1 && retry_r[s][1] != '1 && retry_r[s][2] != '1 &&
+        amo_retry_r[s] != '1);
+  end
+
+  for (genvar q = 0; q < WQ_N; q++) begin : g_wq_asserts
+    a_wq_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wq_push[q] |-> (wq_cnt_r[q] < WCNT_W'(AGENTS)) || wq_pop[q]);
+    a_wq_pop_nonempty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_pop[q] |-> wq_nz[q]);
+  end
+`endif
+
+endmodule
