@@ -366,6 +366,7 @@ module pvh_req_in
       .i_retry     (win_retry),
       .i_retry_amo (win_amo),
       .i_retry_src (win_id),
+      .i_retry_hit (win_src),
       .i_retry_cls (win_cls),
       .o_gsel      (gsel),
       .o_grant_cand(grant_cand),

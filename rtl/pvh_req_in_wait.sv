@@ -18,11 +18,12 @@ module pvh_req_in_wait
     // Room of each queue's pool
     input logic [WQ_N-1:0] i_room,
 
-    // RETRY sent this cycle
-    input logic             i_retry,
-    input logic             i_retry_amo,
-    input logic [SRC_W-1:0] i_retry_src,
-    input logic [      1:0] i_retry_cls,
+    // RETRY sent this cycle, the source also as a one-hot vector
+    input logic              i_retry,
+    input logic              i_retry_amo,
+    input logic [ SRC_W-1:0] i_retry_src,
+    input logic [AGENTS-1:0] i_retry_hit,
+    input logic [       1:0] i_retry_cls,
 
     // Grant choice, and the grant taken
     output logic [ WQ_N-1:0] o_gsel,
@@ -183,12 +184,11 @@ module pvh_req_in_wait
       for (int unsigned s = 0; s < AGENTS; s++) begin
         for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
           retry_r[s][c] <= retry_r[s][c]
-              + RETRY_W'(i_retry && !i_retry_amo && (i_retry_src == src_t'(s)) &&
-                         (i_retry_cls == 2'(c)))
+              + RETRY_W'(i_retry && !i_retry_amo && i_retry_hit[s] && (i_retry_cls == 2'(c)))
               - RETRY_W'(grant_q[c] && (grant_src == src_t'(s)));
         end
         amo_retry_r[s] <= amo_retry_r[s]
-            + RETRY_W'(i_retry && i_retry_amo && (i_retry_src == src_t'(s)))
+            + RETRY_W'(i_retry && i_retry_amo && i_retry_hit[s])
             - RETRY_W'(grant_q[WQ_AMO] && (grant_src == src_t'(s)));
       end
     end
@@ -247,6 +247,10 @@ module pvh_req_in_wait
 `ifndef SYNTHESIS
   a_retry_grant_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_grant_now && i_retry));
+  a_retry_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry |-> $onehot(
+      i_retry_hit
+  ) && i_retry_hit[i_retry_src]);
   a_grant_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_now |-> o_grant_cand);
 

@@ -18,30 +18,42 @@ module pvh_arb_rr #(
   logic [N-1:0] masked;
   logic [N-1:0] grant_masked;
   logic [N-1:0] grant_any;
+  logic [N-1:0] grant_upto;
+
+  // Bit i set when any bit at or below i is set, in log2(N) levels
+  function automatic logic [N-1:0] prefix_or(logic [N-1:0] vec);
+    logic [N-1:0] acc;
+    acc = vec;
+    for (int unsigned step = 1; step < N; step = step * 2) begin
+      acc = acc | (acc << step);
+    end
+    return acc;
+  endfunction
 
   assign masked = i_req & mask_r;
 
   // Lowest set bit, first among those at or after the pointer
-  assign grant_masked = masked & ~(masked - 1'b1);
-  assign grant_any = i_req & ~(i_req - 1'b1);
+  assign grant_masked = masked & ~(prefix_or(masked) << 1);
+  assign grant_any = i_req & ~(prefix_or(i_req) << 1);
   assign o_grant = (masked != '0) ? grant_masked : grant_any;
   assign o_valid = (i_req != '0);
 
+  // The grant is one-hot, so each index bit is an OR of grant bits
   always_comb begin
     o_index = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (o_grant[i]) begin
-        o_index = IDX_W'(i);
-      end
+      o_index = o_index | (IDX_W'(i) & {IDX_W{o_grant[i]}});
     end
   end
 
   // Pointer: every position above the winner
+  assign grant_upto = prefix_or(o_grant);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r <= '1;
     end else if (i_advance && o_valid) begin
-      mask_r <= ~((o_grant << 1) - 1'b1);
+      mask_r <= grant_upto << 1;
     end
   end
 
