@@ -56,6 +56,34 @@ module pvh_req_in_pool
     return (resv_w > claim_w) ? resv_w - claim_w : room_t'(0);
   endfunction
 
+  // Counters step by one. Both neighbours are formed from the register
+  // alone, so the late claim decision only selects.
+  function automatic cnt_t step_cnt(cnt_t count, logic up, logic down);
+    cnt_t count_up;
+    cnt_t count_down;
+    count_up   = count + 1'b1;
+    count_down = count - 1'b1;
+    if (up && !down) begin
+      return count_up;
+    end else if (down && !up) begin
+      return count_down;
+    end
+    return count;
+  endfunction
+
+  function automatic logic [AMO_W-1:0] step_amo(logic [AMO_W-1:0] count, logic up, logic down);
+    logic [AMO_W-1:0] count_up;
+    logic [AMO_W-1:0] count_down;
+    count_up   = count + 1'b1;
+    count_down = count - 1'b1;
+    if (up && !down) begin
+      return count_up;
+    end else if (down && !up) begin
+      return count_down;
+    end
+    return count;
+  endfunction
+
   cnt_t used_r[POOLS];
   cnt_t pend_r[QOS_CLASSES];
   logic [AMO_W-1:0] pend_amo_r;
@@ -71,6 +99,8 @@ module pvh_req_in_pool
   logic grant_amo;
   logic [WQ_N-1:0] grant_q;
   logic alloc_new_claim;
+  cnt_t free_base;
+  logic [1:0] free_claims;
 
   // Room per pool
   assign short_c1  = shortfall(i_resv_c1, used_r[POOL_C1] + pend_r[1]);
@@ -119,6 +149,8 @@ module pvh_req_in_pool
 
   // Accounting updates
   assign alloc_new_claim = i_alloc_valid && !i_alloc_granted;
+  assign free_base = free_r + cnt_t'(i_free_valid);
+  assign free_claims = {alloc_new_claim, i_grant_now};
   assign grant_q = i_grant_now ? i_gsel : '0;
 
   always_ff @(posedge i_clk) begin
@@ -134,18 +166,28 @@ module pvh_req_in_pool
       free_r <= cnt_t'(TRACKERS);
     end else begin
       for (int unsigned p = 0; p < POOLS; p++) begin
-        used_r[p] <= used_r[p] + cnt_t'(i_alloc_valid && (i_alloc_pool == pool_e'(p)))
-            - cnt_t'(i_free_valid && (i_free_pool == pool_e'(p)));
+        used_r[p] <= step_cnt(
+            used_r[p],
+            i_alloc_valid && (i_alloc_pool == pool_e'(p)),
+            i_free_valid && (i_free_pool == pool_e'(p))
+        );
       end
       for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-        pend_r[c] <= pend_r[c] + cnt_t'(grant_q[c])
-            - cnt_t'(i_alloc_valid && i_alloc_granted && !i_alloc_amo && (i_alloc_cls == 2'(c)));
+        pend_r[c] <= step_cnt(
+            pend_r[c],
+            grant_q[c],
+            i_alloc_valid && i_alloc_granted && !i_alloc_amo && (i_alloc_cls == 2'(c))
+        );
       end
-      pend_amo_r <= pend_amo_r + AMO_W'(grant_q[WQ_AMO])
-          - AMO_W'(i_alloc_valid && i_alloc_granted && i_alloc_amo);
-      amo_used_r <= amo_used_r + AMO_W'(i_alloc_valid && i_alloc_amo)
-          - AMO_W'(i_free_valid && i_free_amo);
-      free_r <= free_r - cnt_t'(alloc_new_claim) - cnt_t'(i_grant_now) + cnt_t'(i_free_valid);
+      pend_amo_r <= step_amo(
+          pend_amo_r, grant_q[WQ_AMO], i_alloc_valid && i_alloc_granted && i_alloc_amo
+      );
+      amo_used_r <= step_amo(amo_used_r, i_alloc_valid && i_alloc_amo, i_free_valid && i_free_amo);
+      case (free_claims)
+        2'b00:   free_r <= free_base;
+        2'b11:   free_r <= free_base - cnt_t'(2);
+        default: free_r <= free_base - 1'b1;
+      endcase
     end
   end
 

@@ -46,6 +46,21 @@ module pvh_req_in_wait
     age_t stamp;
   } waiter_t;
 
+  // Count up or down by one. Both neighbours are formed from the register
+  // alone, so the late decision only selects.
+  function automatic logic [RETRY_W-1:0] step(logic [RETRY_W-1:0] count, logic up, logic down);
+    logic [RETRY_W-1:0] count_up;
+    logic [RETRY_W-1:0] count_down;
+    count_up   = count + 1'b1;
+    count_down = count - 1'b1;
+    if (up && !down) begin
+      return count_up;
+    end else if (down && !up) begin
+      return count_down;
+    end
+    return count;
+  endfunction
+
   function automatic src_t next_wptr(src_t ptr);
     return (ptr == src_t'(AGENTS - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -183,13 +198,17 @@ module pvh_req_in_wait
     end else begin
       for (int unsigned s = 0; s < AGENTS; s++) begin
         for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-          retry_r[s][c] <= retry_r[s][c]
-              + RETRY_W'(i_retry && !i_retry_amo && i_retry_hit[s] && (i_retry_cls == 2'(c)))
-              - RETRY_W'(grant_q[c] && (grant_src == src_t'(s)));
+          retry_r[s][c] <= step(
+              retry_r[s][c],
+              i_retry && !i_retry_amo && i_retry_hit[s] && (i_retry_cls == 2'(c)),
+              grant_q[c] && (grant_src == src_t'(s))
+          );
         end
-        amo_retry_r[s] <= amo_retry_r[s]
-            + RETRY_W'(i_retry && i_retry_amo && i_retry_hit[s])
-            - RETRY_W'(grant_q[WQ_AMO] && (grant_src == src_t'(s)));
+        amo_retry_r[s] <= step(
+            amo_retry_r[s],
+            i_retry && i_retry_amo && i_retry_hit[s],
+            grant_q[WQ_AMO] && (grant_src == src_t'(s))
+        );
       end
     end
   end
