@@ -4,7 +4,8 @@
 // behind another. A multicast goes to the targets that hold credits now and
 // to the rest later. When the output register is idle and every target
 // holds a credit, the decision loads the register directly, so valid rises
-// in the cycle after D3.
+// in the cycle after D3. Credit pulses are registered on entry, and the
+// credits a message takes leave the counters a cycle later.
 module pvh_fwd
   import pvh_pkg::*;
 #(
@@ -54,11 +55,36 @@ module pvh_fwd
     return targets_t'(1) << agent;
   endfunction
 
+  // Bit i: any request at or below i, by a prefix OR of log depth
+  function automatic logic [TRACKERS:0] upto(logic [TRACKERS:0] vec);
+    logic [TRACKERS:0] acc;
+    acc = vec;
+    for (int unsigned span = 1; span <= TRACKERS; span = span * 2) begin
+      acc = acc | (acc << span);
+    end
+    return acc;
+  endfunction
+
+  logic live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------
-  // Outbound credits
+  // Outbound credits. A counter leaves out the pulse registered last cycle
+  // and the credit taken last cycle, and the credit check adds both back.
   // ---------------------------------------------------------------------
   crd_t       [AGENTS-1:0] fwd_crd_r;
   crd_t       [AGENTS-1:0] rsp_crd_r;
+  targets_t                fwd_in_r;
+  targets_t                rsp_in_r;
+  targets_t                fwd_took_r;
+  targets_t                rsp_took_r;
   targets_t                fwd_has_crd;
   targets_t                rsp_has_crd;
   agent_vec_t              rsp_has_crd_all;
@@ -67,8 +93,12 @@ module pvh_fwd
 
   always_comb begin
     for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-      fwd_has_crd[agent] = (fwd_crd_r[agent] != '0);
-      rsp_has_crd[agent] = (rsp_crd_r[agent] != '0);
+      fwd_has_crd[agent] = fwd_took_r[agent] ?
+          ((fwd_crd_r[agent] > crd_t'(1)) || ((fwd_crd_r[agent] != '0) && fwd_in_r[agent])) :
+          ((fwd_crd_r[agent] != '0) || fwd_in_r[agent]);
+      rsp_has_crd[agent] = rsp_took_r[agent] ?
+          ((rsp_crd_r[agent] > crd_t'(1)) || ((rsp_crd_r[agent] != '0) && rsp_in_r[agent])) :
+          ((rsp_crd_r[agent] != '0) || rsp_in_r[agent]);
     end
   end
 
@@ -76,13 +106,21 @@ module pvh_fwd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fwd_crd_r <= '0;
-      rsp_crd_r <= '0;
+      fwd_crd_r  <= '0;
+      rsp_crd_r  <= '0;
+      fwd_in_r   <= '0;
+      rsp_in_r   <= '0;
+      fwd_took_r <= '0;
+      rsp_took_r <= '0;
     end else begin
       for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-        fwd_crd_r[agent] <= fwd_crd_r[agent] + crd_t'(i_fwd_crd[agent]) - crd_t'(fwd_take[agent]);
-        rsp_crd_r[agent] <= rsp_crd_r[agent] + crd_t'(i_rsp_crd[agent]) - crd_t'(rsp_take[agent]);
+        fwd_crd_r[agent] <= fwd_crd_r[agent] + crd_t'(fwd_in_r[agent]) - crd_t'(fwd_took_r[agent]);
+        rsp_crd_r[agent] <= rsp_crd_r[agent] + crd_t'(rsp_in_r[agent]) - crd_t'(rsp_took_r[agent]);
       end
+      fwd_in_r   <= i_fwd_crd;
+      rsp_in_r   <= i_rsp_crd;
+      fwd_took_r <= fwd_take;
+      rsp_took_r <= rsp_take;
     end
   end
 
@@ -131,17 +169,38 @@ module pvh_fwd
     end
   end
 
-  pvh_arb_rr #(
-      .N(TRACKERS)
-  ) u_fwd_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (fwd_ready_jobs),
-      .i_advance(fwd_load_job),
-      .o_grant  (fwd_grant),
-      .o_index  (fwd_pick),
-      .o_valid  (fwd_any)
-  );
+  // Round-robin pick: the lowest ready job above the last one, else the
+  // lowest of all
+  logic [TRACKERS-1:0] fwd_mask_r;
+  logic [TRACKERS-1:0] fwd_above;
+  logic [TRACKERS-1:0] fwd_upto_above;
+  logic [TRACKERS-1:0] fwd_upto_all;
+  logic                fwd_any_above;
+
+  assign fwd_above      = fwd_ready_jobs & fwd_mask_r;
+  assign fwd_upto_above = TRACKERS'(upto({1'b0, fwd_above}));
+  assign fwd_upto_all   = TRACKERS'(upto({1'b0, fwd_ready_jobs}));
+  assign fwd_any_above  = fwd_upto_above[TRACKERS-1];
+  assign fwd_any        = fwd_upto_all[TRACKERS-1];
+  assign fwd_grant      = fwd_any_above ? (fwd_above & ~(fwd_upto_above << 1)) :
+      (fwd_ready_jobs & ~(fwd_upto_all << 1));
+
+  always_comb begin
+    fwd_pick = '0;
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      if (fwd_grant[slot]) begin
+        fwd_pick = fwd_pick | SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_mask_r <= '1;
+    end else if (fwd_load_job) begin
+      fwd_mask_r <= fwd_any_above ? (fwd_upto_above << 1) : (fwd_upto_all << 1);
+    end
+  end
 
   assign fwd_out_free = !o_fwd_valid || i_fwd_ready;
   // One-hot select on the credit path
@@ -260,20 +319,40 @@ module pvh_fwd
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
       rsp_ready_jobs[slot] = rsp_pend_r[slot] && rsp_has_crd_all[rsp_dst_r[slot]];
     end
-    rsp_ready_jobs[TRACKERS] = i_rst_n && i_rin_valid && rsp_has_crd_all[i_rin.dst];
+    rsp_ready_jobs[TRACKERS] = live_r && i_rin_valid && rsp_has_crd_all[i_rin.dst];
   end
 
-  pvh_arb_rr #(
-      .N(RSP_REQS)
-  ) u_rsp_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rsp_ready_jobs),
-      .i_advance(rsp_out_free),
-      .o_grant  (rsp_grant),
-      .o_index  (rsp_pick),
-      .o_valid  (rsp_any)
-  );
+  // Round-robin pick over the jobs and pvh_req_in's message
+  logic [RSP_REQS-1:0] rsp_mask_r;
+  logic [RSP_REQS-1:0] rsp_above;
+  logic [RSP_REQS-1:0] rsp_upto_above;
+  logic [RSP_REQS-1:0] rsp_upto_all;
+  logic                rsp_any_above;
+
+  assign rsp_above      = rsp_ready_jobs & rsp_mask_r;
+  assign rsp_upto_above = upto(rsp_above);
+  assign rsp_upto_all   = upto(rsp_ready_jobs);
+  assign rsp_any_above  = rsp_upto_above[RSP_REQS-1];
+  assign rsp_any        = rsp_upto_all[RSP_REQS-1];
+  assign rsp_grant      = rsp_any_above ? (rsp_above & ~(rsp_upto_above << 1)) :
+      (rsp_ready_jobs & ~(rsp_upto_all << 1));
+
+  always_comb begin
+    rsp_pick = '0;
+    for (int unsigned slot = 0; slot < RSP_REQS; slot++) begin
+      if (rsp_grant[slot]) begin
+        rsp_pick = rsp_pick | RSP_IDX_W'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_mask_r <= '1;
+    end else if (rsp_out_free && rsp_any) begin
+      rsp_mask_r <= rsp_any_above ? (rsp_upto_above << 1) : (rsp_upto_all << 1);
+    end
+  end
 
   assign rsp_out_free = !o_rsp_valid || i_rsp_ready;
   assign rsp_pick_slot = rsp_pick[SLOT_W-1:0];
@@ -440,17 +519,23 @@ module pvh_fwd
   for (genvar agent = 0; agent < AGENTS; agent++) begin : g_crd_check
     a_fwd_crd_nonneg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fwd_take[agent] |-> fwd_crd_r[agent] != '0);
+        fwd_take[agent] |-> fwd_has_crd[agent]);
     a_rsp_crd_nonneg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rsp_take[agent] |-> rsp_crd_r[agent] != '0);
+        rsp_take[agent] |-> rsp_has_crd[agent]);
     a_fwd_crd_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_fwd_crd[agent] && !fwd_take[agent] |-> fwd_crd_r[agent] != CRD_MAX);
+        fwd_in_r[agent] && !fwd_took_r[agent] |-> fwd_crd_r[agent] != CRD_MAX);
     a_rsp_crd_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rsp_crd[agent] && !rsp_take[agent] |-> rsp_crd_r[agent] != CRD_MAX);
+        rsp_in_r[agent] && !rsp_took_r[agent] |-> rsp_crd_r[agent] != CRD_MAX);
   end
+  a_fwd_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(fwd_grant) && ((fwd_grant & ~fwd_ready_jobs) == '0));
+  a_rsp_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(rsp_grant) && ((rsp_grant & ~rsp_ready_jobs) == '0));
 `endif
 
 endmodule
