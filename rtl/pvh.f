@@ -24,6 +24,7 @@ rtl/pvh_data_bank.sv
 rtl/pvh_data.sv
 rtl/pvh_fwd.sv
 rtl/pvh_atomic.sv
+rtl/pvh_iocoh_resp.sv
 rtl/pvh_iocoh.sv
 rtl/pvh_ras.sv
 rtl/pvh_top.sv

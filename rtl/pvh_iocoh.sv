@@ -2,8 +2,9 @@
 // a small op table whose age matrix gives the AW/AR arrival order. Requests
 // go to pvh_req_in in that order, a write only once its W beats are all in
 // and the previous write of its AWID has completed. Its data is then copied
-// from the W queue into the tracker's slot. B and R leave in order per ID,
-// and read beats come from the slot after the tracker reports done.
+// from the W queue into the tracker's slot. B and R leave in order per ID
+// from pvh_iocoh_resp, and read beats come from the slot after the tracker
+// reports done.
 module pvh_iocoh
   import pvh_pkg::*;
 #(
@@ -81,8 +82,6 @@ module pvh_iocoh
   localparam int unsigned OPS = IO_TRK_CAP;
   localparam int unsigned OP_W = $clog2(OPS);
   localparam int unsigned WQ_DEPTH = 4;
-  localparam int unsigned RQ_DEPTH = 4;
-  localparam int unsigned RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int unsigned OFF_W = 6;
   localparam strb_t ALL_STRB = '1;
 
@@ -93,13 +92,6 @@ module pvh_iocoh
     strb_t strb;
     beat_t data;
   } wq_t;
-
-  typedef struct packed {
-    logic [IO_ID_W-1:0] id;
-    logic [1:0]         resp;
-    logic               last;
-    beat_t              data;
-  } rq_t;
 
   // Oldest member of a set, by the age matrix
   function automatic op_vec_t oldest(op_vec_t set, op_vec_t older[OPS]);
@@ -215,9 +207,15 @@ module pvh_iocoh
   end
 
   // ---------------------------------------------------------------------
-  // W intake: beats belong to the oldest write whose data is not all in
+  // W intake: beats belong to the oldest write whose data is not all in.
+  // The target is kept in a register so that WREADY does not wait for the
+  // age matrix.
   // ---------------------------------------------------------------------
   op_vec_t w_tgt;
+  op_vec_t w_tgt_r;
+  op_vec_t w_open;
+  op_vec_t w_rest;
+  op_vec_t w_tgt_next;
   logic w_any;
   logic [OP_W-1:0] w_slot;
   logic w_bad;
@@ -234,13 +232,27 @@ module pvh_iocoh
   wq_t wq_in;
   wq_t wq_out;
 
-  assign w_tgt = oldest(op_valid_r & op_wr_r & ~op_wdone_r, older_r);
+  assign w_open = op_valid_r & op_wr_r & ~op_wdone_r;
+  assign w_tgt = w_tgt_r;
   assign w_any = (w_tgt != '0);
   assign w_slot = encode(w_tgt);
-  assign w_bad = op_bad_r[w_slot];
+  assign w_bad = ((w_tgt & op_bad_r) != '0);
   assign w_last = (w_cnt_r == op_len_r[w_slot]);
   assign o_wready = live_r && i_cfg.enable && w_any && (w_bad || !wq_full);
   assign w_fire = i_wvalid && o_wready;
+
+  // Every open write is older than one taken in this cycle, which is the
+  // target only when none is left
+  assign w_rest = w_open & ~((w_fire && w_last) ? w_tgt : '0);
+  assign w_tgt_next = (w_rest != '0) ? oldest(w_rest, older_r) : aw_vec;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_tgt_r <= '0;
+    end else begin
+      w_tgt_r <= w_tgt_next;
+    end
+  end
 
   // Bytes below the start address of the first beat are not written
   assign w_strb = (w_cnt_r == '0) ? (i_wstrb & (ALL_STRB << op_off_r[w_slot][4:0])) : i_wstrb;
@@ -330,216 +342,53 @@ module pvh_iocoh
   assign o_wr_last = !mv_left_r;
 
   // ---------------------------------------------------------------------
-  // Completion and response order
+  // Completion and responses
   // ---------------------------------------------------------------------
   op_vec_t done_hit;
-  op_vec_t head_of_id;
-  op_vec_t b_rdy;
-  op_vec_t r_rdy;
 
-  for (genvar i = 0; i < OPS; i++) begin : g_resp
+  for (genvar i = 0; i < OPS; i++) begin : g_done
     assign done_hit[i] = i_done_valid && op_valid_r[i] && op_issued_r[i] && !op_done_r[i] &&
         (op_trk_r[i] == i_done_trk);
-    assign head_of_id[i] = ((older_r[i] & op_valid_r & same_dir_id[i]) == '0);
   end
 
-  assign b_rdy = op_valid_r & op_wr_r & op_wdone_r & (op_bad_r | op_done_r) & head_of_id;
-  assign r_rdy = op_valid_r & ~op_wr_r & (op_bad_r | op_done_r) & head_of_id;
-
-  // B
-  op_vec_t b_grant;
-  logic [OP_W-1:0] b_slot;
-  logic b_any;
-  logic b_load;
-  logic bvalid_r;
-  logic [IO_ID_W-1:0] bid_r;
-  logic [1:0] bresp_r;
-
-  pvh_arb_rr #(
-      .N(OPS)
-  ) u_b_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (b_rdy),
-      .i_advance(b_load),
-      .o_grant  (b_grant),
-      .o_index  (b_slot),
-      .o_valid  (b_any)
+  pvh_iocoh_resp #(
+      .TRACKERS(TRACKERS),
+      .OPS     (OPS)
+  ) u_resp (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_op_valid     (op_valid_r),
+      .i_op_wr        (op_wr_r),
+      .i_op_bad       (op_bad_r),
+      .i_op_done      (op_done_r),
+      .i_op_err       (op_err_r),
+      .i_op_wdone     (op_wdone_r),
+      .i_older        (older_r),
+      .i_op_id        (op_id_r),
+      .i_op_off       (op_off_r),
+      .i_op_len       (op_len_r),
+      .i_op_trk       (op_trk_r),
+      .i_same_dir_id  (same_dir_id),
+      .o_release      (release_vec),
+      .o_bvalid       (o_bvalid),
+      .i_bready       (i_bready),
+      .o_bid          (o_bid),
+      .o_bresp        (o_bresp),
+      .o_rvalid       (o_rvalid),
+      .i_rready       (i_rready),
+      .o_rid          (o_rid),
+      .o_rdata        (o_rdata),
+      .o_rresp        (o_rresp),
+      .o_rlast        (o_rlast),
+      .o_rd_valid     (o_rd_valid),
+      .i_rd_ready     (i_rd_ready),
+      .o_rd_trk       (o_rd_trk),
+      .o_rd_beat      (o_rd_beat),
+      .i_rd_data_valid(i_rd_data_valid),
+      .i_rd_data      (i_rd_data),
+      .i_rd_poison    (i_rd_poison),
+      .o_evt_io       (o_evt_io)
   );
-
-  assign b_load = b_any && (!bvalid_r || i_bready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bvalid_r <= 1'b0;
-    end else if (b_load) begin
-      bvalid_r <= 1'b1;
-    end else if (i_bready) begin
-      bvalid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (b_load) begin
-      bid_r   <= op_id_r[b_slot];
-      bresp_r <= (op_bad_r[b_slot] || op_err_r[b_slot]) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    end
-  end
-
-  assign o_bvalid = bvalid_r;
-  assign o_bid = bid_r;
-  assign o_bresp = bresp_r;
-
-  // R: one transfer at a time reads its beats from the slot
-  op_vec_t r_grant;
-  logic [OP_W-1:0] r_slot;
-  logic r_any;
-  logic r_load;
-  logic eng_busy_r;
-  logic eng_good_r;
-  logic eng_err_r;
-  logic eng_beat_r;
-  logic [8:0] eng_left_r;
-  logic [IO_ID_W-1:0] eng_id_r;
-  trk_t eng_trk_r;
-  logic pend_r;
-  logic pend_err_r;
-  logic pend_last_r;
-  logic pend_good_r;
-  logic [IO_ID_W-1:0] pend_id_r;
-  trk_t pend_trk_r;
-  logic [RQ_CNT_W-1:0] rq_count;
-  logic rq_space;
-  logic rd_fire;
-  logic zero_push;
-  logic rq_push;
-  logic rq_empty;
-  logic rq_full;
-  rq_t rq_in;
-  rq_t rq_out;
-
-  pvh_arb_rr #(
-      .N(OPS)
-  ) u_r_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (r_rdy),
-      .i_advance(r_load),
-      .o_grant  (r_grant),
-      .o_index  (r_slot),
-      .o_valid  (r_any)
-  );
-
-  assign r_load = r_any && !eng_busy_r;
-  assign rq_space = ({1'b0, rq_count} + (RQ_CNT_W + 1)'(pend_r)) < (RQ_CNT_W + 1)'(RQ_DEPTH);
-
-  // One slot read outstanding; the next may go in the cycle its data returns
-  assign o_rd_valid = eng_busy_r && eng_good_r && rq_space && (!pend_r || i_rd_data_valid);
-  assign o_rd_trk = eng_trk_r;
-  assign o_rd_beat = eng_beat_r;
-  assign rd_fire = o_rd_valid && i_rd_ready;
-
-  // Rejected reads answer with zero data and no slot read
-  assign zero_push = eng_busy_r && !eng_good_r && rq_space && !pend_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      eng_busy_r <= 1'b0;
-    end else if (r_load) begin
-      eng_busy_r <= 1'b1;
-    end else if ((rd_fire || zero_push) && (eng_left_r == 9'd1)) begin
-      eng_busy_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (r_load) begin
-      eng_good_r <= !op_bad_r[r_slot];
-      eng_err_r  <= op_bad_r[r_slot] || op_err_r[r_slot];
-      eng_beat_r <= (op_len_r[r_slot] == '0) && op_off_r[r_slot][5];
-      eng_left_r <= {1'b0, op_len_r[r_slot]} + 9'd1;
-      eng_id_r   <= op_id_r[r_slot];
-      eng_trk_r  <= op_trk_r[r_slot];
-    end else if (rd_fire || zero_push) begin
-      eng_beat_r <= 1'b1;
-      eng_left_r <= eng_left_r - 9'd1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_r <= 1'b0;
-    end else if (rd_fire) begin
-      pend_r <= 1'b1;
-    end else if (i_rd_data_valid) begin
-      pend_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_fire) begin
-      pend_err_r  <= eng_err_r;
-      pend_last_r <= (eng_left_r == 9'd1);
-      pend_good_r <= eng_good_r;
-      pend_id_r   <= eng_id_r;
-      pend_trk_r  <= eng_trk_r;
-    end
-  end
-
-  always_comb begin
-    rq_push = 1'b0;
-    rq_in   = '0;
-    if (pend_r && i_rd_data_valid) begin
-      rq_push = 1'b1;
-      rq_in.id = pend_id_r;
-      rq_in.resp = (pend_err_r || i_rd_poison) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-      rq_in.last = pend_last_r;
-      rq_in.data = i_rd_data;
-    end else if (zero_push) begin
-      rq_push = 1'b1;
-      rq_in.id = eng_id_r;
-      rq_in.resp = AXI_RESP_SLVERR;
-      rq_in.last = (eng_left_r == 9'd1);
-    end
-  end
-
-  pvh_fifo #(
-      .WIDTH($bits(rq_t)),
-      .DEPTH(RQ_DEPTH)
-  ) u_rq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (rq_push),
-      .i_data (rq_in),
-      .o_full (rq_full),
-      .i_pop  (o_rvalid && i_rready),
-      .o_data (rq_out),
-      .o_empty(rq_empty),
-      .o_count(rq_count)
-  );
-
-  assign o_rvalid = !rq_empty;
-  assign o_rid = rq_out.id;
-  assign o_rdata = rq_out.data;
-  assign o_rresp = rq_out.resp;
-  assign o_rlast = rq_out.last;
-
-  // Release the tracker once its response no longer needs the slot
-  logic [TRACKERS-1:0] evt_io_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_io_r <= '0;
-    end else begin
-      for (int unsigned t = 0; t < TRACKERS; t++) begin
-        evt_io_r[t] <= (b_load && !op_bad_r[b_slot] && (op_trk_r[b_slot] == TRK_W'(t))) ||
-            (pend_r && i_rd_data_valid && pend_last_r && pend_good_r && (pend_trk_r == TRK_W'(t)));
-      end
-    end
-  end
-
-  assign o_evt_io = evt_io_r;
-  assign release_vec = (b_load ? b_grant : '0) | (r_load ? r_grant : '0);
 
   // ---------------------------------------------------------------------
   // Op table update
@@ -643,38 +492,30 @@ module pvh_iocoh
   logic unused_cfg;
   assign unused_cfg = ^{i_cfg, wq_count};
 
-  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
+  // Both channels can reject a transfer in one cycle; each is counted here
+  // and not from the logged detail
+  err_cnt_t err_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cnt_r <= '0;
+    end else begin
+      err_cnt_r               <= '0;
+      err_cnt_r[ERR_PROTOCOL] <= ERR_CNT_W'(aw_evt.valid) + ERR_CNT_W'(ar_evt.valid);
+    end
+  end
+
+  assign o_err_cnt = err_cnt_r;
 
   // ---------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bvalid && !i_bready |=> o_bvalid && $stable(
-      o_bid
-  ) && $stable(
-      o_bresp
-  ));
-  a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rvalid && !i_rready |=> o_rvalid && $stable(
-      o_rid
-  ) && $stable(
-      o_rdata
-  ) && $stable(
-      o_rresp
-  ) && $stable(
-      o_rlast
-  ));
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_valid && !i_req_ready |=> o_req_valid && $stable(
       o_req
   ));
-  a_rq_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'(rq_count) + 32'(pend_r)) <= RQ_DEPTH);
   a_intake_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (aw_fire || ar_fire) |-> (slot_a != '0) && (!(aw_fire && ar_fire) || (slot_b != '0)));
@@ -689,10 +530,8 @@ module pvh_iocoh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wq_count) <= WQ_DEPTH);
   a_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> $onehot(done_hit));
-  a_rd_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid |-> pend_r);
-  a_rq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full);
+  a_w_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_tgt_r == oldest(w_open, older_r));
 `endif
 
 endmodule

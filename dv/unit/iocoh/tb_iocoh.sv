@@ -179,6 +179,9 @@ module tb_iocoh
   bit [TRACKERS-1:0] trk_used = '0;
   int exp_proto_errs = 0;
   int seen_proto_errs = 0;
+  int cnt_due = 0;
+  int cnt_next = 0;
+  int cnt_total = 0;
   int rd_ret_trk = -1;
   int rd_ret_beat = 0;
 
@@ -193,6 +196,7 @@ module tb_iocoh
   int n_same_id_waits = 0;
   int n_b = 0;
   int n_r = 0;
+  int n_both_bad = 0;
 
   // Phase controls
   int gen_pct = 30;
@@ -396,6 +400,15 @@ module tb_iocoh
 
     if (!rst_n) return;
 
+    // Error counts: every rejected transfer, one cycle after its handshake
+    for (int t = 0; t < ERR_TYPES; t++) begin
+      int want = (t == int'(ERR_PROTOCOL)) ? cnt_due : 0;
+      if (int'(err_cnt[t]) != want)
+        fail($sformatf("error count of type %0d is %0d, expected %0d", t, err_cnt[t], want));
+    end
+    cnt_total += int'(err_cnt[ERR_PROTOCOL]);
+    cnt_next = 0;
+
     if (!cfg.enable && (awready || arready || wready)) fail("ready before enable");
 
     if (bvalid_q && !b_hs_q && (!bvalid || bid != bid_q || bresp != bresp_q))
@@ -411,16 +424,24 @@ module tb_iocoh
       int s = aw_pend.pop_front();
       b_order[xf[s].id].push_back(s);
       n_bad += int'(xf[s].bad);
-      if (xf[s].bad) exp_proto_errs++;
-      else req_expect.push_back(s);
+      if (xf[s].bad) begin
+        exp_proto_errs++;
+        cnt_next++;
+      end else begin
+        req_expect.push_back(s);
+      end
       n_wr++;
     end
     if (ar_hs) begin
       int s = ar_pend.pop_front();
       r_order[xf[s].id].push_back(s);
       n_bad += int'(xf[s].bad);
-      if (xf[s].bad) exp_proto_errs++;
-      else req_expect.push_back(s);
+      if (xf[s].bad) begin
+        exp_proto_errs++;
+        cnt_next++;
+      end else begin
+        req_expect.push_back(s);
+      end
       n_rd++;
     end
 
@@ -574,6 +595,8 @@ module tb_iocoh
       seen_proto_errs++;
       if (err.kind != ERR_PROTOCOL) fail("error kind");
     end
+    if (cnt_next == 2) n_both_bad++;
+    cnt_due = cnt_next;
 
     bvalid_q = bvalid;
     b_hs_q = b_hs;
@@ -628,6 +651,8 @@ module tb_iocoh
     trk_used = '0;
     rd_ret_trk = -1;
     exp_proto_errs = seen_proto_errs;
+    cnt_total = exp_proto_errs;
+    cnt_due = 0;
     bvalid_q = 1'b0;
     rvalid_q = 1'b0;
     req_valid_q = 1'b0;
@@ -647,6 +672,8 @@ module tb_iocoh
     if (trk_used != '0) fail("trackers never released");
     if (seen_proto_errs != exp_proto_errs)
       fail($sformatf("%0d protocol errors logged, %0d expected", seen_proto_errs, exp_proto_errs));
+    if (cnt_total != exp_proto_errs)
+      fail($sformatf("%0d protocol errors counted, %0d expected", cnt_total, exp_proto_errs));
     stim_on = 1'b1;
   endtask
 
@@ -679,6 +706,13 @@ module tb_iocoh
     run(3000);
     drain();
 
+    // Mostly rejected transfers, so that both channels fail in one cycle
+    bad_pct = 60;
+    gen_pct = 80;
+    run(2000);
+    drain();
+    bad_pct = 8;
+
     // Reset in mid-traffic, then a transfer in the first cycle after it
     gen_pct = 40;
     done_lat_max = 40;
@@ -691,8 +725,9 @@ module tb_iocoh
              n_rd, n_bad);
     $display("B %0d, R %0d, failed ops %0d, poisoned beats %0d, same-ID waits %0d", n_b, n_r,
              n_done_err, n_poison, n_same_id_waits);
+    $display("cycles with two rejected transfers %0d", n_both_bad);
     if (n_full < 50 || n_part < 200 || n_rd < 500 || n_done_err < 20 || n_poison < 10 ||
-        n_same_id_waits < 50 || seen_proto_errs < 50)
+        n_same_id_waits < 50 || seen_proto_errs < 50 || n_both_bad < 10)
       fail("coverage of the random run too thin");
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL errors=%0d", errors);
