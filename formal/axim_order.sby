@@ -8,7 +8,7 @@ timeout 560
 abc bmc3
 
 [script]
-read_slang -D FORMAL pvh_pkg.sv pvh_arb_rr.sv pvh_axim.sv fv_axim.sv --top fv_axim -G TRACKERS=2 -G AXI_READS=2 -G AXI_WRITES=2
+read_slang -D FORMAL pvh_pkg.sv pvh_axim_first.sv pvh_axim_rd.sv pvh_axim_wr.sv pvh_axim.sv fv_axim.sv --top fv_axim -G TRACKERS=2 -G AXI_READS=2 -G AXI_WRITES=2
 prep -top fv_axim
 chformal -assert -remove c:a_raw c:a_waw c:a_war c:a_aw_order %u %u %u %n
 memory_map
@@ -17,6 +17,8 @@ setundef -undriven -anyseq
 
 [files]
 ../rtl/pvh_pkg.sv
-../rtl/common/pvh_arb_rr.sv
+../rtl/pvh_axim_first.sv
+../rtl/pvh_axim_rd.sv
+../rtl/pvh_axim_wr.sv
 ../rtl/pvh_axim.sv
 fv_axim.sv

@@ -358,6 +358,32 @@ module fv_axim
   // ---------------------------------------------------------------------
   // Client and slave rules
   // ---------------------------------------------------------------------
+  // A write on offer stays on offer, with its line and ID, until taken
+  logic       lw_held_r;
+  logic [1:0] lw_line_r;
+  logic [1:0] lw_trk_r;
+  logic       bw_held_r;
+  logic [1:0] bw_line_r;
+  logic [1:0] bw_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    lw_held_r <= i_rst_n && i_lw_valid && !lw_ready;
+    lw_line_r <= i_lw.addr[7:6];
+    lw_trk_r  <= i_lw.trk[1:0];
+    bw_held_r <= i_rst_n && i_bw_valid && !bw_ready;
+    bw_line_r <= i_bw_addr[7:6];
+    bw_idx_r  <= i_bw_idx[1:0];
+  end
+
+  always_comb begin
+    if (i_rst_n && lw_held_r) begin
+      assume (i_lw_valid && (i_lw.addr[7:6] == lw_line_r) && (i_lw.trk[1:0] == lw_trk_r));
+    end
+    if (i_rst_n && bw_held_r) begin
+      assume (i_bw_valid && (i_bw_addr[7:6] == bw_line_r) && (i_bw_idx[1:0] == bw_idx_r));
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
       // Four lines

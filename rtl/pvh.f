@@ -18,6 +18,9 @@ rtl/pvh_proto.sv
 rtl/pvh_dmem_fill.sv
 rtl/pvh_dmem_wr.sv
 rtl/pvh_dmem.sv
+rtl/pvh_axim_first.sv
+rtl/pvh_axim_rd.sv
+rtl/pvh_axim_wr.sv
 rtl/pvh_axim.sv
 rtl/pvh_data_in.sv
 rtl/pvh_data_bank.sv

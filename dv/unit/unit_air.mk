@@ -7,7 +7,8 @@ UNIT_AIR_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-sty
 	--timescale 1ns/1ps --x-assign unique --x-initial unique
 UNIT_AIR_COMMON := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/common/pvh_fifo.sv
 
-UNIT_AXIM_SRC := $(UNIT_AIR_COMMON) rtl/pvh_axim.sv dv/unit/axim/tb_axim.sv
+UNIT_AXIM_SRC := $(UNIT_AIR_COMMON) rtl/pvh_axim_first.sv rtl/pvh_axim_rd.sv rtl/pvh_axim_wr.sv \
+	rtl/pvh_axim.sv dv/unit/axim/tb_axim.sv
 UNIT_IOCOH_SRC := $(UNIT_AIR_COMMON) rtl/pvh_iocoh_resp.sv rtl/pvh_iocoh.sv \
 	dv/unit/iocoh/tb_iocoh.sv
 UNIT_RAS_SRC := $(UNIT_AIR_COMMON) rtl/pvh_ras.sv dv/unit/ras/tb_ras.sv dv/unit/ras/hdr_values.c \

@@ -191,6 +191,16 @@ module tb_axim
   exp_err_t exp_errs[$];
   int err_seen = 0;
   int err_expected = 0;
+  bit details_may_drop = 1'b0;
+  int details_dropped = 0;
+
+  // Counts expected on o_err_cnt: a poisoned read the cycle after its last
+  // beat reaches the client, a write error two cycles after its B
+  int pois_due = 0;
+  int mem_due = 0;
+  int mem_due2 = 0;
+  int pois_next = 0;
+  int n_both_cnt = 0;
 
   // Stats
   int n_act_rd = 0;
@@ -284,6 +294,7 @@ module tb_axim
   int poison_pct = 3;
   int berr_pct = 3;
   bit stim_on = 1'b1;
+  bit wr_far = 1'b0;  // writes away from the read pools, so that many are in flight
 
   // Client driving state
   bit lw_hold = 1'b0;
@@ -355,6 +366,11 @@ module tb_axim
       if (wr_ops[i].maddr == maddr && !wr_ops[i].b_done) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // A write on offer to the line keeps a read from the direct load
+  function automatic bit wr_offered_to(longint unsigned maddr);
+    return (lw_valid && longint'(lw.addr) == maddr) || (bw_valid && longint'(bw_addr) == maddr);
   endfunction
 
   function automatic bit rd_waiting_ar();
@@ -439,7 +455,8 @@ module tb_axim
     if (!lw_hold && stim_on && rst_n && $urandom_range(0, 99) < lw_pct) begin
       lw_hold = 1'b1;
       lw.trk = trk_t'($urandom_range(0, TRACKERS - 1));
-      lw.addr = axi_addr_t'(pick_line_maddr());
+      lw.addr = axi_addr_t'(wr_far ? 64'h1000_0000 + 64'($urandom_range(0, 32'hFFFF)) * 64 :
+                            pick_line_maddr());
       lw.strb = rand_strb();
       lw.poison = 2'($urandom_range(0, 3) == 0 ? $urandom_range(0, 3) : 0);
       lw.data = rand512();
@@ -450,7 +467,8 @@ module tb_axim
     if (!bw_hold && stim_on && rst_n && $urandom_range(0, 99) < bw_pct) begin
       bw_hold = 1'b1;
       bw_idx  = 6'($urandom_range(0, 7));
-      bw_addr = axi_addr_t'(pick_block_maddr());
+      bw_addr = axi_addr_t'(wr_far ? BLOCK_BASE + 64'($urandom_range(16, 32'hFFFF)) * 64 :
+                            pick_block_maddr());
       bw_strb = rand_strb();
       bw_data = rand512();
     end
@@ -488,6 +506,15 @@ module tb_axim
     end
 
     if (since_reset > 0 && (!rready || !bready)) fail("RREADY or BREADY low after reset");
+
+    // Error counts, independent of the detail queue
+    for (int t = 0; t < ERR_TYPES; t++) begin
+      int want = (t == int'(ERR_POISON)) ? pois_due : (t == int'(ERR_MEMORY)) ? mem_due : 0;
+      if (int'(err_cnt[t]) != want)
+        fail($sformatf("error count of type %0d is %0d, expected %0d", t, err_cnt[t], want));
+    end
+    if (pois_due != 0 && mem_due != 0) n_both_cnt++;
+    pois_next = 0;
     since_reset++;
     if (lw_fire && bw_fire) fail("two writes accepted in one cycle");
 
@@ -586,9 +613,7 @@ module tb_axim
       r.r_done = 1'b0;
       // The AR register takes it directly when it is free and nothing blocks
       if ((!arvalid || arready) && !rd_waiting_ar() && (tb_rd_inflight < AXI_READS) &&
-          !wr_outstanding_to(
-              maddr
-          )) begin
+          !wr_outstanding_to(maddr) && !wr_offered_to(maddr)) begin
         direct_expect_id = id;
       end else if (wr_outstanding_to(maddr)) begin
         n_hazard_waits++;
@@ -768,6 +793,7 @@ module tb_axim
           if (rd_ops[id].pois != '0) begin
             exp_errs.push_back('{kind: ERR_POISON, addr: rd_ops[id].line});
             n_poison++;
+            pois_next = 1;
           end
           rd_retired.push_back(rd_ops[id]);
           rd_ops.delete(id);
@@ -791,6 +817,10 @@ module tb_axim
       if (k < 0) fail($sformatf("unexpected error event %s %0h", err.kind.name(), err.addr));
       else exp_errs.delete(k);
     end
+
+    pois_due = pois_next;
+    mem_due  = mem_due2;
+    mem_due2 = int'(b_hs && bresp[1]);
 
     // Retire writes whose B is in and whose W went out
     while (wr_ops.size() > 0 && wr_ops[0].b_done && wr_ops[0].w_beats == 2) begin
@@ -850,6 +880,9 @@ module tb_axim
     b_cur = -1;
     ref_mem = mem;
     exp_errs.delete();
+    pois_due = 0;
+    mem_due = 0;
+    mem_due2 = 0;
     lw_hold = 1'b0;
     bw_hold = 1'b0;
     br_hold = 1'b0;
@@ -906,7 +939,12 @@ module tb_axim
     run(10);
     if (rd_ops.size() != 0) fail($sformatf("%0d reads never finished", rd_ops.size()));
     if (wr_ops.size() != 0) fail($sformatf("%0d writes never finished", wr_ops.size()));
-    if (exp_errs.size() != 0) fail($sformatf("%0d error events missing", exp_errs.size()));
+    if (details_may_drop) begin
+      details_dropped += exp_errs.size();
+      exp_errs.delete();
+    end else if (exp_errs.size() != 0) begin
+      fail($sformatf("%0d error events missing", exp_errs.size()));
+    end
     stim_on = 1'b1;
   endtask
 
@@ -944,6 +982,25 @@ module tb_axim
     run(3000);
     drain();
 
+    // Error bursts that overrun the detail queue: details may be lost, counts
+    // may not
+    poison_pct = 100;
+    berr_pct = 100;
+    lw_pct = 60;
+    bw_pct = 30;
+    rd_lat_max = 8;
+    b_lat_max = 150;
+    wr_far = 1'b1;
+    details_may_drop = 1'b1;
+    run(2000);
+    drain();
+    details_may_drop = 1'b0;
+    wr_far = 1'b0;
+    poison_pct = 3;
+    berr_pct = 3;
+    lw_pct = 40;
+    bw_pct = 10;
+
     // Reset in mid-traffic, then more traffic
     ar_ready_pct = 70;
     aw_ready_pct = 70;
@@ -961,8 +1018,13 @@ module tb_axim
     $display("direct AR checks %0d, reads behind writes %0d, interleaved R %0d", n_direct_checked,
              n_hazard_waits, n_interleaved);
     $display("poisoned reads %0d, write errors %0d, error events %0d", n_poison, n_berr, err_seen);
+    $display("cycles counting both error types %0d, details dropped %0d", n_both_cnt,
+             details_dropped);
     if (n_direct_checked < 50 || n_hazard_waits < 20 || n_interleaved < 20 || n_poison < 5 ||
-        n_berr < 5 || n_blk_rd < 100 || n_bw < 100)
+        n_berr < 5 || n_blk_rd < 100 || n_bw < 100 || n_both_cnt < 10)
+      fail("coverage of the random run too thin");
+    // The small build, with 8 writes in flight, seldom outpaces the queue
+    if (AXI_WRITES >= 16 && details_dropped < 1)
       fail("coverage of the random run too thin");
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL errors=%0d", errors);
