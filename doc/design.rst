@@ -71,13 +71,16 @@ Units
    * - pvh_axim
      - AXI4 master with 64 reads and 64 writes in flight and same-address
        ordering
-     - ID tables, hazard CAM, write-data sequencer
+     - read side (pvh_axim_rd) with the read table and AR pick register,
+       write side (pvh_axim_wr) with the write slots and write-data
+       sequencer, hazard CAMs in both
    * - pvh_atomic
      - 64-bit add, swap, CAS, signed and unsigned min and max
      - operand store for 8 atomics, two-stage ALU
    * - pvh_iocoh
      - AXI4 slave, one line operation per transfer, order per ID
-     - op table with an age matrix, W queue, read reorder
+     - op table with an age matrix, W queue; B, the read engine and the R
+       queue in pvh_iocoh_resp
    * - pvh_ras
      - APB registers, error log and counters, interrupt, flush and
        invalidate, scrubber, sweep and enable
@@ -488,6 +491,51 @@ a cycle is the limit, and when trackers run out every request costs a RETRY,
 a CRD_GRANT and a resend, so saturation is measured apart from these
 targets.
 
+Registered paths
+----------------
+
+A path from an input port has about 1.1 ns before its first register, and
+a wide pick followed by a wide select takes most of a cycle, so the memory
+master, the I/O port and the forward sender register their inputs and
+their picks as below. The direct D3 loads of the AR and FWD registers keep
+their one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Unit
+     - Registered stage
+     - Effect
+   * - pvh_axim
+     - A queued read is picked round-robin into a pick register, and AR
+       loads from there. A D3 read loads AR directly only when no read is
+       queued and no write to its line is outstanding or on offer.
+     - A queued read reaches AR one cycle later.
+   * - pvh_axim
+     - An offered write is checked against the read table, the write slots
+       and the accesses that join them in the same cycle, and is taken on
+       the registered result in the next cycle.
+     - A writer gets ready no earlier than the cycle after valid, so one
+       writer alone is taken at most every second cycle.
+   * - pvh_fwd
+     - FWD and RSP credit pulses are registered on entry, and the credits a
+       message takes leave the counters a cycle later. The credit check adds
+       both back, so a credit is usable as early as before.
+     - None at the ports.
+   * - pvh_iocoh
+     - The sets of operations ready for B and R are registered, and so is
+       the oldest write still owed W data, which WREADY follows.
+     - B and R are picked one cycle later.
+   * - pvh_axim, pvh_iocoh
+     - Error counts for the register block are registered where the events
+       are found, independent of the detail queue.
+     - A count reaches the register block one cycle after detection.
+
+The round-robin and free-slot picks over the 128-entry read table, the
+64-entry write slots and the forward and response job tables use a prefix
+OR of log depth rather than the carry chain of ``v & -v``.
+
 RAMs
 ----
 
@@ -516,7 +564,11 @@ Every array over 4,096 bits sits behind the project's RAM wrapper.
 A beat of the data buffer sits in whole macros, so one beat is written
 without touching the other and AXI read data may interleave beats of
 different IDs. Queues, trackers, job tables, the pvh_dmem buffers and the
-atomic operand store are flops.
+atomic operand store are flops. The memory master's read addresses (128
+entries of 42 bits, 5,376 bits) also stay in flops, because every write
+compares its address against all of them in one cycle, and so do its 64
+write-slot addresses, which every read compares against. Its write-data
+buffer holds four lines, 2,512 bits, below the limit.
 
 Errors and RAS
 --------------
@@ -557,6 +609,13 @@ Errors and RAS
    * - Tracker timeout
      - tracker keeps waiting
      - TIMEOUT
+
+Each unit counts its events by type in the cycle it finds them, and
+pvh_ras adds these counts into ERR_COUNT. The detail of an event (kind,
+address, info) reaches the error log through a short queue in the unit. A
+burst can overrun that queue and lose details, but never counts. The memory
+master, for example, can find a poisoned read and a failed write in one
+cycle, and the I/O port can reject an AW and an AR in one cycle.
 
 Poison is never dropped and never cleared by a merge. The scrubber walks
 every set, way and word, one pass every SCRUB_RATE cycles, using idle D0
