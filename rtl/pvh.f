@@ -26,12 +26,16 @@ rtl/pvh_proto.sv
 rtl/pvh_dmem_fill.sv
 rtl/pvh_dmem_wr.sv
 rtl/pvh_dmem.sv
+rtl/pvh_axim_first.sv
+rtl/pvh_axim_rd.sv
+rtl/pvh_axim_wr.sv
 rtl/pvh_axim.sv
 rtl/pvh_data_in.sv
 rtl/pvh_data_bank.sv
 rtl/pvh_data.sv
 rtl/pvh_fwd.sv
 rtl/pvh_atomic.sv
+rtl/pvh_iocoh_resp.sv
 rtl/pvh_iocoh.sv
 rtl/pvh_ras.sv
 rtl/pvh_top.sv
