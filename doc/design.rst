@@ -59,8 +59,8 @@ Units
    * - pvh_dmem
      - Block fills with SECDED, victim write-backs, posted entry writes
        merged per block, boot sweep
-     - 8-block victim buffer handed out as credits, posted-write store,
-       block CAM for fill ordering
+     - 8-block write buffer shared by dirty victims and posted entry
+       writes and handed out as credits, block CAM for fill ordering
    * - pvh_fwd
      - FWD and RSP out with per-target credits, multicast split by target
      - job table indexed by tracker
@@ -406,11 +406,27 @@ A LOOKUP that misses allocates. RESOLVE and RECOVER passes compute their
 entry from the pass alone (a blind write) and never allocate. When such a
 pass misses (the block was evicted while the tracker held its line), the
 entry goes to pvh_dmem as a posted entry write. It merges into an entry of
-pvh_dmem's block buffer that already holds the same block (a victim not yet
-written, or earlier posted writes), or takes a free one with a credit, or
-the pass parks on PARK_VCRD. Merged entries override the victim's readout. A
-fill of a block waits while pvh_dmem still holds a write to that block, and
-pvh_axim then orders the read behind the write.
+pvh_dmem's block buffer that already holds the same block (a victim, whose
+data may still be on its way, or earlier posted writes), or takes a free one
+with a credit, or the pass parks on PARK_VCRD. A victim's credit carries its
+block address, so an entry names its block from the moment the credit is
+taken. Merged entries override the victim's readout.
+
+The merge is found one stage early. While the blind pass is in D2, its
+block is compared with the blocks of the buffer entries that are still open
+(not yet copied to the write register), and the registered answer reaches
+D3 with the pass. An entry that matched is kept out of the write register in
+that cycle and the next, so the entry is still open when the post arrives.
+A pass in D2 and the pass in D3 never share a set, so the entry that D3
+opens in the same cycle can never hold the block being probed. In D3 a blind
+pass is served when the probe hit or a credit is available, and otherwise it
+parks on PARK_VCRD exactly like a dirty victim without a credit. Every entry
+that leaves the buffer returns a credit and wakes the passes parked on
+PARK_VCRD.
+
+A fill of a block waits while pvh_dmem still holds a write to that block, in
+an entry or in the write register, and pvh_axim then orders the read behind
+the write.
 
 The state a fill brings in is installed as it is. An entry in PS is legal
 only while a tracker holds its line. A correctable error in any of the 8

@@ -182,6 +182,7 @@ tests are top-level tests, and "planned" marks one that is not written yet.
      - Posted entry writes pile up while AWREADY is low, beyond any fixed
        store, and D3 cannot refuse one.
      - critical
-     - A posted write takes a pvh_dmem buffer credit, shared with victims,
-       or parks.
-     - pvh_pipe.m, test_posted_write_stall planned
+     - A posted write merges into the pvh_dmem buffer entry that holds its
+       block, or takes a free entry with a credit shared with victims, or
+       parks on PARK_VCRD after the same re-check as a victim.
+     - pvh_pipe.m, unit_dmem, unit_dcache, test_posted_write_stall planned

@@ -49,12 +49,16 @@ module pvh_dcache
     output fill_req_t o_fill_req,
     input  logic      i_vcrd_avail,
     output logic      o_vcrd_take,
+    output blk_t      o_vcrd_blk,
     output logic      o_victim_valid,
     input  logic      i_victim_ready,
     output victim_t   o_victim,
     input  logic      i_fill_valid,
     output logic      o_fill_ready,
     input  fill_t     i_fill,
+    output logic      o_probe_valid,
+    output blk_t      o_probe_blk,
+    input  logic      i_probe_hit,
     output logic      o_post_valid,
     output post_t     o_post,
 
@@ -225,6 +229,7 @@ module pvh_dcache
   logic trk_lookup_miss;
   logic served;
   logic vcrd_ok;
+  logic post_ok;
   logic alloc;
   logic park_fill;
   logic park_way;
@@ -609,7 +614,9 @@ module pvh_dcache
   assign trk_blind = trk_miss && (d3_pass_r.kind != PASS_LOOKUP);
   assign trk_lookup_miss = trk_miss && (d3_pass_r.kind == PASS_LOOKUP);
 
-  assign served = trk_bad || trk_serve_hit || trk_blind;
+  // A blind write merges into a buffer entry of its block or needs a credit
+  assign post_ok = i_probe_hit || i_vcrd_avail;
+  assign served = trk_bad || trk_serve_hit || (trk_blind && post_ok);
 
   assign vcrd_ok = !d3_vic_evict_r || (i_vcrd_avail && vq_space);
   assign alloc = trk_lookup_miss && d3_vic_ok_r && vcrd_ok;
@@ -617,7 +624,7 @@ module pvh_dcache
   // Parks re-check the current state and replay when the event is in
   assign park_fill = (trk_on_pending && cur_pending[d3_way_r]) || alloc;
   assign park_way = trk_lookup_miss && !d3_vic_ok_r && (cur_cand == '0);
-  assign park_vcrd = trk_lookup_miss && d3_vic_ok_r && !vcrd_ok;
+  assign park_vcrd = (trk_lookup_miss && d3_vic_ok_r && !vcrd_ok) || (trk_blind && !post_ok);
   assign replay = trk_tag_err || (trk_on_pending && !cur_pending[d3_way_r]) ||
       (trk_lookup_miss && !d3_vic_ok_r && (cur_cand != '0));
   assign park_fill_way = alloc ? d3_vic_way_r : d3_way_r;
@@ -700,9 +707,15 @@ module pvh_dcache
   assign o_fill_req.set = set_t'(d3_set_r);
   assign o_fill_req.way = d3_vic_way_r;
   assign o_vcrd_take = alloc && d3_vic_evict_r;
+  assign o_vcrd_blk = victim_blk;
 
-  // pvh_dmem orders a post behind any victim of its block taken earlier
-  assign o_post_valid = trk_blind && i_proto_we;
+  // A blind write in D2 asks pvh_dmem whether its block is already held
+  // there, and the registered answer meets the pass in D3
+  assign o_probe_valid = d2_valid_r && !d2_scrub_r && !d2_tag_err_r && !d2_pass_r.bad_addr &&
+      !d2_hit_r && (d2_pass_r.kind != PASS_LOOKUP);
+  assign o_probe_blk = block_index(d2_pass_r.addr);
+
+  assign o_post_valid = trk_blind && post_ok && i_proto_we;
   assign o_post.blk = d3_blk;
   assign o_post.index = d3_entry;
   assign o_post.cw = new_cw;
@@ -890,7 +903,28 @@ module pvh_dcache
       .o_scrub_ue_line (o_scrub_ue_line)
   );
 
-  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
+  // Every event is counted in the cycle after D3 finds it, whatever becomes
+  // of its record
+  err_cnt_t err_cnt_nxt;
+  err_cnt_t err_cnt_r;
+
+  always_comb begin
+    err_cnt_nxt = '0;
+    err_cnt_nxt[ERR_CORRECTED] =
+        ERR_CNT_W'(unsigned'($countones({log_ent_corr, log_a_corr, log_b_corr})));
+    err_cnt_nxt[ERR_UNCORR] = ERR_CNT_W'(unsigned'($countones({log_ent_ue, log_a_ue, log_b_ue})));
+    err_cnt_nxt[ERR_FATAL] = ERR_CNT_W'(unsigned'($countones(log_fatal)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cnt_r <= '0;
+    end else begin
+      err_cnt_r <= err_cnt_nxt;
+    end
+  end
+
+  assign o_err_cnt = err_cnt_r;
 
   // ---------------------------------------------------------------------
   // Assertions

@@ -1,8 +1,8 @@
 // Directory memory side of the home. The fill side fetches, checks and
-// corrects directory blocks for cache misses; the write side holds the
-// victim buffer, merges posted entry writes and runs the boot sweep. A fill
-// waits while the write side still holds a write to its block, so the memory
-// master orders the read behind that write.
+// corrects directory blocks for cache misses. The write side holds the block
+// buffer that dirty victims and posted entry writes share, and runs the boot
+// sweep. A fill waits while the write side still holds a write to its block,
+// so the memory master orders the read behind that write.
 module pvh_dmem
   import pvh_pkg::*;
 #(
@@ -19,6 +19,7 @@ module pvh_dmem
     input  fill_req_t i_fill_req,
     output logic      o_vcrd_avail,
     input  logic      i_vcrd_take,
+    input  blk_t      i_vcrd_blk,
     output logic      o_vcrd_free,
     input  logic      i_victim_valid,
     output logic      o_victim_ready,
@@ -26,6 +27,9 @@ module pvh_dmem
     output logic      o_fill_valid,
     input  logic      i_fill_ready,
     output fill_t     o_fill,
+    input  logic      i_probe_valid,
+    input  blk_t      i_probe_blk,
+    output logic      o_probe_hit,
     input  logic      i_post_valid,
     input  post_t     i_post,
 
@@ -59,7 +63,6 @@ module pvh_dmem
 
   localparam int unsigned VICTIMS = 8;
 
-  logic [VICTIMS-1:0] vic_resv;
   blk_t chk_blk;
   logic chk_busy;
   logic release_evt;
@@ -67,8 +70,7 @@ module pvh_dmem
   pvh_dmem_fill #(
       .AGENTS  (AGENTS),
       .TRACKERS(TRACKERS),
-      .SETS    (SETS),
-      .VICTIMS (VICTIMS)
+      .SETS    (SETS)
   ) u_fill (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -78,7 +80,6 @@ module pvh_dmem
       .o_fill_valid    (o_fill_valid),
       .i_fill_ready    (i_fill_ready),
       .o_fill          (o_fill),
-      .i_vic_resv      (vic_resv),
       .o_chk_blk       (chk_blk),
       .i_chk_busy      (chk_busy),
       .i_release       (release_evt),
@@ -88,28 +89,31 @@ module pvh_dmem
       .o_rd_idx        (o_rd_idx),
       .i_rdata_valid   (i_rdata_valid),
       .i_rdata         (i_rdata),
-      .o_err           (o_err)
+      .o_err           (o_err),
+      .o_err_cnt       (o_err_cnt)
   );
 
   pvh_dmem_wr #(
-      .TRACKERS(TRACKERS),
-      .VICTIMS (VICTIMS)
+      .VICTIMS(VICTIMS)
   ) u_wr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
       .o_vcrd_avail   (o_vcrd_avail),
       .i_vcrd_take    (i_vcrd_take),
+      .i_vcrd_blk     (i_vcrd_blk),
       .o_vcrd_free    (o_vcrd_free),
       .i_victim_valid (i_victim_valid),
       .o_victim_ready (o_victim_ready),
       .i_victim       (i_victim),
+      .i_probe_valid  (i_probe_valid),
+      .i_probe_blk    (i_probe_blk),
+      .o_probe_hit    (o_probe_hit),
       .i_post_valid   (i_post_valid),
       .i_post         (i_post),
       .i_sweep_start  (i_sweep_start),
       .o_sweep_busy   (o_sweep_busy),
       .o_sweep_done   (o_sweep_done),
-      .o_vic_resv     (vic_resv),
       .i_chk_blk      (chk_blk),
       .o_chk_busy     (chk_busy),
       .o_release      (release_evt),
@@ -122,7 +126,5 @@ module pvh_dmem
       .i_wr_done_valid(i_wr_done_valid),
       .i_wr_done_idx  (i_wr_done_idx)
   );
-
-  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
 
 endmodule

@@ -7,8 +7,7 @@ module pvh_dmem_fill
 #(
     parameter int unsigned AGENTS = FULL_AGENTS,
     parameter int unsigned TRACKERS = FULL_TRACKERS,
-    parameter int unsigned SETS = FULL_SETS,
-    parameter int unsigned VICTIMS = 8
+    parameter int unsigned SETS = FULL_SETS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,11 +20,10 @@ module pvh_dmem_fill
     input  logic      i_fill_ready,
     output fill_t     o_fill,
 
-    // Write side: victims in flight, queued blocks, progress
-    input  logic [VICTIMS-1:0] i_vic_resv,
-    output blk_t               o_chk_blk,
-    input  logic               i_chk_busy,
-    input  logic               i_release,
+    // Write side: queued blocks, progress
+    output blk_t o_chk_blk,
+    input  logic i_chk_busy,
+    input  logic i_release,
 
     // Memory master: block reads
     output logic            o_rd_valid,
@@ -35,7 +33,8 @@ module pvh_dmem_fill
     input  logic            i_rdata_valid,
     input  rd_beat_t        i_rdata,
 
-    output err_evt_t o_err
+    output err_evt_t o_err,
+    output err_cnt_t o_err_cnt
 );
 
   localparam int unsigned FILLS = TRACKERS;
@@ -43,7 +42,6 @@ module pvh_dmem_fill
   localparam int unsigned ERR_RECS = 4;
 
   typedef logic [FILL_W-1:0] fill_idx_t;
-  typedef logic [VICTIMS-1:0] vic_vec_t;
 
   typedef enum logic [2:0] {
     FILL_FREE   = 3'd0,
@@ -96,7 +94,6 @@ module pvh_dmem_fill
   blk_t fill_blk_r[FILLS];
   set_t fill_set_r[FILLS];
   way_t fill_way_r[FILLS];
-  vic_vec_t fill_resv_r[FILLS];
   logic [BEATS-1:0] fill_got_r[FILLS];
   logic fill_dirty_r[FILLS];
 
@@ -112,7 +109,6 @@ module pvh_dmem_fill
   logic chk_valid_r;
   fill_idx_t chk_slot_r;
   blk_t chk_blk_r;
-  vic_vec_t chk_resv_r;
   logic chk_hold;
   logic chk_go;
   logic chk_park;
@@ -138,10 +134,9 @@ module pvh_dmem_fill
       .o_valid  (arb_valid)
   );
 
-  // Victims taken before the fill arrived may still be on their way. Their
-  // blocks are not known yet, so the fill waits for them to come in.
+  // Victims whose credit is taken count as queued writes of their block
   assign o_chk_blk = chk_blk_r;
-  assign chk_hold  = ((chk_resv_r & i_vic_resv) != '0) || i_chk_busy;
+  assign chk_hold  = i_chk_busy;
   assign ar_free   = !ar_valid_r || i_rd_ready;
   assign chk_go    = chk_valid_r && !chk_hold && ar_free;
   assign chk_park  = chk_valid_r && chk_hold;
@@ -161,7 +156,6 @@ module pvh_dmem_fill
     if (pick) begin
       chk_slot_r <= arb_index;
       chk_blk_r  <= fill_blk_r[arb_index];
-      chk_resv_r <= fill_resv_r[arb_index];
     end
   end
 
@@ -347,10 +341,9 @@ module pvh_dmem_fill
 
   always_ff @(posedge i_clk) begin
     if (i_fill_req_valid) begin
-      fill_blk_r[req_slot]  <= i_fill_req.blk;
-      fill_set_r[req_slot]  <= i_fill_req.set;
-      fill_way_r[req_slot]  <= i_fill_req.way;
-      fill_resv_r[req_slot] <= i_vic_resv;
+      fill_blk_r[req_slot] <= i_fill_req.blk;
+      fill_set_r[req_slot] <= i_fill_req.set;
+      fill_way_r[req_slot] <= i_fill_req.way;
     end
   end
 
@@ -507,6 +500,33 @@ module pvh_dmem_fill
       end
     end
   end
+
+  // Every error of a beat is counted where the beat is checked, also when
+  // the record queue is full and its details are lost
+  err_cnt_t err_cnt_nxt;
+  err_cnt_t err_cnt_r;
+
+  always_comb begin
+    err_cnt_nxt = '0;
+    if (rb_valid_r) begin
+      if (rb_r.poison) begin
+        err_cnt_nxt[ERR_POISON] = ERR_CNT_W'(1);
+      end else begin
+        err_cnt_nxt[ERR_CORRECTED] = ERR_CNT_W'(unsigned'($countones(rb_corr)));
+        err_cnt_nxt[ERR_UNCORR] = ERR_CNT_W'(unsigned'($countones(rb_ue)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cnt_r <= '0;
+    end else begin
+      err_cnt_r <= err_cnt_nxt;
+    end
+  end
+
+  assign o_err_cnt = err_cnt_r;
 
   // Status of shared blocks that this unit does not need
   logic unused_ok;

@@ -477,8 +477,9 @@ package pvh_pkg;
   } err_evt_t;
 
   // Events a unit detects in one cycle, by type. Every event is counted
-  // here even when the unit's o_err detail is dropped or delayed.
-  localparam int unsigned ERR_CNT_W = 4;
+  // here even when the unit's o_err detail is dropped or delayed. One
+  // directory-cache pass can find 16 corrected tags, both copies of 8 ways.
+  localparam int unsigned ERR_CNT_W = 5;
   typedef logic [ERR_TYPES-1:0][ERR_CNT_W-1:0] err_cnt_t;
 
   // ---------------------------------------------------------------------

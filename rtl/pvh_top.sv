@@ -207,6 +207,10 @@ module pvh_top
   fill_req_t fill_req;
   logic vcrd_avail;
   logic vcrd_take;
+  blk_t vcrd_blk;
+  logic probe_valid;
+  blk_t probe_blk;
+  logic probe_hit;
   logic victim_valid;
   logic victim_ready;
   victim_t victim;
@@ -424,12 +428,16 @@ module pvh_top
       .o_fill_req      (fill_req),
       .i_vcrd_avail    (vcrd_avail),
       .o_vcrd_take     (vcrd_take),
+      .o_vcrd_blk      (vcrd_blk),
       .o_victim_valid  (victim_valid),
       .i_victim_ready  (victim_ready),
       .o_victim        (victim),
       .i_fill_valid    (fill_valid),
       .o_fill_ready    (fill_ready),
       .i_fill          (fill),
+      .o_probe_valid   (probe_valid),
+      .o_probe_blk     (probe_blk),
+      .i_probe_hit     (probe_hit),
       .o_post_valid    (post_valid),
       .o_post          (post),
       .o_install_valid (install_valid),
@@ -470,6 +478,7 @@ module pvh_top
       .i_fill_req      (fill_req),
       .o_vcrd_avail    (vcrd_avail),
       .i_vcrd_take     (vcrd_take),
+      .i_vcrd_blk      (vcrd_blk),
       .o_vcrd_free     (vcrd_free),
       .i_victim_valid  (victim_valid),
       .o_victim_ready  (victim_ready),
@@ -477,6 +486,9 @@ module pvh_top
       .o_fill_valid    (fill_valid),
       .i_fill_ready    (fill_ready),
       .o_fill          (fill),
+      .i_probe_valid   (probe_valid),
+      .i_probe_blk     (probe_blk),
+      .o_probe_hit     (probe_hit),
       .i_post_valid    (post_valid),
       .i_post          (post),
       .i_sweep_start   (sweep_start),

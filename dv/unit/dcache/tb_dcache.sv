@@ -66,6 +66,10 @@ module tb_dcache;
   fill_req_t fill_req;
   logic vcrd_avail;
   logic vcrd_take;
+  blk_t vcrd_blk;
+  logic probe_valid;
+  blk_t probe_blk;
+  logic probe_hit;
   logic victim_valid;
   logic victim_ready;
   victim_t victim;
@@ -114,12 +118,16 @@ module tb_dcache;
     .o_fill_req      (fill_req),
     .i_vcrd_avail    (vcrd_avail),
     .o_vcrd_take     (vcrd_take),
+    .o_vcrd_blk      (vcrd_blk),
     .o_victim_valid  (victim_valid),
     .i_victim_ready  (victim_ready),
     .o_victim        (victim),
     .i_fill_valid    (fill_valid),
     .o_fill_ready    (fill_ready),
     .i_fill          (fill),
+    .o_probe_valid   (probe_valid),
+    .o_probe_blk     (probe_blk),
+    .i_probe_hit     (probe_hit),
     .o_post_valid    (post_valid),
     .o_post          (post),
     .o_install_valid (install_valid),
@@ -150,6 +158,8 @@ module tb_dcache;
   int unsigned n_alloc;
   int unsigned n_victim;
   int unsigned n_post;
+  int unsigned n_post_merge;
+  int unsigned n_post_park;
   int unsigned n_install;
   int unsigned n_kill;
   int unsigned n_scrub;
@@ -439,6 +449,7 @@ module tb_dcache;
     evt.addr  = addr;
     evt.info  = info;
     exp_err.push_back(evt);
+    cnt_exp[kind]++;
   endfunction
 
   // Tag repair by a pass that read the set
@@ -677,8 +688,34 @@ module tb_dcache;
   victim_rec_t exp_victim[$];
   fill_rec_t fills[$];
   post_rec_t held_posts[$];
-  int credit_return[$];
   int credits;
+
+  // Entries of pvh_dmem's block buffer: a victim from its credit take, free
+  // some time after it is handed over, or posted entries
+  typedef struct {
+    blk_t blk;
+    int   free_at;  // -1 while the victim data is still to come
+  } buf_rec_t;
+
+  buf_rec_t bufs[$];
+  int cnt_exp[ERR_TYPES];  // error events by type since the last reset
+  int cnt_seen[ERR_TYPES];  // o_err_cnt summed
+  int cnt_max;  // most events counted in one cycle
+  bit probe_seen;  // the probe of the pass now in D3
+  blk_t probe_seen_blk;
+
+  // Whether the buffer holds a block for a probe now, keeping the entry
+  // for the post that may follow two cycles later
+  function automatic bit buffer_holds(blk_t blk);
+    foreach (bufs[i]) begin
+      if (bufs[i].blk == blk) begin
+        if (bufs[i].free_at >= 0 && bufs[i].free_at <= int'(cycle) + 1) return 1'b0;
+        if (bufs[i].free_at >= 0 && bufs[i].free_at < int'(cycle) + 4) bufs[i].free_at = int'(cycle) + 4;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
   bit vcrd_free_r;
   int handed_now;
 
@@ -1065,15 +1102,36 @@ module tb_dcache;
       return;
     end
 
-    // Miss of a resolution or recovery: blind write to memory
+    // Miss of a resolution or recovery: blind write to memory, merged into a
+    // buffer entry of the block, or into a free one, or the pass parks
     if (p.kind != PASS_LOOKUP) begin
+      if (fill_req_valid || vcrd_take) fail("resolution pass allocated");
+      if (!probe_seen || probe_seen_blk != blk) fail($sformatf("trk %0d blind miss not probed", t));
+      if (!probe_hit && !vcrd_avail) begin
+        if (got != O_PARK_VCRD) begin
+          fail($sformatf("trk %0d blind miss without a credit, got %s", t, outcome_name(got)));
+          t_state[t] = T_WANT;
+          return;
+        end
+        if (post_valid) fail("post without a credit");
+        t_state[t] = T_PARK_VCRD;
+        n_park_vcrd++;
+        n_post_park++;
+        return;
+      end
       if (got != O_SERVED || proto_hit) begin
         fail($sformatf("trk %0d expected blind miss, got %s", t, outcome_name(got)));
         t_state[t] = T_WANT;
         return;
       end
-      if (fill_req_valid) fail("resolution pass allocated");
       if (post_valid != proto_we) fail("post missing or unexpected");
+      if (post_valid && probe_hit) begin
+        n_post_merge++;
+      end else if (post_valid) begin
+        if (credits <= 0) fail("post took a credit while none is available");
+        credits--;
+        bufs.push_back('{blk, int'(cycle) + $urandom_range(2, 40)});
+      end
       if (post_valid) begin
         if (post.blk != blk || post.index != entry_index(
             p.addr
@@ -1092,6 +1150,7 @@ module tb_dcache;
 
     // Lookup miss
     if (post_valid) fail("lookup miss posted");
+    if (probe_seen) fail("lookup miss probed the buffer");
     if (got == O_SERVED) begin
       fail($sformatf("trk %0d lookup miss served", t));
       return;
@@ -1131,7 +1190,9 @@ module tb_dcache;
           if (!vcrd_take) fail("dirty victim without a credit take");
           if (credits <= 0) fail("credit taken while none is available");
           if (exp_victim.size() + handed_now >= VQ_DEPTH) fail("victim queue overflow");
+          if (vcrd_blk != m_blk[set][victim_way]) fail("credit taken for another block");
           credits--;
+          bufs.push_back('{m_blk[set][victim_way], -1});
           exp_victim.push_back('{m_blk[set][victim_way], set, victim_way, m_data[set][victim_way],
                                int'(cycle)});
         end else if (vcrd_take) begin
@@ -1283,7 +1344,11 @@ module tb_dcache;
     exp_victim.delete();
     fills.delete();
     held_posts.delete();
-    credit_return.delete();
+    bufs.delete();
+    for (int k = 0; k < ERR_TYPES; k++) begin
+      cnt_exp[k]  = 0;
+      cnt_seen[k] = 0;
+    end
     single_flips.delete();
     credits = int'(credits_total);
     // Dirty cached copies are lost with the reset
@@ -1388,8 +1453,13 @@ module tb_dcache;
             i--;
           end
         end
+        foreach (bufs[i]) begin
+          if (bufs[i].blk == exp_victim[0].blk && bufs[i].free_at < 0) begin
+            bufs[i].free_at = int'(cycle) + $urandom_range(2, 40);
+            break;
+          end
+        end
         exp_victim.pop_front();
-        credit_return.push_back(int'(cycle) + $urandom_range(2, 40));
       end
     end
 
@@ -1400,6 +1470,17 @@ module tb_dcache;
       m_filled[set][way] = 1'b1;
       m_fill_data[set][way] = fill.data;
       m_fill_dirty[set][way] = fill.dirty;
+    end
+
+    // Error counts, whatever becomes of the records
+    begin
+      int n;
+      n = 0;
+      for (int k = 0; k < ERR_TYPES; k++) begin
+        cnt_seen[k] += int'(err_cnt[k]);
+        n += int'(err_cnt[k]);
+      end
+      if (n > cnt_max) cnt_max = n;
     end
 
     // Errors
@@ -1562,17 +1643,20 @@ module tb_dcache;
 
     victim_ready <= ($urandom_range(99) < p_victim_ready);
 
-    // Credits come back after the victim is written
+    // Credits come back once an entry is written, one a cycle
     vcrd_free_r  <= 1'b0;
-    for (int i = 0; i < credit_return.size(); i++) begin
-      if (int'(cycle) >= credit_return[i]) begin
+    for (int i = 0; i < bufs.size(); i++) begin
+      if (bufs[i].free_at >= 0 && int'(cycle) >= bufs[i].free_at) begin
         credits++;
-        credit_return.delete(i);
+        bufs.delete(i);
         vcrd_free_r <= 1'b1;
         break;
       end
     end
     vcrd_avail <= (credits > 0);
+    probe_hit  <= probe_valid && buffer_holds(probe_blk);
+    probe_seen = probe_valid;
+    probe_seen_blk = probe_blk;
 
     inject();
   endfunction
@@ -1710,17 +1794,25 @@ module tb_dcache;
     if (exp_err.size() != 0)
       fail($sformatf("%0d error events never reported, first %p", exp_err.size(), exp_err[0]));
     if (exp_ue.size() != 0) fail($sformatf("%0d scrub reports missing", exp_ue.size()));
+    for (int k = 0; k < ERR_TYPES; k++) begin
+      if (cnt_seen[k] != cnt_exp[k])
+        fail($sformatf("%0d events of type %0d counted, %0d expected", cnt_seen[k], k, cnt_exp[k]));
+    end
     if (exp_victim.size() != 0) fail($sformatf("%0d victims never handed over", exp_victim.size()));
     if (n_alloc == 0 || n_hit == 0 || n_victim == 0 || n_install == 0)
       fail("traffic did not reach allocation, hits, victims and installs");
 
     $display("passes %0d served %0d hits %0d allocs %0d park-fill %0d park-way %0d park-vcrd %0d",
              n_pass, n_served, n_hit, n_alloc, n_park_fill, n_park_way, n_park_vcrd);
-    $display("replays %0d kills %0d victims %0d installs %0d posts %0d scrubs %0d", n_replay,
-             n_kill, n_victim, n_install, n_post, n_scrub);
+    $display("replays %0d kills %0d victims %0d installs %0d scrubs %0d", n_replay, n_kill,
+             n_victim, n_install, n_scrub);
+    $display("posts %0d, merged %0d, parked without a credit %0d", n_post, n_post_merge,
+             n_post_park);
     $display(
       "flips data %0d tag %0d (fatal %0d), error events %0d, entry ue %0d, scrub reports %0d",
       n_data_flip, n_tag_flip, n_fatal, n_err_evt, n_entry_ue, n_scrub_ue);
+    $display("error events counted %0d corrected, %0d uncorrectable, %0d fatal, up to %0d a cycle",
+             cnt_seen[ERR_CORRECTED], cnt_seen[ERR_UNCORR], cnt_seen[ERR_FATAL], cnt_max);
     $display("ambiguous victim choices %0d, D1 holds for a buffer %0d, for the fill path %0d",
              n_ambiguous, n_hold_write, n_hold_data);
     $display("latency min %0d avg %0.2f max %0d, at 3 cycles %0d of %0d", lat_min,
@@ -1750,6 +1842,7 @@ module tb_dcache;
         fill_valid <= 1'b0;
         pass_kill <= 1'b0;
         vcrd_free_r <= 1'b0;
+        probe_hit <= 1'b0;
         dflip_req <= 1'b0;
         tflip_req <= 1'b0;
         cand_valid = 1'b0;

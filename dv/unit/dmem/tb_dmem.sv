@@ -23,6 +23,7 @@ module tb_dmem;
   fill_req_t fill_req;
   logic vcrd_avail;
   logic vcrd_take;
+  blk_t vcrd_blk;
   logic vcrd_free;
   logic victim_valid;
   logic victim_ready;
@@ -30,6 +31,9 @@ module tb_dmem;
   logic fill_valid;
   logic fill_ready;
   fill_t fill;
+  logic probe_valid;
+  blk_t probe_blk;
+  logic probe_hit;
   logic post_valid;
   post_t post;
   logic sweep_start;
@@ -64,6 +68,7 @@ module tb_dmem;
       .i_fill_req      (fill_req),
       .o_vcrd_avail    (vcrd_avail),
       .i_vcrd_take     (vcrd_take),
+      .i_vcrd_blk      (vcrd_blk),
       .o_vcrd_free     (vcrd_free),
       .i_victim_valid  (victim_valid),
       .o_victim_ready  (victim_ready),
@@ -71,6 +76,9 @@ module tb_dmem;
       .o_fill_valid    (fill_valid),
       .i_fill_ready    (fill_ready),
       .o_fill          (fill),
+      .i_probe_valid   (probe_valid),
+      .i_probe_blk     (probe_blk),
+      .o_probe_hit     (probe_hit),
       .i_post_valid    (post_valid),
       .i_post          (post),
       .i_sweep_start   (sweep_start),
@@ -222,6 +230,9 @@ module tb_dmem;
   } exp_err_t;
 
   exp_err_t exp_errs[$];
+  int cnt_exp[ERR_TYPES];  // events by type, from the model
+  int cnt_seen[ERR_TYPES];  // o_err_cnt summed
+  int cnt_max = 0;  // most events counted in one cycle
   bit err_tolerant = 0;  // overflow test: events may be lost
   int err_seen = 0;
   int err_lost_flags = 0;
@@ -353,10 +364,11 @@ module tb_dmem;
           check(full && wr_data == {16{idle_word}}, $sformatf("sweep write of block %0d", blk));
           check(!sweep_written.exists(blk), $sformatf("block %0d swept twice", blk));
           sweep_written[blk] = 1;
-        end else if (full) begin
-          victim_writes++;
         end else begin
-          post_writes++;
+          if (full) victim_writes++;
+          else post_writes++;
+          if (held_blocks.exists(blk) && held_blocks[blk] > 0) held_blocks[blk]--;
+          else fail($sformatf("write of block %0d that the buffer does not hold", blk));
         end
         b_jobs.push_back('{id: wr_idx, at: cycle + $urandom_range(b_lat_max, b_lat_min)});
       end
@@ -407,15 +419,20 @@ module tb_dmem;
             end else begin
               trk_exp[t][(beat*8+e)*32+:32] = d.word;
               if (d.status == 2'd1) begin
+                cnt_exp[ERR_CORRECTED]++;
                 exp_errs.push_back('{ERR_CORRECTED, ref_line(trk_blk[t], beat * 8 + e), d.syndrome
                                    });
               end else if (d.status == 2'd2) begin
+                cnt_exp[ERR_UNCORR]++;
                 exp_errs.push_back('{ERR_UNCORR, ref_line(trk_blk[t], beat * 8 + e), d.syndrome});
               end
             end
             if (poison || d.status != 2'd0) trk_exp_dirty[t] = 1;
           end
-          if (poison) exp_errs.push_back('{ERR_POISON, ref_line(trk_blk[t], beat * 8), 7'd0});
+          if (poison) begin
+            cnt_exp[ERR_POISON]++;
+            exp_errs.push_back('{ERR_POISON, ref_line(trk_blk[t], beat * 8), 7'd0});
+          end
           rdata_valid <= 1'b1;
           rdata <= rb;
           trk_beats[t]++;
@@ -435,6 +452,14 @@ module tb_dmem;
   always @(posedge clk) error_step();
 
   task automatic error_step();
+    if (rst_n) begin
+      int n = 0;
+      for (int k = 0; k < ERR_TYPES; k++) begin
+        cnt_seen[k] += int'(err_cnt[k]);
+        n += int'(err_cnt[k]);
+      end
+      if (n > cnt_max) cnt_max = n;
+    end
     if (rst_n && err.valid) begin
       err_seen++;
       if (err.info[15]) err_lost_flags++;
@@ -492,6 +517,21 @@ module tb_dmem;
   fill_cmd_t fill_cmds[$];
   post_cmd_t post_cmds[$];
   int take_cmds = 0;
+  int unsigned take_blks[$];  // block of each credit take still to come
+  int held_blocks[int unsigned];  // buffer entries by block, as far as the model knows
+
+  // A post goes through two steps like a blind write in the pipeline: the
+  // probe while the pass is in D2, then the post in D3 if its block is held
+  // or a credit is there, else the pass parks and comes back later
+  bit post_probing = 0;
+  bit post_d3 = 0;
+  post_cmd_t post_cur;
+  int posts_new = 0;
+  int posts_merged = 0;
+  int posts_parked = 0;
+
+  assign post_valid = post_d3 && (probe_hit || vcrd_avail);
+  assign post = '{blk: blk_t'(post_cur.blk), index: 4'(post_cur.index), cw: post_cur.word};
   victim_cmd_t transit[$];
   int fill_ready_pct = 100;
 
@@ -514,7 +554,9 @@ module tb_dmem;
       fill_req_valid <= 1'b0;
       vcrd_take <= 1'b0;
       victim_valid <= 1'b0;
-      post_valid <= 1'b0;
+      probe_valid <= 1'b0;
+      post_probing = 0;
+      post_d3 = 0;
       fill_ready <= 1'b0;
     end else begin
       // Credits: avail seen now reflects the takes of two edges back and
@@ -524,11 +566,35 @@ module tb_dmem;
         credits++;
       end
       check(
-          vcrd_avail == ((VICTIM_SLOTS - takes_before + vcrd_frees) > 0), $sformatf(
-          "vcrd_avail %0d, model credits %0d", vcrd_avail, VICTIM_SLOTS - takes_before + vcrd_frees
+          vcrd_avail == ((VICTIM_SLOTS - takes_before - posts_new + vcrd_frees) > 0), $sformatf(
+          "vcrd_avail %0d, model credits %0d", vcrd_avail,
+          VICTIM_SLOTS - takes_before - posts_new + vcrd_frees
           ));
       takes_before = takes_total;
-      check(vcrd_frees <= victim_writes, "credit freed before the victim write was accepted");
+      check(vcrd_frees <= victim_writes + post_writes,
+            "credit freed before the buffer write was accepted");
+
+      // The post in D3 in the cycle that just ended
+      if (post_d3) begin
+        if (probe_hit) begin
+          check(held_blocks.exists(post_cur.blk) && held_blocks[post_cur.blk] > 0, $sformatf(
+                "post of block %0d merged, but no entry holds it", post_cur.blk));
+          posts_merged++;
+        end else if (vcrd_avail) begin
+          if (!held_blocks.exists(post_cur.blk)) held_blocks[post_cur.blk] = 0;
+          held_blocks[post_cur.blk]++;
+          posts_new++;
+          credits--;
+        end else begin
+          posts_parked++;
+          post_cmds.push_front(post_cur);
+        end
+        post_d3 = 0;
+      end
+      if (post_probing) begin
+        post_probing = 0;
+        post_d3 = 1;
+      end
 
       // Victim handshake
       if (victim_valid && victim_ready) void'(transit.pop_front());
@@ -551,9 +617,11 @@ module tb_dmem;
         end
       end
 
-      // Fill requests
+      // Fill requests, never ahead of the credit take of the block's victim
+      // or of a post of the block still to come. In the design such a post
+      // would look up again and find the block pending.
       fill_req_valid <= 1'b0;
-      if (fill_cmds.size() > 0) begin
+      if (fill_cmds.size() > 0 && !taking(fill_cmds[0].blk) && !posting(fill_cmds[0].blk)) begin
         fill_cmd_t c = fill_cmds.pop_front();
         fill_req_valid <= 1'b1;
         fill_req <= '{
@@ -565,22 +633,30 @@ module tb_dmem;
       end
 
       // Credit takes, with the victim data a few cycles later
+      // Not while a post is in D2 or D3, which holds the one D3 slot
       vcrd_take <= 1'b0;
       took = 0;
-      if (take_cmds > 0 && credits > 0) begin
+      if (take_cmds > 0 && credits > 0 && !post_d3) begin
         took = 1;
         take_cmds--;
         credits--;
         takes_total++;
         vcrd_take <= 1'b1;
+        vcrd_blk <= blk_t'(take_blks[0]);
+        if (!held_blocks.exists(take_blks[0])) held_blocks[take_blks[0]] = 0;
+        held_blocks[take_blks[0]]++;
+        void'(take_blks.pop_front());
       end
 
       // Posts. A post leaves D3 after its block's eviction, never with it.
-      post_valid <= 1'b0;
-      if (post_cmds.size() > 0 && !took) begin
-        post_cmd_t c = post_cmds.pop_front();
-        post_valid <= 1'b1;
-        post <= '{blk: blk_t'(c.blk), index: 4'(c.index), cw: c.word};
+      probe_valid <= 1'b0;
+      if (post_cmds.size() > 0 && !took && !post_d3) begin
+        if (!taking(post_cmds[0].blk)) begin
+          post_cur = post_cmds.pop_front();
+          post_probing = 1;
+          probe_valid <= 1'b1;
+          probe_blk <= blk_t'(post_cur.blk);
+        end
       end
 
       // Victim data in take order
@@ -594,6 +670,17 @@ module tb_dmem;
       fill_ready <= ($urandom_range(99, 0) < fill_ready_pct);
     end
   endtask
+
+  function automatic bit taking(int unsigned blk);
+    foreach (take_blks[i]) if (take_blks[i] == blk) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit posting(int unsigned blk);
+    if ((post_probing || post_d3) && post_cur.blk == blk) return 1;
+    foreach (post_cmds[i]) if (post_cmds[i].blk == blk) return 1;
+    return 0;
+  endfunction
 
   // Test-side helpers, called at a clock edge
   task automatic ask_fill(int unsigned trk, int unsigned blk);
@@ -620,6 +707,7 @@ module tb_dmem;
     refdir[blk] = data;
     bstate[blk] = B_MEM;
     take_cmds++;
+    take_blks.push_back(blk);
     transit.push_back('{blk: blk, data: data, not_before: cycle + 1 + delay});
   endtask
 
@@ -646,7 +734,8 @@ module tb_dmem;
     while (n < limit && quiet < 30) begin
       @(posedge clk);
       n++;
-      if (fill_cmds.size() > 0 || post_cmds.size() > 0 || take_cmds > 0 || transit.size() > 0 ||
+      if (fill_cmds.size() > 0 || post_cmds.size() > 0 || post_probing || post_d3 ||
+          take_cmds > 0 || transit.size() > 0 ||
           rd_jobs.size() > 0 || b_jobs.size() > 0 || busy_trackers() > 0 || wr_valid ||
           rd_valid || fill_valid || (credits != VICTIM_SLOTS)) begin
         quiet = 0;
@@ -684,9 +773,21 @@ module tb_dmem;
     vcrd_frees = 0;
     victim_writes = 0;
     post_writes = 0;
+    posts_new = 0;
     foreach (trk_busy[i]) trk_busy[i] = 0;
     transit.delete();
+    take_blks.delete();
+    held_blocks.delete();
     wait_cycles(2);
+  endtask
+
+  // The counts must match the model exactly, also where details were lost
+  task automatic check_counts(string where);
+    wait_cycles(3);
+    for (int k = 0; k < ERR_TYPES; k++) begin
+      check(cnt_seen[k] == cnt_exp[k], $sformatf("%s: %0d events of type %0d counted, %0d expected",
+                                                 where, cnt_seen[k], k, cnt_exp[k]));
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -752,6 +853,7 @@ module tb_dmem;
     check(cached[5][3*32+:32] == clean[3*32+:32] && cached[5][12*32+:32] == clean[12*32+:32],
           "corrected entries differ from the written ones");
     check(cached[5][6*32+:32] == recover_word, "uncorrectable entry not in recovery");
+    check_counts("fill errors");
     check(cached_dirty[5] && cached_dirty[9] && !cached_dirty[17], "dirty flags");
     for (int e = 0; e < 16; e++) begin
       check(cached[9][e*32+:32] == recover_word, "zero block not recovered");
@@ -790,28 +892,52 @@ module tb_dmem;
 
   task automatic test_posts();
     int n;
+    int parked;
     logic [511:0] v;
+    logic [63:0] want;
     $display("-- posted entry writes");
+
+    // A lone post writes its entry alone
+    backdoor(59, random_block());
+    n = wr_log.size();
+    post_entry(59, 7, random_word());
+    wait_idle(2000);
+    want = '0;
+    want[7*4+:4] = 4'hf;
+    check(wr_log.size() == n + 1 && wr_log[n].blk == 59 && wr_log[n].strb == want,
+          "lone post write");
+    check(mem[59] == refdir[59], "lone post in memory");
+
+    // AWREADY held low: a victim holds the write register, and three posts
+    // to one block merge into one entry behind it
+    wr_ready_pct = 0;
     backdoor(60, random_block());
+    evict(62, random_block(), 0);
+    wait_cycles(10);
     n = wr_log.size();
     post_entry(60, 2, random_word());
     post_entry(60, 9, random_word());
     post_entry(60, 15, random_word());
+    wait_cycles(20);
+    check(wr_log.size() == n, "write accepted with AWREADY low");
+    wr_ready_pct = 100;
     wait_idle(2000);
-    check(wr_log.size() == n + 1, $sformatf("%0d writes for three posts", wr_log.size() - n));
-    if (wr_log.size() == n + 1) begin
-      logic [63:0] want = '0;
+    check(wr_log.size() == n + 2, $sformatf("%0d writes for a victim and three posts",
+                                            wr_log.size() - n));
+    if (wr_log.size() == n + 2) begin
+      want = '0;
       want[2*4+:4]  = 4'hf;
       want[9*4+:4]  = 4'hf;
       want[15*4+:4] = 4'hf;
-      check(wr_log[n].blk == 60 && wr_log[n].strb == want, "merged post strobes");
+      check(wr_log[n].blk == 62 && wr_log[n].strb == '1, "victim write first");
+      check(wr_log[n+1].blk == 60 && wr_log[n+1].strb == want, "merged post strobes");
     end
-    check(mem[60] == refdir[60], "posted entries in memory");
+    check(mem[60] == refdir[60] && mem[62] == refdir[62], "posted entries in memory");
 
     // A post to a block in the victim buffer joins the victim write
     wr_ready_pct = 0;
     v = random_block();
-    evict(62, random_block(), 0);
+    evict(63, random_block(), 0);
     evict(61, v, 0);
     wait_cycles(10);
     post_entry(61, 4, random_word());
@@ -824,6 +950,40 @@ module tb_dmem;
       check(wr_log[i].strb == '1 && wr_log[i].data == refdir[wr_log[i].blk],
             "post not merged into the victim");
     end
+
+    // A post to a victim whose credit is taken but whose data is late:
+    // the posted entry wins over the readout
+    n = wr_log.size();
+    evict(64, random_block(), 40);
+    wait_cycles(4);
+    post_entry(64, 11, random_word());
+    post_entry(64, 0, random_word());
+    wait_idle(2000);
+    check(wr_log.size() == n + 1 && wr_log[n].blk == 64 && wr_log[n].strb == '1,
+          "post into a victim in transit");
+    check(mem[64] == refdir[64], "posted entries lost under the late victim data");
+
+    // No credit: every entry holds a victim, AWREADY is low, and a post to
+    // another block parks until a write is accepted
+    wr_ready_pct = 0;
+    for (int i = 0; i < VICTIM_SLOTS; i++) evict(65 + i, random_block(), 0);
+    wait_cycles(20);
+    check(!vcrd_avail, "credit left with every entry taken");
+    backdoor(58, random_block());
+    parked = posts_parked;
+    n = wr_log.size();
+    post_entry(58, 3, random_word());
+    post_entry(58, 12, random_word());
+    wait_cycles(60);
+    check(posts_parked > parked + 10, "post without a credit did not park");
+    check(post_cmds.size() > 0 || post_d3 || post_probing, "post went in without a credit");
+    wr_ready_pct = 100;
+    wait_idle(3000);
+    check(wr_log.size() == n + VICTIM_SLOTS + 1, $sformatf(
+          "%0d writes for the victims and the parked posts", wr_log.size() - n));
+    check(mem[58] == refdir[58], "parked posts in memory");
+    $display("   posts: %0d new entries, %0d merged, %0d parked passes", posts_new,
+             posts_merged, posts_parked);
   endtask
 
   task automatic test_fill_after_write();
@@ -845,7 +1005,7 @@ module tb_dmem;
     evict(74, random_block(), 0);
     wait_cycles(10);
     ask_fill(6, 74);
-    // Posts in the merge register and in the queue
+    // Posts held in the buffer
     backdoor(71, random_block());
     backdoor(73, random_block());
     post_entry(71, 1, random_word());
@@ -857,8 +1017,8 @@ module tb_dmem;
     backdoor(75, random_block());
     ask_fill(10, 75);
     wait_cycles(6);
-    // Victim still on its way: the credit is taken, the data comes late.
-    // Every fill asked for after the take waits for the data.
+    // Victim still on its way: the credit is taken with its block, the data
+    // comes late. Only the fill of that block waits for the data.
     backdoor(72, random_block());
     evict(72, random_block(), 60);
     wait_cycles(2);
@@ -866,12 +1026,16 @@ module tb_dmem;
     backdoor(76, random_block());
     ask_fill(11, 76);
     wait_cycles(50);
-    check(rd_log.size() == r + 1 && rd_log[r].blk == 75, "read issued while a write was pending");
+    check(rd_log.size() == r + 2, "read issued while a write was pending");
+    for (int i = r; i < rd_log.size(); i++) begin
+      check(rd_log[i].blk == 75 || rd_log[i].blk == 76, $sformatf(
+            "read of block %0d while its write was pending", rd_log[i].blk));
+    end
     wr_ready_pct = 100;
     wait_idle(3000);
     check(fills_done == done_before + 7, "held fills did not finish");
-    for (int i = r + 1; i < rd_log.size(); i++) begin
-      bit seen = (rd_log[i].blk == 76);
+    for (int i = r; i < rd_log.size(); i++) begin
+      bit seen = (rd_log[i].blk == 76) || (rd_log[i].blk == 75);
       for (int k = n; k < wr_log.size(); k++) begin
         if (wr_log[k].blk == rd_log[i].blk && wr_log[k].at < rd_log[i].at) seen = 1;
       end
@@ -899,6 +1063,8 @@ module tb_dmem;
       quiet = err.valid ? 0 : quiet + 1;
     end
     check(expected == 128, "model expects 128 events");
+    check_counts("error overflow");
+    check(cnt_max >= 8, $sformatf("at most %0d events counted in one cycle", cnt_max));
     check(err_seen <= 128, "more events than bad entries");
     check(err_seen == 128 || err_lost_flags > 0, "events lost without the lost flag");
     exp_errs.delete();
@@ -971,6 +1137,7 @@ module tb_dmem;
     end
     wait_idle(5000);
     check(exp_errs.size() == 0, $sformatf("%0d error events missing", exp_errs.size()));
+    check_counts("random traffic");
     check(mem_matches_refdir(), "memory differs from the model");
     $display("   %0d fills, %0d reads, %0d victim writes, %0d post writes", fills_done,
              reads_issued, victim_writes, post_writes);
