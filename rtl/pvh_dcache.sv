@@ -101,48 +101,20 @@ module pvh_dcache
   // Signals
   // ---------------------------------------------------------------------
 
-  // D0
-  blk_t pass_blk;
-  logic [ENT_IDX_W-1:0] pass_index;
-  dset_t pass_set;
-  dset_t scrub_set;
-  logic pass_busy;
-  logic scrub_busy;
-  logic hold;
-  logic hold_write;
-  logic err_room;
-  logic scrub_idle;
-  logic take_pass;
-  logic take_scrub;
-  logic take;
-  dset_t d0_set;
+  // D0 and D1
   logic tag_re;
   dset_t tag_raddr;
-  way_vec_t snap_valid;
-  way_vec_t snap_dirty;
-  way_vec_t snap_pending;
-  way_vec_t snap_evicting;
-  way_vec_t snap_protected;
-  logic [PLRU_W-1:0] snap_plru;
-
-  // D1
-  logic d1_valid_r;
-  logic d1_scrub_r;
-  logic d1_first_r;
-  logic d1_kill_r;
-  pass_t d1_pass_r;
-  dset_t d1_set_r;
-  logic d1_word_r;
-  way_t d1_scrub_way_r;
-  logic [TAG_W-1:0] d1_tag_r;
-  way_vec_t d1_valid_ways_r;
-  way_vec_t d1_dirty_r;
-  way_vec_t d1_pending_r;
-  way_vec_t d1_evicting_r;
-  way_vec_t d1_protected_r;
-  logic [PLRU_W-1:0] d1_plru_r;
-  logic d1_kill_now;
-  logic d1_dead;
+  way_vec_t tag_valid;
+  logic [TAG_W-1:0] tag_cmp;
+  logic [1:0][SET_W-1:0] snap_set;
+  logic [1:0][WAYS-1:0] snap_valid;
+  logic [1:0][WAYS-1:0] snap_dirty;
+  logic [1:0][WAYS-1:0] snap_pending;
+  logic [1:0][WAYS-1:0] snap_evicting;
+  logic [1:0][WAYS-1:0] snap_protected;
+  logic [1:0][PLRU_W-1:0] snap_plru;
+  way_vec_t rd_en;
+  logic [ADDR_W-1:0] rd_addr;
   way_vec_t hit_vec;
   logic tag_err;
   tag_vec_t tag_fixed;
@@ -150,42 +122,49 @@ module pvh_dcache
   way_vec_t tag_b_corr;
   way_vec_t tag_a_ue;
   way_vec_t tag_b_ue;
-  way_vec_t rd_en;
-  way_vec_t cand;
-  way_vec_t cand_free;
-  way_t victim_way;
+  logic d1_go;
+  logic d1_live;
+  logic d1_scrub;
+  pass_t d1_pass;
+  dset_t d1_set;
+  logic d1_word;
   way_t d1_way;
+  logic d1_hit;
+  logic d1_hit_pending;
+  logic d1_rd;
+  logic d1_vic_ok;
+  way_t d1_vic_way;
+  logic d1_vic_evict;
+  logic [TAG_W-1:0] d1_tag;
 
   // D2
-  logic d2_valid_r;
-  logic d2_scrub_r;
-  pass_t d2_pass_r;
-  dset_t d2_set_r;
-  logic d2_word_r;
-  way_t d2_way_r;
-  logic d2_hit_r;
-  logic d2_hit_pending_r;
-  logic d2_rd_r;
-  logic d2_tag_err_r;
-  tag_vec_t d2_tag_fixed_r;
-  way_vec_t d2_a_corr_r;
-  way_vec_t d2_b_corr_r;
-  way_vec_t d2_a_ue_r;
-  way_vec_t d2_b_ue_r;
-  logic d2_vic_ok_r;
-  way_t d2_vic_way_r;
-  logic d2_vic_evict_r;
-  logic [TAG_W-1:0] d2_tag_r;
+  logic d2_valid;
+  logic d2_scrub;
+  pass_t d2_pass;
+  dset_t d2_set;
+  logic d2_word;
+  way_t d2_way;
+  logic d2_hit;
+  logic d2_hit_pending;
+  logic d2_rd;
+  logic d2_tag_err;
+  way_vec_t d2_a_corr;
+  way_vec_t d2_b_corr;
+  way_vec_t d2_a_ue;
+  way_vec_t d2_b_ue;
+  logic d2_vic_ok;
+  way_t d2_vic_way;
+  logic d2_vic_evict;
   dir_word_t rd_word;
   dir_word_t word_fixed;
-  dir_entry_t [ENTRIES_PER_WORD-1:0] ent_fixed;
-  syn_vec_t ent_syn;
+  dir_entry_t d2_entry_fixed;
+  logic d2_entry_ue;
   ent_vec_t ent_corr;
   ent_vec_t ent_ue;
-  logic [ENT_IDX_W-1:0] d2_entry;
-  logic [ENT_W-1:0] d2_index;
+  syn_vec_t ent_syn;
   logic [ROW_W-1:0] row_fixed;
   logic [TAG_CW_W-1:0] tag_new;
+
 
   // D3
   logic d3_valid_r;
@@ -288,311 +267,168 @@ module pvh_dcache
   logic [ERR_COUNT_W-1:0] err_count;
   logic ue_busy;
 
-  // ---------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------
-
-  function automatic way_t first_way(way_vec_t vec);
-    way_t way;
-    logic found;
-    way   = '0;
-    found = 1'b0;
-    for (int unsigned index = 0; index < WAYS; index++) begin
-      if (vec[index] && !found) begin
-        way   = WAY_W'(index);
-        found = 1'b1;
-      end
-    end
-    return way;
-  endfunction
-
   // Bit offset of a way's tag in a row
   function automatic logic [ROW_OFS_W-1:0] tag_lsb(way_t way);
     return ROW_OFS_W'(way) * ROW_OFS_W'(TAG_CW_W);
   endfunction
 
-  function automatic way_t onehot_way(way_vec_t vec);
-    way_t way;
-    way = '0;
-    for (int unsigned index = 0; index < WAYS; index++) begin
-      if (vec[index]) begin
-        way = way | WAY_W'(index);
-      end
-    end
-    return way;
-  endfunction
-
-  // Follow the tree, turning away from a subtree with no candidate
-  function automatic way_t plru_pick(logic [PLRU_W-1:0] bits, way_vec_t mask);
-    logic [3:0] half;
-    logic [1:0] quarter;
-    logic right;
-    logic [1:0] node;
-    way_t way;
-    right = bits[0] ? (mask[7:4] != '0) : (mask[3:0] == '0);
-    half = right ? mask[7:4] : mask[3:0];
-    way[2] = right;
-    right = bits[1+way[2]] ? (half[3:2] != '0) : (half[1:0] == '0);
-    quarter = right ? half[3:2] : half[1:0];
-    way[1] = right;
-    node = {way[2], way[1]};
-    way[0] = bits[3+node] ? quarter[1] : !quarter[0];
-    return way;
-  endfunction
 
   // ---------------------------------------------------------------------
-  // D0: take a pass for a free set, read tags and way state
+  // D0 and D1
   // ---------------------------------------------------------------------
 
-  assign pass_blk   = block_index(i_pass.addr);
-  assign pass_index = entry_index(i_pass.addr);
-  assign pass_set   = pass_blk[SET_W-1:0];
-  assign scrub_set  = i_scrub_set[SET_W-1:0];
-
-  // Stall rule 1
-  always_comb begin
-    pass_busy  = (d1_valid_r && (d1_set_r == pass_set)) || (d2_valid_r && (d2_set_r == pass_set)) ||
-        (d3_valid_r && (d3_set_r == pass_set));
-    scrub_busy = (d1_valid_r && (d1_set_r == scrub_set)) ||
-        (d2_valid_r && (d2_set_r == scrub_set)) || (d3_valid_r && (d3_set_r == scrub_set));
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      pass_busy  = pass_busy || (wb_full[way] && (wb_addr[way][ADDR_W-1:1] == pass_set));
-      scrub_busy = scrub_busy || (wb_full[way] && (wb_addr[way][ADDR_W-1:1] == scrub_set));
-    end
-  end
-
-  // Stall rule 2: a D3 write to a full buffer needs a cycle without a D1 read
-  always_comb begin
-    hold_write = 1'b0;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      hold_write = hold_write || (wb_full[way] && word_may_write && (d3_way_r == WAY_W'(way)));
-    end
-  end
-
-  assign hold = d1_valid_r && (hold_write || data_hold_req);
-
-  // Every pass in flight may queue one error record
-  assign err_room = (32'(err_count) + 32'(d1_valid_r) + 32'(d2_valid_r) + 32'(d3_valid_r)) <
-      ERR_DEPTH;
-  assign scrub_idle = !(d1_valid_r && d1_scrub_r) && !(d2_valid_r && d2_scrub_r) &&
-      !(d3_valid_r && d3_scrub_r) && !ue_busy;
-
-  assign o_pass_ready = i_rst_n && !hold && !pass_busy && err_room;
-  assign take_pass = i_pass_valid && o_pass_ready;
-  assign o_scrub_ready = i_rst_n && !hold && !scrub_busy && err_room && scrub_idle && !take_pass;
-  assign take_scrub = i_scrub_valid && o_scrub_ready;
-  assign take = take_pass || take_scrub;
-  assign d0_set = take_pass ? pass_set : scrub_set;
-
-  // A held D1 reads its own set again
-  assign tag_re = take || hold;
-  assign tag_raddr = hold ? d1_set_r : d0_set;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d1_valid_r <= 1'b0;
-      d1_scrub_r <= 1'b0;
-      d1_first_r <= 1'b0;
-      d1_kill_r  <= 1'b0;
-    end else begin
-      d1_valid_r <= take || hold;
-      d1_first_r <= take_pass;
-      d1_kill_r  <= hold && d1_dead;
-      if (take) begin
-        d1_scrub_r <= take_scrub;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      d1_pass_r       <= i_pass;
-      d1_set_r        <= d0_set;
-      d1_word_r       <= take_pass ? pass_index[ENT_IDX_W-1] : i_scrub_word;
-      d1_scrub_way_r  <= i_scrub_way;
-      d1_tag_r        <= pass_blk[SET_W+:TAG_W];
-      d1_valid_ways_r <= snap_valid;
-      d1_dirty_r      <= snap_dirty;
-      d1_pending_r    <= snap_pending;
-      d1_evicting_r   <= snap_evicting;
-      d1_protected_r  <= snap_protected;
-      d1_plru_r       <= snap_plru;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // D1: hit or victim, data read
-  // ---------------------------------------------------------------------
-
-  // The kill names the tracker pass taken in the cycle before
-  assign d1_kill_now = d1_first_r && i_pass_kill;
-  assign d1_dead = d1_kill_r || d1_kill_now;
-
-  always_comb begin
-    if (d1_scrub_r) begin
-      rd_en = way_vec_t'(1) << d1_scrub_way_r;
-      rd_en = rd_en & d1_valid_ways_r & ~d1_pending_r & ~d1_evicting_r;
-    end else begin
-      rd_en = hit_vec & ~d1_pending_r & {WAYS{!d1_pass_r.bad_addr}};
-    end
-    rd_en = rd_en & {WAYS{d1_valid_r && !hold}};
-  end
-
-  // Victim: an empty way first, else pseudo-LRU among the candidates
-  assign cand = ~(d1_pending_r | d1_evicting_r | d1_protected_r);
-  assign cand_free = cand & ~d1_valid_ways_r;
-  assign victim_way = (cand_free != '0) ? first_way(cand_free) : plru_pick(d1_plru_r, cand);
-  assign d1_way = d1_scrub_r ? d1_scrub_way_r : onehot_way(hit_vec);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d2_valid_r <= 1'b0;
-    end else begin
-      d2_valid_r <= d1_valid_r && !hold && !d1_dead;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (d1_valid_r && !hold) begin
-      d2_scrub_r       <= d1_scrub_r;
-      d2_pass_r        <= d1_pass_r;
-      d2_set_r         <= d1_set_r;
-      d2_word_r        <= d1_word_r;
-      d2_way_r         <= d1_way;
-      d2_hit_r         <= hit_vec != '0;
-      d2_hit_pending_r <= (hit_vec & d1_pending_r) != '0;
-      d2_rd_r          <= rd_en != '0;
-      d2_tag_err_r     <= tag_err;
-      d2_tag_fixed_r   <= tag_fixed;
-      d2_a_corr_r      <= tag_a_corr;
-      d2_b_corr_r      <= tag_b_corr;
-      d2_a_ue_r        <= tag_a_ue;
-      d2_b_ue_r        <= tag_b_ue;
-      d2_vic_ok_r      <= cand != '0;
-      d2_vic_way_r     <= victim_way;
-      d2_vic_evict_r   <= d1_valid_ways_r[victim_way] && d1_dirty_r[victim_way];
-      d2_tag_r         <= d1_tag_r;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // D2: check and correct the word, re-encode the tag row
-  // ---------------------------------------------------------------------
-
-  // An uncorrectable entry is rebuilt as shared by every agent with the
-  // recover bit set, so the next look-up of its line recovers it and the
-  // word never goes back with the bad code word in it.
-  localparam dir_entry_t REBUILT = '{
-      reserved: '0,
-      recover: 1'b1,
-      sharers: agent_vec_t'((AGENTS_MAX + 1)'(1) << AGENTS) - 1'b1,
-      owner: '0,
-      state: DIR_S
-  };
-
-  logic [ENTRY_CHK_W-1:0] rebuilt_check;
-
-  pvh_secded_enc #(
-      .DATA_W(ENTRY_W),
-      .CHK_W (ENTRY_CHK_W)
-  ) u_enc_rebuilt (
-      .i_data (REBUILT),
-      .o_check(rebuilt_check)
+  pvh_dcache_front #(
+      .SETS     (SETS),
+      .ERR_DEPTH(ERR_DEPTH)
+  ) u_front (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_pass_valid    (i_pass_valid),
+      .o_pass_ready    (o_pass_ready),
+      .i_pass          (i_pass),
+      .i_pass_kill     (i_pass_kill),
+      .i_scrub_valid   (i_scrub_valid),
+      .o_scrub_ready   (o_scrub_ready),
+      .i_scrub_set     (i_scrub_set),
+      .i_scrub_way     (i_scrub_way),
+      .i_scrub_word    (i_scrub_word),
+      .i_d2_valid      (d2_valid),
+      .i_d2_set        (d2_set),
+      .i_d2_scrub      (d2_scrub),
+      .i_d3_valid      (d3_valid_r),
+      .i_d3_set        (d3_set_r),
+      .i_d3_scrub      (d3_scrub_r),
+      .i_d3_way        (d3_way_r),
+      .i_d3_may_write  (word_may_write),
+      .i_wb_full       (wb_full),
+      .i_wb_addr       (wb_addr),
+      .i_data_hold_req (data_hold_req),
+      .i_err_count     (err_count),
+      .i_ue_busy       (ue_busy),
+      .o_tag_re        (tag_re),
+      .o_tag_raddr     (tag_raddr),
+      .o_tag_valid     (tag_valid),
+      .o_tag           (tag_cmp),
+      .i_hit           (hit_vec),
+      .o_snap_set      (snap_set),
+      .i_snap_valid    (snap_valid),
+      .i_snap_dirty    (snap_dirty),
+      .i_snap_pending  (snap_pending),
+      .i_snap_evicting (snap_evicting),
+      .i_snap_protected(snap_protected),
+      .i_snap_plru     (snap_plru),
+      .o_rd_en         (rd_en),
+      .o_rd_addr       (rd_addr),
+      .o_d1_go         (d1_go),
+      .o_d1_live       (d1_live),
+      .o_d1_scrub      (d1_scrub),
+      .o_d1_pass       (d1_pass),
+      .o_d1_set        (d1_set),
+      .o_d1_word       (d1_word),
+      .o_d1_way        (d1_way),
+      .o_d1_hit        (d1_hit),
+      .o_d1_hit_pending(d1_hit_pending),
+      .o_d1_rd         (d1_rd),
+      .o_d1_vic_ok     (d1_vic_ok),
+      .o_d1_vic_way    (d1_vic_way),
+      .o_d1_vic_evict  (d1_vic_evict),
+      .o_d1_tag        (d1_tag)
   );
 
-  for (genvar entry = 0; entry < ENTRIES_PER_WORD; entry++) begin : g_entry
-    dir_cw_t cw;
-    logic [ENTRY_W-1:0] fixed;
-    logic [ENTRY_CHK_W-1:0] check_flip;
-    logic corrected;
-    logic uncorrectable;
+  // ---------------------------------------------------------------------
+  // D2
+  // ---------------------------------------------------------------------
 
-    assign cw = rd_word[entry*ENTRY_CW_W+:ENTRY_CW_W];
-
-    pvh_secded_dec #(
-        .DATA_W(ENTRY_W),
-        .CHK_W (ENTRY_CHK_W)
-    ) u_dec (
-        .i_data         (cw.entry),
-        .i_check        (~cw.check_n),
-        .o_data         (fixed),
-        .o_syndrome     (ent_syn[entry]),
-        .o_corrected    (corrected),
-        .o_uncorrectable(uncorrectable)
-    );
-
-    // A flipped check bit shows as a one-hot syndrome
-    assign check_flip = $onehot(ent_syn[entry]) ? ent_syn[entry] : '0;
-    assign ent_fixed[entry] = dir_entry_t'(fixed);
-    assign word_fixed[entry*ENTRY_CW_W+:ENTRY_CW_W] =
-        uncorrectable ? {~rebuilt_check, REBUILT} : {cw.check_n ^ check_flip, fixed};
-    assign ent_corr[entry] = d2_rd_r && corrected;
-    assign ent_ue[entry] = d2_rd_r && uncorrectable;
-  end
-
-  assign d2_entry = entry_index(d2_pass_r.addr);
-  assign d2_index = d2_entry[ENT_W-1:0];
-
-  for (genvar way = 0; way < WAYS; way++) begin : g_tag_enc
-    logic [TAG_CHK_W-1:0] check;
-
-    pvh_secded_enc #(
-        .DATA_W(TAG_W),
-        .CHK_W (TAG_CHK_W)
-    ) u_enc (
-        .i_data (d2_tag_fixed_r[way]),
-        .o_check(check)
-    );
-
-    assign row_fixed[way*TAG_CW_W+:TAG_CW_W] = {check, d2_tag_fixed_r[way]};
-  end
-
-  pvh_secded_enc #(
-      .DATA_W(TAG_W),
-      .CHK_W (TAG_CHK_W)
-  ) u_enc_tag_new (
-      .i_data (d2_tag_r),
-      .o_check(tag_new[TAG_W+:TAG_CHK_W])
+  pvh_dcache_check #(
+      .SETS(SETS)
+  ) u_check (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_d1_go         (d1_go),
+      .i_d1_live       (d1_live),
+      .i_d1_scrub      (d1_scrub),
+      .i_d1_pass       (d1_pass),
+      .i_d1_set        (d1_set),
+      .i_d1_word       (d1_word),
+      .i_d1_way        (d1_way),
+      .i_d1_hit        (d1_hit),
+      .i_d1_hit_pending(d1_hit_pending),
+      .i_d1_rd         (d1_rd),
+      .i_d1_vic_ok     (d1_vic_ok),
+      .i_d1_vic_way    (d1_vic_way),
+      .i_d1_vic_evict  (d1_vic_evict),
+      .i_d1_tag        (d1_tag),
+      .i_tag_err       (tag_err),
+      .i_tag_fixed     (tag_fixed),
+      .i_tag_a_corr    (tag_a_corr),
+      .i_tag_b_corr    (tag_b_corr),
+      .i_tag_a_ue      (tag_a_ue),
+      .i_tag_b_ue      (tag_b_ue),
+      .i_rd_word       (rd_word),
+      .o_d2_valid      (d2_valid),
+      .o_d2_scrub      (d2_scrub),
+      .o_d2_pass       (d2_pass),
+      .o_d2_set        (d2_set),
+      .o_d2_word       (d2_word),
+      .o_d2_way        (d2_way),
+      .o_d2_hit        (d2_hit),
+      .o_d2_hit_pending(d2_hit_pending),
+      .o_d2_rd         (d2_rd),
+      .o_d2_tag_err    (d2_tag_err),
+      .o_d2_a_corr     (d2_a_corr),
+      .o_d2_b_corr     (d2_b_corr),
+      .o_d2_a_ue       (d2_a_ue),
+      .o_d2_b_ue       (d2_b_ue),
+      .o_d2_vic_ok     (d2_vic_ok),
+      .o_d2_vic_way    (d2_vic_way),
+      .o_d2_vic_evict  (d2_vic_evict),
+      .o_row_fixed     (row_fixed),
+      .o_tag_new       (tag_new),
+      .o_word_fixed    (word_fixed),
+      .o_entry         (d2_entry_fixed),
+      .o_entry_ue      (d2_entry_ue),
+      .o_ent_corr      (ent_corr),
+      .o_ent_ue        (ent_ue),
+      .o_ent_syn       (ent_syn)
   );
-
-  assign tag_new[0+:TAG_W] = d2_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d3_valid_r <= 1'b0;
     end else begin
-      d3_valid_r <= d2_valid_r;
+      d3_valid_r <= d2_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (d2_valid_r) begin
-      d3_scrub_r       <= d2_scrub_r;
-      d3_pass_r        <= d2_pass_r;
-      d3_set_r         <= d2_set_r;
-      d3_word_r        <= d2_word_r;
-      d3_way_r         <= d2_way_r;
-      d3_hit_r         <= d2_hit_r;
-      d3_hit_pending_r <= d2_hit_pending_r;
-      d3_rd_r          <= d2_rd_r;
-      d3_tag_err_r     <= d2_tag_err_r;
+    if (d2_valid) begin
+      d3_scrub_r       <= d2_scrub;
+      d3_pass_r        <= d2_pass;
+      d3_set_r         <= d2_set;
+      d3_word_r        <= d2_word;
+      d3_way_r         <= d2_way;
+      d3_hit_r         <= d2_hit;
+      d3_hit_pending_r <= d2_hit_pending;
+      d3_rd_r          <= d2_rd;
+      d3_tag_err_r     <= d2_tag_err;
       d3_row_r         <= row_fixed;
-      d3_a_corr_r      <= d2_a_corr_r;
-      d3_b_corr_r      <= d2_b_corr_r;
-      d3_a_ue_r        <= d2_a_ue_r;
-      d3_b_ue_r        <= d2_b_ue_r;
-      d3_vic_ok_r      <= d2_vic_ok_r;
-      d3_vic_way_r     <= d2_vic_way_r;
-      d3_vic_evict_r   <= d2_vic_evict_r;
+      d3_a_corr_r      <= d2_a_corr;
+      d3_b_corr_r      <= d2_b_corr;
+      d3_a_ue_r        <= d2_a_ue;
+      d3_b_ue_r        <= d2_b_ue;
+      d3_vic_ok_r      <= d2_vic_ok;
+      d3_vic_way_r     <= d2_vic_way;
+      d3_vic_evict_r   <= d2_vic_evict;
       d3_tag_new_r     <= tag_new;
       d3_word_data_r   <= word_fixed;
-      d3_entry_r       <= ent_fixed[d2_index];
-      d3_entry_ue_r    <= ent_ue[d2_index];
+      d3_entry_r       <= d2_entry_fixed;
+      d3_entry_ue_r    <= d2_entry_ue;
       d3_ent_corr_r    <= ent_corr;
       d3_ent_ue_r      <= ent_ue;
       d3_ent_syn_r     <= ent_syn;
     end
   end
+
 
   // ---------------------------------------------------------------------
   // D3: decide, write back, act
@@ -662,6 +498,27 @@ module pvh_dcache
   assign o_proto_ue = trk_serve_hit && d3_entry_ue_r;
 
   // New entry and word write-back
+  localparam dir_entry_t REBUILT = '{
+      reserved: '0,
+      recover: 1'b1,
+      sharers: agent_vec_t'((AGENTS_MAX + 1)'(1) << AGENTS) - 1'b1,
+      owner: '0,
+      state: DIR_S
+  };
+
+  logic [ENTRY_CHK_W-1:0] rebuilt_check;
+  dir_cw_t rebuilt_cw;
+
+  pvh_secded_enc #(
+      .DATA_W(ENTRY_W),
+      .CHK_W (ENTRY_CHK_W)
+  ) u_enc_rebuilt (
+      .i_data (REBUILT),
+      .o_check(rebuilt_check)
+  );
+
+  assign rebuilt_cw = '{check_n: ~rebuilt_check, entry: REBUILT};
+
   pvh_secded_enc #(
       .DATA_W(ENTRY_W),
       .CHK_W (ENTRY_CHK_W)
@@ -679,8 +536,15 @@ module pvh_dcache
   assign word_write = trk_write || scrub_write;
   assign word_may_write = d3_valid_r && d3_rd_r && !d3_tag_err_r;
 
+  // An uncorrectable entry goes back rebuilt as shared by every agent with
+  // the recover bit set, so the next look-up of its line recovers it
   always_comb begin
     word_out = d3_word_data_r;
+    for (int unsigned entry = 0; entry < ENTRIES_PER_WORD; entry++) begin
+      if (d3_ent_ue_r[entry]) begin
+        word_out[entry*ENTRY_CW_W+:ENTRY_CW_W] = rebuilt_cw;
+      end
+    end
     if (trk_serve_hit && i_proto_we) begin
       word_out[WORD_OFS_W'(d3_index)*WORD_OFS_W'(ENTRY_CW_W)+:ENTRY_CW_W] = new_cw;
     end
@@ -711,9 +575,9 @@ module pvh_dcache
 
   // A blind write in D2 asks pvh_dmem whether its block is already held
   // there, and the registered answer meets the pass in D3
-  assign o_probe_valid = d2_valid_r && !d2_scrub_r && !d2_tag_err_r && !d2_pass_r.bad_addr &&
-      !d2_hit_r && (d2_pass_r.kind != PASS_LOOKUP);
-  assign o_probe_blk = block_index(d2_pass_r.addr);
+  assign o_probe_valid = d2_valid && !d2_scrub && !d2_tag_err && !d2_pass.bad_addr && !d2_hit &&
+      (d2_pass.kind != PASS_LOOKUP);
+  assign o_probe_blk = block_index(d2_pass.addr);
 
   assign o_post_valid = trk_blind && post_ok && i_proto_we;
   assign o_post.blk = d3_blk;
@@ -747,8 +611,8 @@ module pvh_dcache
       .i_we    (tag_we),
       .i_waddr (d3_set_r),
       .i_wrow  (tag_wrow),
-      .i_valid (d1_valid_ways_r),
-      .i_tag   (d1_tag_r),
+      .i_valid (tag_valid),
+      .i_tag   (tag_cmp),
       .o_hit   (hit_vec),
       .o_err   (tag_err),
       .o_fixed (tag_fixed),
@@ -764,14 +628,14 @@ module pvh_dcache
   ) u_state (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_rd_set        (d0_set),
+      .i_rd_set        (snap_set),
       .o_rd_valid      (snap_valid),
       .o_rd_dirty      (snap_dirty),
       .o_rd_pending    (snap_pending),
       .o_rd_evicting   (snap_evicting),
       .o_rd_protected  (snap_protected),
       .o_rd_plru       (snap_plru),
-      .i_cur_set       (d2_set_r),
+      .i_cur_set       (d2_set),
       .o_cur_pending   (cur_pending),
       .o_cur_cand      (cur_cand),
       .i_fb_set        (fb_set),
@@ -811,7 +675,7 @@ module pvh_dcache
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_rd_en    (rd_en),
-      .i_rd_addr  ({d1_set_r, d1_word_r}),
+      .i_rd_addr  (rd_addr),
       .o_rd_word  (rd_word),
       .i_wr_load  (word_may_write),
       .i_wr_valid (word_write),
@@ -894,6 +758,7 @@ module pvh_dcache
       .i_tag_fatal     (log_fatal),
       .o_count         (err_count),
       .o_err           (o_err),
+      .o_err_cnt       (o_err_cnt),
       .i_ue_load       (ue_load),
       .i_ue_blk        (scrub_blk),
       .i_ue_word       (d3_word_r),
@@ -903,53 +768,20 @@ module pvh_dcache
       .o_scrub_ue_line (o_scrub_ue_line)
   );
 
-  // Every event is counted in the cycle after D3 finds it, whatever becomes
-  // of its record
-  err_cnt_t err_cnt_nxt;
-  err_cnt_t err_cnt_r;
-
-  always_comb begin
-    err_cnt_nxt = '0;
-    err_cnt_nxt[ERR_CORRECTED] =
-        ERR_CNT_W'(unsigned'($countones({log_ent_corr, log_a_corr, log_b_corr})));
-    err_cnt_nxt[ERR_UNCORR] = ERR_CNT_W'(unsigned'($countones({log_ent_ue, log_a_ue, log_b_ue})));
-    err_cnt_nxt[ERR_FATAL] = ERR_CNT_W'(unsigned'($countones(log_fatal)));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_cnt_r <= '0;
-    end else begin
-      err_cnt_r <= err_cnt_nxt;
-    end
-  end
-
-  assign o_err_cnt = err_cnt_r;
 
   // ---------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Stall rule 1: one pass per set in D1 to D3, none behind a buffered write
+  // Stall rule 1: one pass per set in D2 and D3
   a_sets_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!(d1_valid_r && d2_valid_r) || (d1_set_r != d2_set_r)) &&
-      (!(d1_valid_r && d3_valid_r) || (d1_set_r != d3_set_r)) &&
-      (!(d2_valid_r && d3_valid_r) || (d2_set_r != d3_set_r)));
-  a_take_free_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (take_pass |-> !pass_busy) and (take_scrub |-> !scrub_busy));
-  a_tracker_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pass && take_scrub));
-
-  // Stall rule 2: a held D1 reads nothing and takes nothing
-  a_hold_no_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> (rd_en == '0) && !take);
+      !(d2_valid && d3_valid_r) || (d2_set != d3_set_r));
 
   // One-hot hit once the tags check clean
   a_hit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (d1_valid_r && !d1_scrub_r && !tag_err) |-> $onehot0(
+      (d1_go && !d1_scrub && !tag_err) |-> $onehot0(
       hit_vec
   ));
 
@@ -977,17 +809,16 @@ module pvh_dcache
   // Stored tags hold every block index below the 32-bit DIR_BLOCKS
   a_tag_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (take_pass && !i_pass.bad_addr) |->
-      ((BLK_W - SET_W + 1)'(pass_blk[BLK_W-1:SET_W]) < (BLK_W - SET_W + 1)'(TAG_LIMIT)));
-  a_scrub_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_scrub_valid |-> (32'(i_scrub_set) < SETS));
-  a_word_matches_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (d2_valid_r && !d2_scrub_r) |-> (d2_entry[ENT_IDX_W-1] == d2_word_r));
+      (i_pass_valid && o_pass_ready && !i_pass.bad_addr) |->
+      ((BLK_W - SET_W + 1)'(block_index(
+      i_pass.addr
+  ) >> SET_W) < (BLK_W - SET_W + 1)'(TAG_LIMIT)));
   a_err_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       err_push |-> (32'(err_count) < ERR_DEPTH));
+  a_post_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_post_valid |-> i_probe_hit || i_vcrd_avail);
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
-// Directory-cache error reporting. A pass that leaves D3 with errors queues
-// one record holding every tag and entry error it saw, and the records are
-// then reported one error a cycle. Uncorrectable entries found by the
-// scrubber are handed to pvh_ras one line a cycle.
+// Directory-cache error reporting. Every error a pass finds in D3 is counted
+// at once. A pass with errors also queues one record holding every tag and
+// entry error it saw, and the records are then reported one error a cycle.
+// Uncorrectable entries found by the scrubber are handed to pvh_ras one line
+// a cycle.
 module pvh_dcache_err
   import pvh_pkg::*;
 #(
@@ -30,6 +31,7 @@ module pvh_dcache_err
     input  logic     [            WAYS-1:0]                  i_tag_fatal,
     output logic     [         COUNT_W-1:0]                  o_count,
     output err_evt_t                                         o_err,
+    output err_cnt_t                                         o_err_cnt,
 
     // Scrubbed uncorrectable entries
     input  logic                              i_ue_load,
@@ -192,8 +194,31 @@ module pvh_dcache_err
 
   assign o_err = err_r;
 
+  // Every event is counted in the cycle after D3 finds it, whatever becomes
+  // of its record
+  err_cnt_t err_cnt_nxt;
+  err_cnt_t err_cnt_r;
+
+  always_comb begin
+    err_cnt_nxt = '0;
+    err_cnt_nxt[ERR_CORRECTED] =
+        ERR_CNT_W'(unsigned'($countones({i_ent_corr, i_tag_a_corr, i_tag_b_corr})));
+    err_cnt_nxt[ERR_UNCORR] = ERR_CNT_W'(unsigned'($countones({i_ent_ue, i_tag_a_ue, i_tag_b_ue})));
+    err_cnt_nxt[ERR_FATAL] = ERR_CNT_W'(unsigned'($countones(i_tag_fatal)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cnt_r <= '0;
+    end else begin
+      err_cnt_r <= err_cnt_nxt;
+    end
+  end
+
+  assign o_err_cnt = err_cnt_r;
+
   // Scrub reporter
-  assign ue_pick = IDX_W'(lowest_index(PICK_W'(ue_mask_r)));
+  assign ue_pick   = IDX_W'(lowest_index(PICK_W'(ue_mask_r)));
   assign o_ue_busy = (ue_mask_r != '0);
 
   always_ff @(posedge i_clk) begin

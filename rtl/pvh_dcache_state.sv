@@ -15,14 +15,14 @@ module pvh_dcache_state
     input logic i_clk,
     input logic i_rst_n,
 
-    // D0 snapshot
-    input  logic [ SET_W-1:0] i_rd_set,
-    output logic [  WAYS-1:0] o_rd_valid,
-    output logic [  WAYS-1:0] o_rd_dirty,
-    output logic [  WAYS-1:0] o_rd_pending,
-    output logic [  WAYS-1:0] o_rd_evicting,
-    output logic [  WAYS-1:0] o_rd_protected,
-    output logic [PLRU_W-1:0] o_rd_plru,
+    // D0 snapshots of two sets
+    input  logic [1:0][ SET_W-1:0] i_rd_set,
+    output logic [1:0][  WAYS-1:0] o_rd_valid,
+    output logic [1:0][  WAYS-1:0] o_rd_dirty,
+    output logic [1:0][  WAYS-1:0] o_rd_pending,
+    output logic [1:0][  WAYS-1:0] o_rd_evicting,
+    output logic [1:0][  WAYS-1:0] o_rd_protected,
+    output logic [1:0][PLRU_W-1:0] o_rd_plru,
 
     // D3 re-check: the set in D2 now, its state as D3 will find it next cycle
     input  logic [SET_W-1:0] i_cur_set,
@@ -146,12 +146,14 @@ module pvh_dcache_state
   endfunction
 
   // Reads
-  assign o_rd_valid = valid_r[i_rd_set];
-  assign o_rd_dirty = dirty_r[i_rd_set];
-  assign o_rd_pending = pending_r[i_rd_set];
-  assign o_rd_evicting = evicting_r[i_rd_set];
-  assign o_rd_protected = protected_r[i_rd_set];
-  assign o_rd_plru = plru_r[i_rd_set];
+  for (genvar port = 0; port < 2; port++) begin : g_rd
+    assign o_rd_valid[port] = valid_r[i_rd_set[port]];
+    assign o_rd_dirty[port] = dirty_r[i_rd_set[port]];
+    assign o_rd_pending[port] = pending_r[i_rd_set[port]];
+    assign o_rd_evicting[port] = evicting_r[i_rd_set[port]];
+    assign o_rd_protected[port] = protected_r[i_rd_set[port]];
+    assign o_rd_plru[port] = plru_r[i_rd_set[port]];
+  end
 
   // The next state of the set in D2, so that D3 decides from registers.
   // Only the fill path and a protection release can change that set now.

@@ -803,9 +803,9 @@ module tb_dcache;
   // the model knows which pass sees it first. Only the timing of the
   // injection looks inside the design.
   function automatic bit set_quiet(int set);
-    if (dut.take && int'(dut.d0_set) == set) return 1'b0;
-    if (dut.d1_valid_r && int'(dut.d1_set_r) == set) return 1'b0;
-    if (dut.d2_valid_r && int'(dut.d2_set_r) == set) return 1'b0;
+    if (dut.u_front.take && int'(dut.u_front.d0_set) == set) return 1'b0;
+    if (dut.u_front.d1_valid_r && int'(dut.u_front.d1_set_r) == set) return 1'b0;
+    if (dut.u_check.d2_valid_r && int'(dut.u_check.d2_set_r) == set) return 1'b0;
     if (dut.d3_valid_r && int'(dut.d3_set_r) == set) return 1'b0;
     for (int w = 0; w < WAYS; w++) begin
       if (dut.wb_full[w] && int'(dut.wb_addr[w][SET_W:1]) == set) return 1'b0;
@@ -1383,8 +1383,8 @@ module tb_dcache;
     bit found;
 
     // How often stall rule 2 held D1 (observed only, never checked against)
-    if (dut.hold && dut.hold_write) n_hold_write++;
-    if (dut.hold && !dut.hold_write) n_hold_data++;
+    if (dut.u_front.hold && dut.u_front.hold_write) n_hold_write++;
+    if (dut.u_front.hold && !dut.u_front.hold_write) n_hold_data++;
 
     // Install: fill written, pending clears
     if (install_valid) begin

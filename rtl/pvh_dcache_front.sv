@@ -1,0 +1,319 @@
+// Front of the directory-cache pipeline. D0 takes the tracker pass, or else a
+// scrub pass, when its set has nothing in D1 to D3 or in a write buffer, and
+// reads the tags and the way state. D1 compares copy A's raw tags, picks the
+// hit or a victim, and reads the data word from the hit way. D1 holds for a
+// cycle when a D3 write or the fill path needs its macro.
+module pvh_dcache_front
+  import pvh_pkg::*;
+#(
+    parameter  int unsigned SETS        = FULL_SETS,
+    parameter  int unsigned ERR_DEPTH   = 4,
+    localparam int unsigned SET_W       = $clog2(SETS),
+    localparam int unsigned ADDR_W      = SET_W + 1,
+    localparam int unsigned PLRU_W      = WAYS - 1,
+    localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Tracker passes
+    input  logic  i_pass_valid,
+    output logic  o_pass_ready,
+    input  pass_t i_pass,
+    input  logic  i_pass_kill,
+
+    // Scrub passes by location
+    input  logic i_scrub_valid,
+    output logic o_scrub_ready,
+    input  set_t i_scrub_set,
+    input  way_t i_scrub_way,
+    input  logic i_scrub_word,
+
+    // Later stages, for the stall rules
+    input logic                               i_d2_valid,
+    input logic [      SET_W-1:0]             i_d2_set,
+    input logic                               i_d2_scrub,
+    input logic                               i_d3_valid,
+    input logic [      SET_W-1:0]             i_d3_set,
+    input logic                               i_d3_scrub,
+    input way_t                               i_d3_way,
+    input logic                               i_d3_may_write,
+    input logic [       WAYS-1:0]             i_wb_full,
+    input logic [       WAYS-1:0][ADDR_W-1:0] i_wb_addr,
+    input logic                               i_data_hold_req,
+    input logic [ERR_COUNT_W-1:0]             i_err_count,
+    input logic                               i_ue_busy,
+
+    // Tag read and compare
+    output logic             o_tag_re,
+    output logic [SET_W-1:0] o_tag_raddr,
+    output logic [ WAYS-1:0] o_tag_valid,
+    output logic [TAG_W-1:0] o_tag,
+    input  logic [ WAYS-1:0] i_hit,
+
+    // Way state of the two sets D0 may take, tracker pass first
+    output logic [1:0][ SET_W-1:0] o_snap_set,
+    input  logic [1:0][  WAYS-1:0] i_snap_valid,
+    input  logic [1:0][  WAYS-1:0] i_snap_dirty,
+    input  logic [1:0][  WAYS-1:0] i_snap_pending,
+    input  logic [1:0][  WAYS-1:0] i_snap_evicting,
+    input  logic [1:0][  WAYS-1:0] i_snap_protected,
+    input  logic [1:0][PLRU_W-1:0] i_snap_plru,
+
+    // Data read
+    output logic [  WAYS-1:0] o_rd_en,
+    output logic [ADDR_W-1:0] o_rd_addr,
+
+    // D1 result, taken into D2 when o_d1_go is set
+    output logic              o_d1_go,
+    output logic              o_d1_live,
+    output logic              o_d1_scrub,
+    output pass_t             o_d1_pass,
+    output logic  [SET_W-1:0] o_d1_set,
+    output logic              o_d1_word,
+    output way_t              o_d1_way,
+    output logic              o_d1_hit,
+    output logic              o_d1_hit_pending,
+    output logic              o_d1_rd,
+    output logic              o_d1_vic_ok,
+    output way_t              o_d1_vic_way,
+    output logic              o_d1_vic_evict,
+    output logic  [TAG_W-1:0] o_d1_tag
+);
+
+  typedef logic [SET_W-1:0] dset_t;
+  typedef logic [WAYS-1:0] way_vec_t;
+
+  // D0
+  blk_t pass_blk;
+  logic [ENT_IDX_W-1:0] pass_index;
+  dset_t pass_set;
+  dset_t scrub_set;
+  logic pass_busy;
+  logic scrub_busy;
+  logic hold;
+  logic hold_write;
+  logic err_room;
+  logic scrub_idle;
+  logic take_pass;
+  logic take_scrub;
+  logic take;
+  dset_t d0_set;
+  logic snap_pick;
+
+  // D1
+  logic d1_valid_r;
+  logic d1_scrub_r;
+  logic d1_first_r;
+  logic d1_kill_r;
+  pass_t d1_pass_r;
+  dset_t d1_set_r;
+  logic d1_word_r;
+  way_t d1_scrub_way_r;
+  logic [TAG_W-1:0] d1_tag_r;
+  way_vec_t d1_valid_ways_r;
+  way_vec_t d1_dirty_r;
+  way_vec_t d1_pending_r;
+  way_vec_t d1_evicting_r;
+  way_vec_t d1_protected_r;
+  logic [PLRU_W-1:0] d1_plru_r;
+  logic d1_kill_now;
+  logic d1_dead;
+  way_vec_t rd_en;
+  way_vec_t cand;
+  way_vec_t cand_free;
+  way_t victim_way;
+
+  function automatic way_t first_way(way_vec_t vec);
+    way_t way;
+    logic found;
+    way   = '0;
+    found = 1'b0;
+    for (int unsigned index = 0; index < WAYS; index++) begin
+      if (vec[index] && !found) begin
+        way   = WAY_W'(index);
+        found = 1'b1;
+      end
+    end
+    return way;
+  endfunction
+
+  function automatic way_t onehot_way(way_vec_t vec);
+    way_t way;
+    way = '0;
+    for (int unsigned index = 0; index < WAYS; index++) begin
+      if (vec[index]) begin
+        way = way | WAY_W'(index);
+      end
+    end
+    return way;
+  endfunction
+
+  // Follow the tree, turning away from a subtree with no candidate
+  function automatic way_t plru_pick(logic [PLRU_W-1:0] bits, way_vec_t mask);
+    logic [3:0] half;
+    logic [1:0] quarter;
+    logic right;
+    logic [1:0] node;
+    way_t way;
+    right = bits[0] ? (mask[7:4] != '0) : (mask[3:0] == '0);
+    half = right ? mask[7:4] : mask[3:0];
+    way[2] = right;
+    right = bits[1+way[2]] ? (half[3:2] != '0) : (half[1:0] == '0);
+    quarter = right ? half[3:2] : half[1:0];
+    way[1] = right;
+    node = {way[2], way[1]};
+    way[0] = bits[3+node] ? quarter[1] : !quarter[0];
+    return way;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // D0: take a pass for a free set, read tags and way state
+  // ---------------------------------------------------------------------
+
+  assign pass_blk   = block_index(i_pass.addr);
+  assign pass_index = entry_index(i_pass.addr);
+  assign pass_set   = pass_blk[SET_W-1:0];
+  assign scrub_set  = i_scrub_set[SET_W-1:0];
+
+  // Stall rule 1
+  always_comb begin
+    pass_busy = (d1_valid_r && (d1_set_r == pass_set)) || (i_d2_valid && (i_d2_set == pass_set)) ||
+        (i_d3_valid && (i_d3_set == pass_set));
+    scrub_busy = (d1_valid_r && (d1_set_r == scrub_set)) ||
+        (i_d2_valid && (i_d2_set == scrub_set)) || (i_d3_valid && (i_d3_set == scrub_set));
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      pass_busy  = pass_busy || (i_wb_full[way] && (i_wb_addr[way][ADDR_W-1:1] == pass_set));
+      scrub_busy = scrub_busy || (i_wb_full[way] && (i_wb_addr[way][ADDR_W-1:1] == scrub_set));
+    end
+  end
+
+  // Stall rule 2: a D3 write to a full buffer needs a cycle without a D1 read
+  always_comb begin
+    hold_write = 1'b0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      hold_write = hold_write || (i_wb_full[way] && i_d3_may_write && (i_d3_way == WAY_W'(way)));
+    end
+  end
+
+  assign hold = d1_valid_r && (hold_write || i_data_hold_req);
+
+  // Every pass in flight may queue one error record
+  assign err_room = (32'(i_err_count) + 32'(d1_valid_r) + 32'(i_d2_valid) + 32'(i_d3_valid)) <
+      ERR_DEPTH;
+  assign scrub_idle = !(d1_valid_r && d1_scrub_r) && !(i_d2_valid && i_d2_scrub) &&
+      !(i_d3_valid && i_d3_scrub) && !i_ue_busy;
+
+  assign o_pass_ready = i_rst_n && !hold && !pass_busy && err_room;
+  assign take_pass = i_pass_valid && o_pass_ready;
+  assign o_scrub_ready = i_rst_n && !hold && !scrub_busy && err_room && scrub_idle && !take_pass;
+  assign take_scrub = i_scrub_valid && o_scrub_ready;
+  assign take = take_pass || take_scrub;
+  assign d0_set = take_pass ? pass_set : scrub_set;
+
+  // Both candidate sets are read at once, so the choice selects only the
+  // result and stays off the long read mux
+  assign o_snap_set = {scrub_set, pass_set};
+  assign snap_pick = !take_pass;
+
+  // A held D1 reads its own set again
+  assign o_tag_re = take || hold;
+  assign o_tag_raddr = hold ? d1_set_r : d0_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d1_valid_r <= 1'b0;
+      d1_scrub_r <= 1'b0;
+      d1_first_r <= 1'b0;
+      d1_kill_r  <= 1'b0;
+    end else begin
+      d1_valid_r <= take || hold;
+      d1_first_r <= take_pass;
+      d1_kill_r  <= hold && d1_dead;
+      if (!hold) begin
+        d1_scrub_r <= take_scrub;
+      end
+    end
+  end
+
+  // Loaded in every cycle without a hold; only d1_valid_r says whether a
+  // pass came with it
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      d1_pass_r       <= i_pass;
+      d1_set_r        <= d0_set;
+      d1_word_r       <= take_pass ? pass_index[ENT_IDX_W-1] : i_scrub_word;
+      d1_scrub_way_r  <= i_scrub_way;
+      d1_tag_r        <= pass_blk[SET_W+:TAG_W];
+      d1_valid_ways_r <= i_snap_valid[snap_pick];
+      d1_dirty_r      <= i_snap_dirty[snap_pick];
+      d1_pending_r    <= i_snap_pending[snap_pick];
+      d1_evicting_r   <= i_snap_evicting[snap_pick];
+      d1_protected_r  <= i_snap_protected[snap_pick];
+      d1_plru_r       <= i_snap_plru[snap_pick];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // D1: hit or victim, data read
+  // ---------------------------------------------------------------------
+
+  assign o_tag_valid = d1_valid_ways_r;
+  assign o_tag = d1_tag_r;
+
+  // The kill names the tracker pass taken in the cycle before
+  assign d1_kill_now = d1_first_r && i_pass_kill;
+  assign d1_dead = d1_kill_r || d1_kill_now;
+
+  always_comb begin
+    if (d1_scrub_r) begin
+      rd_en = way_vec_t'(1) << d1_scrub_way_r;
+      rd_en = rd_en & d1_valid_ways_r & ~d1_pending_r & ~d1_evicting_r;
+    end else begin
+      rd_en = i_hit & ~d1_pending_r & {WAYS{!d1_pass_r.bad_addr}};
+    end
+    rd_en = rd_en & {WAYS{d1_valid_r && !hold}};
+  end
+
+  assign o_rd_en = rd_en;
+  assign o_rd_addr = {d1_set_r, d1_word_r};
+
+  // Victim: an empty way first, else pseudo-LRU among the candidates
+  assign cand = ~(d1_pending_r | d1_evicting_r | d1_protected_r);
+  assign cand_free = cand & ~d1_valid_ways_r;
+  assign victim_way = (cand_free != '0) ? first_way(cand_free) : plru_pick(d1_plru_r, cand);
+
+  assign o_d1_go = d1_valid_r && !hold;
+  assign o_d1_live = d1_valid_r && !hold && !d1_dead;
+  assign o_d1_scrub = d1_scrub_r;
+  assign o_d1_pass = d1_pass_r;
+  assign o_d1_set = d1_set_r;
+  assign o_d1_word = d1_word_r;
+  assign o_d1_way = d1_scrub_r ? d1_scrub_way_r : onehot_way(i_hit);
+  assign o_d1_hit = (i_hit != '0);
+  assign o_d1_hit_pending = ((i_hit & d1_pending_r) != '0);
+  assign o_d1_rd = (rd_en != '0);
+  assign o_d1_vic_ok = (cand != '0);
+  assign o_d1_vic_way = victim_way;
+  assign o_d1_vic_evict = d1_valid_ways_r[victim_way] && d1_dirty_r[victim_way];
+  assign o_d1_tag = d1_tag_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_take_free_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_pass |-> !pass_busy) and (take_scrub |-> !scrub_busy));
+  a_sets_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d1_valid_r |-> (!i_d2_valid || (d1_set_r != i_d2_set)) &&
+                     (!i_d3_valid || (d1_set_r != i_d3_set)));
+  a_tracker_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pass && take_scrub));
+  a_hold_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> (rd_en == '0) && !take);
+  a_scrub_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scrub_valid |-> (32'(i_scrub_set) < SETS));
+`endif
+
+endmodule
