@@ -355,18 +355,25 @@ few client classes.
      - Work
    * - D0
      - Choose a client whose set is free, read both tag copies and the valid,
-       dirty, pending, protected and PLRU flags of the set.
+       dirty, pending, protected and PLRU flags of the set. The flags of the
+       tracker's set and of the scrubber's set are read together and the
+       choice only selects one of them.
    * - D1
      - Compare copy A's raw tags for the 8 ways while both copies' ECC is
        checked, choose the hit way or a victim, read the word {set, L[3]}
        from the hit way's macro.
    * - D2
      - Check and correct all 8 entries of the word, register the requested
-       entry.
+       entry, flag uncorrectable entries.
    * - D3
      - pvh_proto decides, the new entry is encoded and the whole corrected
-       word goes to the way's write buffer, tags are written through the tag
-       RAMs' write port, actions go out.
+       word goes to the way's write buffer with its uncorrectable entries
+       rebuilt, tags are written through the tag RAMs' write port, actions
+       go out.
+
+D0 and D1 are in ``pvh_dcache_front``, D2 in ``pvh_dcache_check``, and D3
+with its registers in ``pvh_dcache`` itself, which also connects the tag
+store, the way state, the data macros, the fill path and the error log.
 
 Two stall rules are the only hazard mechanisms, and there are no bypasses.
 First, D0 does not issue a pass for a set while an older pass for that set
@@ -426,7 +433,17 @@ PARK_VCRD.
 
 A fill of a block waits while pvh_dmem still holds a write to that block, in
 an entry or in the write register, and pvh_axim then orders the read behind
-the write.
+the write. Because a victim's entry names its block from the credit on, a
+fill waits only for a write of its own block.
+
+pvh_dmem registers fill requests as they come from D3, picks one queued fill
+a cycle in two round-robin levels (groups of 8 trackers, then within the
+group), and adds DIR_BASE to the block address in two halves over two
+cycles. Its read request and write registers load only when empty, so
+neither ARREADY nor AWREADY reaches a decision inside the unit, and each
+issues at most one request every two cycles. That is more than twice what
+the cold-miss budget below needs. A directory miss pays about four cycles
+for these registers.
 
 The state a fill brings in is installed as it is. An entry in PS is legal
 only while a tracker holds its line. A correctable error in any of the 8
@@ -532,7 +549,9 @@ Every array over 4,096 bits sits behind the project's RAM wrapper.
 A beat of the data buffer sits in whole macros, so one beat is written
 without touching the other and AXI read data may interleave beats of
 different IDs. Queues, trackers, job tables, the pvh_dmem buffers and the
-atomic operand store are flops.
+atomic operand store are flops. The largest of them is pvh_dmem's write
+buffer, 8 entries of 512 bits (4,096 bits), which stays in flops because a
+posted write merges into it one 32-bit entry at a time.
 
 Errors and RAS
 --------------
@@ -573,6 +592,13 @@ Errors and RAS
    * - Tracker timeout
      - tracker keeps waiting
      - TIMEOUT
+
+Every unit counts its error events by type in the cycle after it finds them
+and hands the counts to pvh_ras, whatever becomes of the event's detail
+record. A directory-cache pass can find up to 16 events of one type (both
+tag copies of all 8 ways), and a directory-block beat up to 8, so a count
+is five bits wide. The detail records may be dropped (pvh_dmem marks the
+next record that follows a drop), but the counts are exact.
 
 Poison is never dropped and never cleared by a merge. The scrubber walks
 every set, way and word, one pass every SCRUB_RATE cycles, using idle D0

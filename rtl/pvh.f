@@ -17,6 +17,7 @@ rtl/pvh_dcache_front.sv
 rtl/pvh_dcache_check.sv
 rtl/pvh_dcache.sv
 rtl/pvh_proto.sv
+rtl/pvh_dmem_addr.sv
 rtl/pvh_dmem_fill.sv
 rtl/pvh_dmem_wr.sv
 rtl/pvh_dmem.sv

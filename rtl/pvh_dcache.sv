@@ -83,8 +83,6 @@ module pvh_dcache
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
   localparam int unsigned ROW_OFS_W = $clog2(ROW_W);
   localparam int unsigned WORD_OFS_W = $clog2(DWORD_W);
-  // Block indexes whose upper bits fit the stored tag
-  localparam longint unsigned TAG_LIMIT = 64'd1 << TAG_W;
 
   // The way-free pick works on groups of eight sets
   if (SETS < 16 || SETS > FULL_SETS || (SETS & (SETS - 1)) != 0) begin : g_sets_check
@@ -806,13 +804,6 @@ module pvh_dcache
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (served && i_proto_we) |-> ((32'(i_proto_entry.sharers) >> AGENTS) == 0));
 
-  // Stored tags hold every block index below the 32-bit DIR_BLOCKS
-  a_tag_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_pass_valid && o_pass_ready && !i_pass.bad_addr) |->
-      ((BLK_W - SET_W + 1)'(block_index(
-      i_pass.addr
-  ) >> SET_W) < (BLK_W - SET_W + 1)'(TAG_LIMIT)));
   a_err_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       err_push |-> (32'(err_count) < ERR_DEPTH));

@@ -72,6 +72,7 @@ module pvh_dcache_fill
   logic [VQ_PTR_W-1:0] wr_ptr_r;
   logic [VQ_PTR_W-1:0] head_ptr_r;
   logic [VQ_PTR_W-1:0] rd_ptr_r;
+  logic [VQ_PTR_W:0] vq_count_r;
 
   // Reader and output block
   logic rd_step_r;
@@ -95,15 +96,18 @@ module pvh_dcache_fill
   way_t inst_way_r;
   logic inst_dirty_r;
 
-  // Victim queue
-  assign o_vq_space = !vq_valid_r[wr_ptr_r];
+  // Victim queue. The space flag comes from a count register, because it
+  // gates the D3 allocation decision.
+  assign o_vq_space = (vq_count_r != (VQ_PTR_W + 1)'(VQ_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       vq_valid_r <= '0;
+      vq_count_r <= '0;
       wr_ptr_r   <= '0;
       head_ptr_r <= '0;
     end else begin
+      vq_count_r <= vq_count_r + (VQ_PTR_W + 1)'(i_vq_push) - (VQ_PTR_W + 1)'(handoff);
       if (i_vq_push) begin
         vq_valid_r[wr_ptr_r] <= 1'b1;
         wr_ptr_r <= wr_ptr_r + 1'b1;
@@ -235,6 +239,8 @@ module pvh_dcache_fill
 `ifndef SYNTHESIS
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vq_push |-> o_vq_space);
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vq_space == !vq_valid_r[wr_ptr_r]);
   a_read_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_vrd_valid && !rd_step_r) |->

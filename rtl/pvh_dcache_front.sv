@@ -81,6 +81,9 @@ module pvh_dcache_front
     output logic  [TAG_W-1:0] o_d1_tag
 );
 
+  // Block indexes whose upper bits fit the stored tag
+  localparam longint unsigned TAG_LIMIT = 64'd1 << TAG_W;
+
   typedef logic [SET_W-1:0] dset_t;
   typedef logic [WAYS-1:0] way_vec_t;
 
@@ -311,6 +314,11 @@ module pvh_dcache_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pass && take_scrub));
   a_hold_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> (rd_en == '0) && !take);
+  // Stored tags hold every block index below the 32-bit DIR_BLOCKS
+  a_tag_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_pass && !i_pass.bad_addr) |->
+      ((BLK_W - SET_W + 1)'(pass_blk[BLK_W-1:SET_W]) < (BLK_W - SET_W + 1)'(TAG_LIMIT)));
   a_scrub_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_scrub_valid |-> (32'(i_scrub_set) < SETS));

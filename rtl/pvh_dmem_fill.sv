@@ -39,6 +39,10 @@ module pvh_dmem_fill
 
   localparam int unsigned FILLS = TRACKERS;
   localparam int unsigned FILL_W = $clog2(FILLS);
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = FILLS / GROUP;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned IN_GROUP_W = $clog2(GROUP);
   localparam int unsigned ERR_RECS = 4;
 
   typedef logic [FILL_W-1:0] fill_idx_t;
@@ -114,6 +118,10 @@ module pvh_dmem_fill
   logic chk_park;
   logic ar_free;
 
+  logic s1_valid_r;
+  fill_idx_t s1_idx_r;
+  logic s1_move;
+  axi_addr_t s1_addr;
   logic ar_valid_r;
   axi_addr_t ar_addr_r;
   fill_idx_t ar_idx_r;
@@ -122,22 +130,61 @@ module pvh_dmem_fill
     assign fill_queued[f] = (fill_state_r[f] == FILL_QUEUED);
   end
 
-  pvh_arb_rr #(
-      .N(FILLS)
-  ) u_fill_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (fill_queued),
-      .i_advance(pick),
-      .o_grant  (arb_grant),
-      .o_index  (arb_index),
-      .o_valid  (arb_valid)
-  );
+  // Round robin in two levels, among groups of eight slots and within the
+  // chosen group, to keep a 64-bit carry chain out of the pick
+  logic [GROUPS-1:0] group_req;
+  logic [GROUPS-1:0] group_grant;
+  logic [GROUP_W-1:0] group_index;
+  logic [GROUPS-1:0][GROUP-1:0] in_grant;
+  logic [GROUPS-1:0][IN_GROUP_W-1:0] in_index;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    logic unused_valid;
+
+    assign group_req[g] = (fill_queued[g*GROUP+:GROUP] != '0);
+
+    pvh_arb_rr #(
+        .N(GROUP)
+    ) u_in_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (fill_queued[g*GROUP+:GROUP]),
+        .i_advance(pick && group_grant[g]),
+        .o_grant  (in_grant[g]),
+        .o_index  (in_index[g]),
+        .o_valid  (unused_valid)
+    );
+
+    assign arb_grant[g*GROUP+:GROUP] = in_grant[g] & {GROUP{group_grant[g]}};
+  end
+
+  if (GROUPS > 1) begin : g_group_arb
+    logic unused_valid;
+
+    pvh_arb_rr #(
+        .N(GROUPS)
+    ) u_group_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (group_req),
+        .i_advance(pick),
+        .o_grant  (group_grant),
+        .o_index  (group_index),
+        .o_valid  (unused_valid)
+    );
+  end else begin : g_one_group
+    assign group_grant = group_req;
+    assign group_index = '0;
+  end
+
+  assign arb_valid = (group_req != '0);
+  assign arb_index = fill_idx_t'({group_index, in_index[group_index]});
 
   // Victims whose credit is taken count as queued writes of their block
   assign o_chk_blk = chk_blk_r;
   assign chk_hold  = i_chk_busy;
-  assign ar_free   = !ar_valid_r || i_rd_ready;
+  assign s1_move   = s1_valid_r && !ar_valid_r;
+  assign ar_free   = !s1_valid_r || s1_move;
   assign chk_go    = chk_valid_r && !chk_hold && ar_free;
   assign chk_park  = chk_valid_r && chk_hold;
   assign pick      = arb_valid && (!chk_valid_r || chk_go || chk_park);
@@ -159,21 +206,42 @@ module pvh_dmem_fill
     end
   end
 
-  // Read request register
+  // Read request in two steps: the block address is added in halves, and the
+  // request register loads only when empty, so ARREADY reaches no decision
+  // here. One read every two cycles is more than the misses need.
+  pvh_dmem_addr u_addr (
+      .i_clk (i_clk),
+      .i_base(i_cfg.dir_base),
+      .i_load(chk_go),
+      .i_blk (chk_blk_r),
+      .o_addr(s1_addr)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
       ar_valid_r <= 1'b0;
-    end else if (chk_go) begin
-      ar_valid_r <= 1'b1;
-    end else if (i_rd_ready) begin
-      ar_valid_r <= 1'b0;
+    end else begin
+      if (chk_go) begin
+        s1_valid_r <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid_r <= 1'b0;
+      end
+      if (s1_move) begin
+        ar_valid_r <= 1'b1;
+      end else if (i_rd_ready) begin
+        ar_valid_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (chk_go) begin
-      ar_addr_r <= dir_block_addr(i_cfg, chk_blk_r);
-      ar_idx_r  <= chk_slot_r;
+      s1_idx_r <= chk_slot_r;
+    end
+    if (s1_move) begin
+      ar_addr_r <= s1_addr;
+      ar_idx_r  <= s1_idx_r;
     end
   end
 
@@ -280,7 +348,25 @@ module pvh_dmem_fill
   fill_idx_t out_slot_r;
   logic out_fire;
 
-  assign req_slot = fill_idx_t'(i_fill_req.trk);
+  // Requests come from the D3 decision and are registered on entry
+  logic req_valid_r;
+  fill_req_t req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else begin
+      req_valid_r <= i_fill_req_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_req_valid) begin
+      req_r <= i_fill_req;
+    end
+  end
+
+  assign req_slot = fill_idx_t'(req_r.trk);
 
   always_ff @(posedge i_clk) begin
     for (int unsigned f = 0; f < FILLS; f++) begin
@@ -291,7 +377,7 @@ module pvh_dmem_fill
       end else begin
         case (fill_state_r[f])
           FILL_FREE: begin
-            if (i_fill_req_valid && (req_slot == fill_idx_t'(f))) begin
+            if (req_valid_r && (req_slot == fill_idx_t'(f))) begin
               fill_state_r[f] <= FILL_QUEUED;
               fill_got_r[f]   <= '0;
               fill_dirty_r[f] <= 1'b0;
@@ -340,10 +426,10 @@ module pvh_dmem_fill
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fill_req_valid) begin
-      fill_blk_r[req_slot] <= i_fill_req.blk;
-      fill_set_r[req_slot] <= i_fill_req.set;
-      fill_way_r[req_slot] <= i_fill_req.way;
+    if (req_valid_r) begin
+      fill_blk_r[req_slot] <= req_r.blk;
+      fill_set_r[req_slot] <= req_r.set;
+      fill_way_r[req_slot] <= req_r.way;
     end
   end
 
@@ -544,11 +630,10 @@ module pvh_dmem_fill
 
   a_one_fill_per_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_req_valid |-> (32'(i_fill_req.trk) < TRACKERS) &&
+    req_valid_r |-> (32'(req_r.trk) < TRACKERS) &&
                          (fill_state_r[req_slot] == FILL_FREE));
   a_fill_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_req_valid |-> (32'(i_fill_req.set) < SETS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> (32'(req_r.set) < SETS));
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rb_valid_r |-> (32'(rb_r.idx) < FILLS) && (fill_state_r[rb_slot] == FILL_READ) &&
@@ -558,6 +643,10 @@ module pvh_dmem_fill
   a_out_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_read |-> (fill_state_r[out_head] == FILL_DONE));
+  a_read_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_move |-> (s1_addr == dir_block_addr(
+      i_cfg, fill_blk_r[s1_idx_r]
+  )));
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_hold |=> o_rd_valid && $stable(
       {o_rd_addr, o_rd_idx}

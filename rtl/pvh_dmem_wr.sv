@@ -96,6 +96,7 @@ module pvh_dmem_wr
   ent_vec_t buf_mask_r[VICTIMS];
   block_cw_t buf_data_r[VICTIMS];
   vic_vec_t buf_new_r;
+  vic_vec_t buf_new2_r;
   vic_vec_t buf_free;
   vic_vec_t buf_resv;
   vic_vec_t buf_open;
@@ -263,35 +264,52 @@ module pvh_dmem_wr
     end
   end
 
-  // The block is known from the credit on, and its byte address follows one
-  // cycle after an entry opens
+  // The block is known from the credit on. Its byte address is ready three
+  // cycles after the entry opens, and the entry waits for it.
+  logic addr_load_r;
+  vic_idx_t addr_slot_r;
+  axi_addr_t new_addr;
+
+  pvh_dmem_addr u_addr (
+      .i_clk (i_clk),
+      .i_base(i_cfg.dir_base),
+      .i_load(new_valid_r),
+      .i_blk (new_blk_r),
+      .o_addr(new_addr)
+  );
+
   always_ff @(posedge i_clk) begin
     if (i_vcrd_take) begin
       buf_blk_r[free_slot] <= i_vcrd_blk;
     end else if (post_new) begin
       buf_blk_r[free_slot] <= i_post.blk;
     end
-    if (new_valid_r) begin
-      buf_addr_r[new_slot_r] <= dir_block_addr(i_cfg, new_blk_r);
+    if (addr_load_r) begin
+      buf_addr_r[addr_slot_r] <= new_addr;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       new_valid_r <= 1'b0;
+      addr_load_r <= 1'b0;
       buf_new_r   <= '0;
+      buf_new2_r  <= '0;
     end else begin
       new_valid_r <= i_vcrd_take || post_new;
+      addr_load_r <= new_valid_r;
       buf_new_r   <= '0;
       if (i_vcrd_take || post_new) begin
         buf_new_r[free_slot] <= 1'b1;
       end
+      buf_new2_r <= buf_new_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    new_slot_r <= free_slot;
-    new_blk_r  <= i_vcrd_take ? i_vcrd_blk : i_post.blk;
+    new_slot_r  <= free_slot;
+    new_blk_r   <= i_vcrd_take ? i_vcrd_blk : i_post.blk;
+    addr_slot_r <= new_slot_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -303,7 +321,8 @@ module pvh_dmem_wr
   end
 
   for (genvar v = 0; v < VICTIMS; v++) begin : g_arb_req
-    assign arb_req[v] = (buf_state_r[v] == BUF_FULL) && !buf_new_r[v] && !load_block[v];
+    assign arb_req[v] = (buf_state_r[v] == BUF_FULL) && !buf_new_r[v] && !buf_new2_r[v] &&
+        !load_block[v];
   end
 
   pvh_arb_rr #(
@@ -380,8 +399,10 @@ module pvh_dmem_wr
   logic [BLOCK_BYTES-1:0] wr_strb_r;
   dir_block_t wr_data_r;
 
+  // The register loads only when empty, so AWREADY reaches no decision here.
+  // One write every two cycles is more than the victims need.
   assign wr_fire    = wr_valid_r && i_wr_ready;
-  assign wr_free    = !wr_valid_r || i_wr_ready;
+  assign wr_free    = !wr_valid_r;
   assign wr_id_ok   = !wr_busy_r[wr_next_id_r];
   assign wr_load    = wr_free && wr_id_ok && (sweep_want || arb_valid);
 
@@ -483,6 +504,11 @@ module pvh_dmem_wr
   a_victim_into_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     victim_fire |-> buf_resv[transit_head] && (buf_blk_r[transit_head] == i_victim.blk));
+  a_entry_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    addr_load_r |-> (new_addr == dir_block_addr(
+      i_cfg, $past(new_blk_r)
+  )));
   a_wr_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_done_valid |-> wr_busy_r[i_wr_done_idx]);
