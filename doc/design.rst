@@ -61,8 +61,8 @@ Units
    * - pvh_dmem
      - Block fills with SECDED, victim write-backs, posted entry writes
        merged per block, boot sweep
-     - 8-block victim buffer handed out as credits, posted-write store,
-       block CAM for fill ordering
+     - 8-block write buffer shared by dirty victims and posted entry
+       writes and handed out as credits, block CAM for fill ordering
    * - pvh_fwd
      - FWD and RSP out with per-target credits, multicast split by target
      - job table indexed by tracker
@@ -404,18 +404,25 @@ few client classes.
      - Work
    * - D0
      - Choose a client whose set is free, read both tag copies and the valid,
-       dirty, pending, protected and PLRU flags of the set.
+       dirty, pending, protected and PLRU flags of the set. The flags of the
+       tracker's set and of the scrubber's set are read together and the
+       choice only selects one of them.
    * - D1
      - Compare copy A's raw tags for the 8 ways while both copies' ECC is
        checked, choose the hit way or a victim, read the word {set, L[3]}
        from the hit way's macro.
    * - D2
      - Check and correct all 8 entries of the word, register the requested
-       entry.
+       entry, flag uncorrectable entries.
    * - D3
      - pvh_proto decides, the new entry is encoded and the whole corrected
-       word goes to the way's write buffer, tags are written through the tag
-       RAMs' write port, actions go out.
+       word goes to the way's write buffer with its uncorrectable entries
+       rebuilt, tags are written through the tag RAMs' write port, actions
+       go out.
+
+D0 and D1 are in ``pvh_dcache_front``, D2 in ``pvh_dcache_check``, and D3
+with its registers in ``pvh_dcache`` itself, which also connects the tag
+store, the way state, the data macros, the fill path and the error log.
 
 Two stall rules are the only hazard mechanisms, and there are no bypasses.
 First, D0 does not issue a pass for a set while an older pass for that set
@@ -455,11 +462,37 @@ A LOOKUP that misses allocates. RESOLVE and RECOVER passes compute their
 entry from the pass alone (a blind write) and never allocate. When such a
 pass misses (the block was evicted while the tracker held its line), the
 entry goes to pvh_dmem as a posted entry write. It merges into an entry of
-pvh_dmem's block buffer that already holds the same block (a victim not yet
-written, or earlier posted writes), or takes a free one with a credit, or
-the pass parks on PARK_VCRD. Merged entries override the victim's readout. A
-fill of a block waits while pvh_dmem still holds a write to that block, and
-pvh_axim then orders the read behind the write.
+pvh_dmem's block buffer that already holds the same block (a victim, whose
+data may still be on its way, or earlier posted writes), or takes a free one
+with a credit, or the pass parks on PARK_VCRD. A victim's credit carries its
+block address, so an entry names its block from the moment the credit is
+taken. Merged entries override the victim's readout.
+
+The merge is found one stage early. While the blind pass is in D2, its
+block is compared with the blocks of the buffer entries that are still open
+(not yet copied to the write register), and the registered answer reaches
+D3 with the pass. An entry that matched is kept out of the write register in
+that cycle and the next, so the entry is still open when the post arrives.
+A pass in D2 and the pass in D3 never share a set, so the entry that D3
+opens in the same cycle can never hold the block being probed. In D3 a blind
+pass is served when the probe hit or a credit is available, and otherwise it
+parks on PARK_VCRD exactly like a dirty victim without a credit. Every entry
+that leaves the buffer returns a credit and wakes the passes parked on
+PARK_VCRD.
+
+A fill of a block waits while pvh_dmem still holds a write to that block, in
+an entry or in the write register, and pvh_axim then orders the read behind
+the write. Because a victim's entry names its block from the credit on, a
+fill waits only for a write of its own block.
+
+pvh_dmem registers fill requests as they come from D3, picks one queued fill
+a cycle in two round-robin levels (groups of 8 trackers, then within the
+group), and adds DIR_BASE to the block address in two halves over two
+cycles. Its read request and write registers load only when empty, so
+neither ARREADY nor AWREADY reaches a decision inside the unit, and each
+issues at most one request every two cycles. That is more than twice what
+the cold-miss budget below needs. A directory miss pays about four cycles
+for these registers.
 
 The state a fill brings in is installed as it is. An entry in PS is legal
 only while a tracker holds its line. A correctable error in any of the 8
@@ -610,12 +643,14 @@ Every array over 4,096 bits sits behind the project's RAM wrapper.
 A beat of the data buffer sits in whole macros, so one beat is written
 without touching the other and AXI read data may interleave beats of
 different IDs. Queues, trackers, job tables, the pvh_dmem buffers and the
-atomic operand store are flops, each array below 4,096 bits. The memory
-master's read addresses (128 entries of 42 bits, 5,376 bits) also stay in
-flops, because every write compares its address against all of them in one
-cycle, and so do its 64 write-slot addresses, which every read compares
-against. Its write-data buffer holds four lines, 2,512 bits, below the
-limit.
+atomic operand store are flops, each array at or below 4,096 bits. The
+largest of them is pvh_dmem's write buffer, 8 entries of 512 bits (4,096
+bits), which stays in flops because a posted write merges into it one 32-bit
+entry at a time. The memory master's read addresses (128 entries of 42 bits,
+5,376 bits) also stay in flops, because every write compares its address
+against all of them in one cycle, and so do its 64 write-slot addresses,
+which every read compares against. Its write-data buffer holds four lines,
+2,512 bits, below the limit.
 
 Errors and RAS
 --------------
@@ -657,8 +692,11 @@ Errors and RAS
      - tracker keeps waiting
      - TIMEOUT
 
-Each unit counts its events by type in the cycle it finds them, and
-pvh_ras adds these counts into ERR_COUNT. The detail of an event (kind,
+Each unit counts its error events by type in the cycle it finds them, or
+the cycle after, and pvh_ras adds these counts into ERR_COUNT whatever
+becomes of the event's detail record. A directory-cache pass can find up to
+16 events of one type (both tag copies of all 8 ways), and a directory-block
+beat up to 8, so a count is five bits wide. The detail of an event (kind,
 address, info) reaches the error log through a short queue in the unit. A
 burst can overrun that queue and lose details, but never counts. The memory
 master, for example, can find a poisoned read and a failed write in one
