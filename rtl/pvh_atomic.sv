@@ -1,9 +1,10 @@
 // Far atomics. Operand beats wait in an 8-entry store until the tracker
 // orders execution; the unit then reads the slot beat holding the target
-// 64-bit word, computes in two stages (adder and comparators, then the
-// select), writes the new word back into the slot and queues one
-// ATOMIC_RESULT beat with the old value for pvh_data to send. A poisoned
-// line or operand leaves the slot as it is and poisons the result.
+// 64-bit word, computes in two stages (low half of the adder and the half
+// comparisons, then the high half and the select), writes the new word back
+// into the slot and queues one ATOMIC_RESULT beat with the old value for
+// pvh_data to send. A poisoned line or operand leaves the slot as it is and
+// poisons the result.
 module pvh_atomic
   import pvh_pkg::*;
 #(
@@ -65,6 +66,8 @@ module pvh_atomic
   typedef logic [ENT_W-1:0] ent_t;
   typedef word_t [BEAT_W/WORD_W-1:0] beat_words_t;
 
+  typedef logic [WORD_W/2-1:0] half_t;
+
   typedef struct packed {
     ent_t   ent;
     trk_t   trk;
@@ -75,8 +78,15 @@ module pvh_atomic
   } res_t;
 
   // ---------------------------------------------------------------------
-  // Operand store
+  // Operand store. Operands are registered at the port; an entry keeps its
+  // operand until the result is sent, so an atomic that looks up again
+  // after a recovery finds the operand it sent once.
   // ---------------------------------------------------------------------
+  logic                       opnd_valid_r;
+  trk_t                       opnd_trk_r;
+  logic                       opnd_poison_r;
+  word_t                      opnd_data_r;
+  word_t                      opnd_cmp_r;
   logic       [  ENTRIES-1:0] ent_valid_r;
   logic       [  ENTRIES-1:0] ent_go_r;
   logic       [  ENTRIES-1:0] ent_issued_r;
@@ -117,9 +127,26 @@ module pvh_atomic
   logic                       res_push;
   logic                       res_pop;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      opnd_valid_r <= 1'b0;
+    end else begin
+      opnd_valid_r <= i_opnd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_opnd_valid) begin
+      opnd_trk_r    <= i_opnd.trk;
+      opnd_poison_r <= i_opnd.poison;
+      opnd_data_r   <= i_opnd.data[WORD_W-1:0];
+      opnd_cmp_r    <= i_opnd.data[2*WORD_W-1:WORD_W];
+    end
+  end
+
   always_comb begin
     for (int unsigned ent = 0; ent < ENTRIES; ent++) begin
-      opnd_match[ent] = ent_valid_r[ent] && (ent_trk_r[ent] == i_opnd.trk);
+      opnd_match[ent] = ent_valid_r[ent] && (ent_trk_r[ent] == opnd_trk_r);
       go_match[ent]   = ent_valid_r[ent] && !ent_go_r[ent] && (ent_trk_r[ent] == i_go.trk);
     end
   end
@@ -140,9 +167,9 @@ module pvh_atomic
     end
   end
 
-  assign opnd_dup  = i_opnd_valid && (opnd_match != '0);
-  assign opnd_full = i_opnd_valid && (free_ent == '0);
-  assign opnd_take = i_opnd_valid && !opnd_dup && !opnd_full;
+  assign opnd_dup  = opnd_valid_r && (opnd_match != '0);
+  assign opnd_full = opnd_valid_r && (free_ent == '0);
+  assign opnd_take = opnd_valid_r && !opnd_dup && !opnd_full;
   assign go_take   = i_go_valid && (go_match != '0);
   assign go_miss   = i_go_valid && (go_match == '0);
 
@@ -172,10 +199,10 @@ module pvh_atomic
   // Entry fields hold no control state
   always_ff @(posedge i_clk) begin
     if (opnd_take) begin
-      ent_trk_r[free_idx]    <= i_opnd.trk;
-      ent_opnd_r[free_idx]   <= i_opnd.data[WORD_W-1:0];
-      ent_cmp_r[free_idx]    <= i_opnd.data[2*WORD_W-1:WORD_W];
-      ent_poison_r[free_idx] <= i_opnd.poison;
+      ent_trk_r[free_idx]    <= opnd_trk_r;
+      ent_opnd_r[free_idx]   <= opnd_data_r;
+      ent_cmp_r[free_idx]    <= opnd_cmp_r;
+      ent_poison_r[free_idx] <= opnd_poison_r;
     end
     if (go_take) begin
       ent_amo_r[go_idx]   <= i_go.amo;
@@ -259,13 +286,16 @@ module pvh_atomic
   assign rd_words  = beat_words_t'(i_rd_data);
   assign lane_word = rd_words[ret_lane];
 
-  // Stage A: operands
+  // Stage A: operands. The slot data is taken without an enable, and its
+  // poison joins the operand's in stage B, to keep the path from the bank
+  // RAM short.
   logic  a_valid_r;
   ent_t  a_ent_r;
   word_t a_old_r;
   word_t a_opnd_r;
   word_t a_cmp_r;
-  logic  a_poison_r;
+  logic  a_rd_poison_r;
+  logic  a_opnd_poison_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -276,25 +306,34 @@ module pvh_atomic
   end
 
   always_ff @(posedge i_clk) begin
+    a_old_r       <= lane_word;
+    a_rd_poison_r <= i_rd_poison;
     if (ret_valid_r) begin
-      a_ent_r    <= ret_ent_r;
-      a_old_r    <= lane_word;
-      a_opnd_r   <= ent_opnd_r[ret_ent_r];
-      a_cmp_r    <= ent_cmp_r[ret_ent_r];
-      a_poison_r <= i_rd_poison || ent_poison_r[ret_ent_r];
+      a_ent_r         <= ret_ent_r;
+      a_opnd_r        <= ent_opnd_r[ret_ent_r];
+      a_cmp_r         <= ent_cmp_r[ret_ent_r];
+      a_opnd_poison_r <= ent_poison_r[ret_ent_r];
     end
   end
 
-  // Stage B: adder and comparators
-  logic  b_valid_r;
-  ent_t  b_ent_r;
-  word_t b_old_r;
-  word_t b_opnd_r;
-  word_t b_sum_r;
-  logic  b_ult_r;
-  logic  b_slt_r;
-  logic  b_eq_r;
-  logic  b_poison_r;
+  // Stage B: low half of the adder, and each half compared. A 64-bit add
+  // or compare does not fit in one cycle, so the high half and the carry
+  // finish in stage C.
+  logic               b_valid_r;
+  ent_t               b_ent_r;
+  word_t              b_old_r;
+  word_t              b_opnd_r;
+  logic  [WORD_W/2:0] b_sum_lo_r;
+  logic               b_hi_ult_r;
+  logic               b_hi_slt_r;
+  logic               b_hi_eq_r;
+  logic               b_lo_ult_r;
+  logic               b_eq_r;
+  logic               b_poison_r;
+  half_t              b_sum_hi;
+  word_t              b_sum;
+  logic               b_ult;
+  logic               b_slt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,26 +348,34 @@ module pvh_atomic
       b_ent_r    <= a_ent_r;
       b_old_r    <= a_old_r;
       b_opnd_r   <= a_opnd_r;
-      b_sum_r    <= a_old_r + a_opnd_r;
-      b_ult_r    <= (a_old_r < a_opnd_r);
-      b_slt_r    <= ($signed(a_old_r) < $signed(a_opnd_r));
+      b_sum_lo_r <= {1'b0, a_old_r[WORD_W/2-1:0]} + {1'b0, a_opnd_r[WORD_W/2-1:0]};
+      b_hi_ult_r <= (a_old_r[WORD_W-1:WORD_W/2] < a_opnd_r[WORD_W-1:WORD_W/2]);
+      b_hi_slt_r <= ($signed(a_old_r[WORD_W-1:WORD_W/2]) < $signed(a_opnd_r[WORD_W-1:WORD_W/2]));
+      b_hi_eq_r  <= (a_old_r[WORD_W-1:WORD_W/2] == a_opnd_r[WORD_W-1:WORD_W/2]);
+      b_lo_ult_r <= (a_old_r[WORD_W/2-1:0] < a_opnd_r[WORD_W/2-1:0]);
       b_eq_r     <= (a_old_r == a_cmp_r);
-      b_poison_r <= a_poison_r;
+      b_poison_r <= a_rd_poison_r || a_opnd_poison_r;
     end
   end
 
-  // Stage C: select
+  // Stage C: high half and select
   word_t b_new;
+
+  assign b_sum_hi = b_old_r[WORD_W-1:WORD_W/2] + b_opnd_r[WORD_W-1:WORD_W/2] +
+      half_t'(b_sum_lo_r[WORD_W/2]);
+  assign b_sum = {b_sum_hi, b_sum_lo_r[WORD_W/2-1:0]};
+  assign b_ult = b_hi_ult_r || (b_hi_eq_r && b_lo_ult_r);
+  assign b_slt = b_hi_slt_r || (b_hi_eq_r && b_lo_ult_r);
 
   always_comb begin
     case (ent_amo_r[b_ent_r])
-      AMO_ADD:  b_new = b_sum_r;
+      AMO_ADD:  b_new = b_sum;
       AMO_SWAP: b_new = b_opnd_r;
       AMO_CAS:  b_new = b_eq_r ? b_opnd_r : b_old_r;
-      AMO_SMIN: b_new = b_slt_r ? b_old_r : b_opnd_r;
-      AMO_SMAX: b_new = b_slt_r ? b_opnd_r : b_old_r;
-      AMO_UMIN: b_new = b_ult_r ? b_old_r : b_opnd_r;
-      AMO_UMAX: b_new = b_ult_r ? b_opnd_r : b_old_r;
+      AMO_SMIN: b_new = b_slt ? b_old_r : b_opnd_r;
+      AMO_SMAX: b_new = b_slt ? b_opnd_r : b_old_r;
+      AMO_UMIN: b_new = b_ult ? b_old_r : b_opnd_r;
+      AMO_UMAX: b_new = b_ult ? b_opnd_r : b_old_r;
       default:  b_new = b_old_r;
     endcase
   end
@@ -428,7 +475,7 @@ module pvh_atomic
       evt_operand_r <= '0;
       evt_alu_r <= '0;
       if (opnd_take) begin
-        evt_operand_r[i_opnd.trk[SLOT_W-1:0]] <= 1'b1;
+        evt_operand_r[opnd_trk_r[SLOT_W-1:0]] <= 1'b1;
       end
       if (res_pop) begin
         evt_alu_r[res_head.trk[SLOT_W-1:0]] <= 1'b1;
@@ -442,7 +489,7 @@ module pvh_atomic
     err_r.kind <= ERR_PROTOCOL;
     err_r.addr <= '0;
     if (opnd_dup || opnd_full) begin
-      err_r.info <= {opnd_full ? WHY_STORE_FULL : WHY_DUP_OPERAND, 6'd0, i_opnd.trk};
+      err_r.info <= {opnd_full ? WHY_STORE_FULL : WHY_DUP_OPERAND, 6'd0, opnd_trk_r};
     end else begin
       err_r.info <= {WHY_NO_OPERAND, 6'd0, i_go.trk};
     end
@@ -452,7 +499,20 @@ module pvh_atomic
   assign o_evt_alu = evt_alu_r;
   assign o_err = err_r;
 
-  assign o_err_cnt = err_count_one(o_err.valid, o_err.kind);
+  // Both protocol errors of one cycle are counted, though only the
+  // operand's is logged
+  err_cnt_t err_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cnt_r <= '0;
+    end else begin
+      err_cnt_r <= '0;
+      err_cnt_r[ERR_PROTOCOL] <= ERR_CNT_W'(opnd_dup || opnd_full) + ERR_CNT_W'(go_miss);
+    end
+  end
+
+  assign o_err_cnt = err_cnt_r;
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -484,9 +544,21 @@ module pvh_atomic
       32'(pipe_cnt_r) + 32'(res_count) <= RES_DEPTH);
   a_trk_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_opnd_valid |-> 32'(i_opnd.trk) < TRACKERS) and (i_go_valid |-> 32'(i_go.trk) < TRACKERS));
+      (opnd_valid_r |-> 32'(opnd_trk_r) < TRACKERS) and (i_go_valid |-> 32'(i_go.trk) < TRACKERS));
   a_issue_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_grant));
+
+  // An entry and its operand leave only when the result is sent
+  for (genvar ent = 0; ent < ENTRIES; ent++) begin : g_ent_check
+    a_entry_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ent_valid_r[ent] && !(free_valid && (free_ent_idx == ent_t'(ent))) |=>
+        ent_valid_r[ent] && $stable(
+        ent_opnd_r[ent]
+    ) && $stable(
+        ent_cmp_r[ent]
+    ));
+  end
 `endif
 
 endmodule

@@ -1,12 +1,18 @@
 // Unit test of pvh_atomic: random atomics on lines held by a slot model,
 // with back-pressure on the slot read and the result, poison, stray
-// operands and a reset in mid-traffic.
+// operands, orders held back as by a recovery, error counts and a reset in
+// mid-traffic.
 module tb_atomic;
   import pvh_pkg::*;
 
   parameter int unsigned AGENTS = FULL_AGENTS;
   parameter int unsigned TRACKERS = FULL_TRACKERS;
   parameter int unsigned ATOMICS = 3000;
+
+  // An order held back this long stands for a broadcast recovery between
+  // the operand and the look-up that orders the atomic
+  localparam int unsigned HOLD_MIN = 150;
+  localparam int unsigned HOLD_SPAN = 250;
 
   class rng_t;
     logic [63:0] state;
@@ -111,6 +117,7 @@ module tb_atomic;
     logic [63:0] old;
     logic        poison;
     int          wait_until;
+    bit          held;
   } amo_t;
 
   amo_t        job            [TRACKERS];
@@ -118,11 +125,15 @@ module tb_atomic;
   logic [ 1:0] line_poison    [TRACKERS];
   int          in_store;
   bit          exp_evt_operand[TRACKERS];
+  bit          opnd_taken     [TRACKERS];  // operand event due in the next cycle
   bit          exp_evt_alu    [TRACKERS];
   bit          rd_return;
   trk_t        rd_return_trk;
   bit          rd_return_beat;
   int          exp_err;
+  int          n_err_events;
+  int          n_err_counted;
+  int          n_held;
   int          errors;
   int          cycle;
   int          started;
@@ -174,6 +185,7 @@ module tb_atomic;
     for (int t = 0; t < TRACKERS; t++) begin
       job[t].phase = A_IDLE;
       exp_evt_operand[t] = 0;
+      opnd_taken[t] = 0;
       exp_evt_alu[t] = 0;
     end
     in_store  = 0;
@@ -222,14 +234,17 @@ module tb_atomic;
       end
     end
 
-    // A stray operand for a tracker that already has one
+    // A stray operand for a tracker that already has one. Operands are
+    // registered at the port, so a stray one that meets its entry's release
+    // is taken as new; strays go to atomics that have not been read yet.
     if (!opnd_valid && rng.chance(1)) begin
       trk_t t = trk_t'(rng.below(TRACKERS));
-      if (job[t].phase inside {A_READY, A_ORDERED, A_READ, A_WRITTEN}) begin
+      if (job[t].phase inside {A_READY, A_ORDERED}) begin
         opnd_valid = 1;
         opnd.op = DAT_OPERAND;
         opnd.trk = t;
         exp_err++;
+        n_err_events++;
       end
     end
 
@@ -261,13 +276,16 @@ module tb_atomic;
       if (evt_alu[t] != exp_evt_alu[t]) fail($sformatf("evt_alu[%0d] wrong", t));
       if (exp_evt_operand[t]) begin
         job[t].phase = A_READY;
+        job[t].held = rng.chance(4);
         job[t].wait_until = cycle + int'(rng.below(6));
+        if (job[t].held) job[t].wait_until += int'(HOLD_MIN + rng.below(HOLD_SPAN));
       end
       if (exp_evt_alu[t]) begin
         job[t].phase = A_IDLE;
         finished++;
       end
-      exp_evt_operand[t] = 0;
+      exp_evt_operand[t] = opnd_taken[t];
+      opnd_taken[t] = 0;
       exp_evt_alu[t] = 0;
     end
 
@@ -277,7 +295,15 @@ module tb_atomic;
       exp_err--;
     end
 
-    if (opnd_valid && job[opnd.trk].phase == A_OPERAND) exp_evt_operand[opnd.trk] = 1;
+    // One protocol error at most a cycle here, so the count follows the log
+    for (int k = 0; k < ERR_TYPES; k++) begin
+      int want = (k == int'(ERR_PROTOCOL) && err.valid) ? 1 : 0;
+      if (int'(err_cnt[k]) != want)
+        fail($sformatf("error count of type %0d is %0d, expected %0d", k, err_cnt[k], want));
+      n_err_counted += int'(err_cnt[k]);
+    end
+
+    if (opnd_valid && job[opnd.trk].phase == A_OPERAND) opnd_taken[opnd.trk] = 1;
 
     // Slot read
     if (rd_valid && rd_ready) begin
@@ -314,6 +340,7 @@ module tb_atomic;
                want
                ));
         if (job[t].amo == AMO_CAS && job[t].old == job[t].compare) n_cas_hit++;
+        if (job[t].held) n_held++;
         if (job[t].poison) n_poisoned++;
         if (wr_en) line[t][wr_dword] = wr_data;
         job[t].phase = A_WRITTEN;
@@ -360,6 +387,8 @@ module tb_atomic;
     @(negedge clk);
     opnd_valid = 0;
     go_valid   = 0;
+    // Errors not yet reported are lost with the reset
+    n_err_events -= exp_err;
     model_reset();
     rst_n = 1;
   endtask
@@ -387,6 +416,7 @@ module tb_atomic;
         in_store++;
       end else begin
         exp_err++;
+        n_err_events++;
       end
       #4;
       check_cycle();
@@ -442,15 +472,19 @@ module tb_atomic;
     // Drain
     stall_rd_pct  = 20;
     stall_res_pct = 20;
-    repeat (400) one_cycle();
+    repeat (HOLD_MIN + HOLD_SPAN + 400) one_cycle();
     for (int t = 0; t < TRACKERS; t++) begin
       if (job[t].phase != A_IDLE) fail($sformatf("atomic on trk %0d never finished", t));
     end
     if (exp_err != 0) fail("a stray operand was not logged");
     if (n_cas_hit == 0 || n_poisoned == 0) fail("CAS hits or poisoned atomics never ran");
+    if (n_held == 0) fail("no atomic was ordered long after its operand");
+    if (n_err_counted != n_err_events)
+      fail($sformatf("%0d protocol errors counted, %0d made", n_err_counted, n_err_events));
 
     $display("atomic: seed %0d, %0d started, %0d finished, %0d CAS hits, %0d poisoned, %0d resets",
              seed, started, finished, n_cas_hit, n_poisoned, n_resets);
+    $display("atomic: %0d orders held back, %0d protocol errors counted", n_held, n_err_counted);
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL (%0d errors)", errors);
     $finish;
