@@ -418,6 +418,97 @@ entries is logged and the corrected word is written back, and a corrected
 fill marks its block dirty. No pass writes a way that is pending or being
 evicted, and the scrubber skips such ways.
 
+Data buffer
+-----------
+
+pvh_data keeps one line slot per tracker. Each beat of a slot sits in its
+own bank, a 1R1W RAM of four SECDED-coded 64-bit words per row, and a
+byte-valid mask and a poison bit per beat are kept in flops. The unit is
+split into the modules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Role
+   * - pvh_data
+     - Slot state (valid bytes, poison, generation, I/O and atomic
+       outcome), the I/O and atomic read ports, events, and the two banks
+   * - pvh_data_in
+     - Write queues: memory and DATA in per bank, combined I/O beats, atomic
+       results
+   * - pvh_data_pipe
+     - One bank's write and read pipeline
+   * - pvh_data_bank
+     - One bank's RAM with SECDED encode and decode
+   * - pvh_data_send
+     - Send jobs, cut-through, DATA out credits, atomic results, the DATA
+       out queue
+   * - pvh_data_lw
+     - Memory write jobs and the line write register
+   * - pvh_data_err
+     - Error counts and the error detail log
+
+A write goes through each bank in these stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - Select
+     - One queue head is chosen (nearly full queues first, then memory
+       data) and registered.
+   * - Write
+     - The slot's valid bytes are looked up. A stale write (its tracker was
+       freed, or the slot is cleared now) or one that adds no byte is
+       dropped. A write into an empty beat goes to the RAM, and a write into
+       a partly valid beat reads the row. The bytes are claimed here.
+   * - R1
+     - Read data comes out of the RAM corrected, and the merge is formed.
+   * - R2
+     - The merged row is written, ahead of any direct write.
+
+A merge owns its slot's beat until its R2 write, so a later write to that
+beat waits in the write stage. The read port serves the I/O and atomic reads
+first, then merge reads, memory writes (both banks in one cycle) and sends.
+
+Inbound signals are registered before they reach counters or arbiters.
+A DATA in beat is checked against the trackers that expect it at the port,
+takes its slot generation there and enters its queue one cycle later.
+DATA out credit returns reach the counters one cycle after the pulse.
+Tracker allocation is also registered, so a slot is cleared in the cycle
+after allocation, and writes that arrive in that cycle already carry the new
+generation.
+
+A send job waits until its slot is full and its agent holds a credit. The
+send pick registers one candidate, which reads its two beats in the
+following cycles and is dropped if it loses its credit in between. Memory
+data for an armed send cuts through in the write stage when its beat is the
+next to send and the beat was empty, so at zero load a memory beat is valid
+on DATA out two cycles after it left the memory master. Atomic results are
+taken into a one-entry buffer and share the credits and the output queue
+with the sends.
+
+Every error is counted by type in the cycle it is detected: each
+corrected or uncorrectable word of a bank read, each lost queue beat and
+each refused DATA in beat. The detail log keeps one event per source and
+may drop a later one, but the counts in pvh_ras see every event.
+
+Atomics
+-------
+
+pvh_atomic registers each OPERAND beat at the port and keeps it in one of
+8 store entries until the atomic's result has been sent. An atomic whose
+look-up goes through a broadcast recovery is ordered only after the second
+look-up, and it finds its operand still in the store, because the tracker
+sends no second DBID. The read of the slot beat returns in the next cycle.
+The ALU then takes two stages: the first adds the low 32 bits and compares
+each half, and the second adds the high half with the carry, combines the
+comparisons and selects the new word.
+
 Budgets
 -------
 
@@ -445,9 +536,9 @@ handshake in cycle 0.
 No unit on this path adds a queue stage that is not bypassed when empty.
 
 We recomputed the throughput budgets from the figures above. A memory read
-that hits the directory holds its tracker for about 131 cycles with a
+that hits the directory holds its tracker for about 132 cycles with a
 120-cycle memory: 6 to AR, 120 to the first R beat and one more for the
-second, one to cut the data through to DATA out, and about 3 for the agent's
+second, two to cut the data through to DATA out, and about 3 for the agent's
 COMP_ACK to come back and the tracker to free.
 
 .. list-table::
@@ -460,22 +551,22 @@ COMP_ACK to come back and the tracker to free.
      - Other limit
    * - Read-bandwidth test, directory warm (0.85 beats a cycle)
      - 0.425
-     - 0.425 × 131 = 56
+     - 0.425 × 132 = 56
      - 0.425 passes a cycle
    * - Same, every read paired with a dirty eviction (about 12 cycles)
      - 0.425
-     - 0.425 × 143 = 61
+     - 0.425 × 144 = 61
      - 0.85 passes a cycle
    * - Every read also misses the directory (4 beats a request)
      - 0.2125
-     - 0.2125 × 263 = 56
+     - 0.2125 × 264 = 56
      - AXI R channel, 0.43 passes and 0.21 victim writes a cycle
    * - Throughput test, 0.4 requests a cycle at about 75 cycles average
      - 0.4
      - 30
      - about 0.55 passes a cycle
 
-The 75-cycle average assumes half of the requests read memory (131 cycles),
+The 75-cycle average assumes half of the requests read memory (132 cycles),
 a quarter are write-backs (12) and a quarter are served by forwards or
 upgrades (25). Below a directory hit rate of about 80% the trackers, and
 below about 60% the AXI read channel, cannot sustain 0.4 requests a cycle.

@@ -21,6 +21,10 @@ rtl/pvh_dmem.sv
 rtl/pvh_axim.sv
 rtl/pvh_data_in.sv
 rtl/pvh_data_bank.sv
+rtl/pvh_data_pipe.sv
+rtl/pvh_data_send.sv
+rtl/pvh_data_lw.sv
+rtl/pvh_data_err.sv
 rtl/pvh_data.sv
 rtl/pvh_fwd.sv
 rtl/pvh_atomic.sv

@@ -1,7 +1,8 @@
 // Write sources of the data buffer. Memory and DATA in beats queue per
 // bank, I/O beats are combined per slot beat and queued once, and atomic
 // results wait in their own queue. Each queue offers its head to the bank
-// it names; an empty queue passes its input straight through.
+// it names; an empty queue passes its input straight through, except that
+// DATA in beats are registered at the port first.
 module pvh_data_in
   import pvh_pkg::*;
 #(
@@ -10,7 +11,7 @@ module pvh_data_in
     input logic i_clk,
     input logic i_rst_n,
 
-    // Slot generation, flips when the slot's tracker is allocated
+    // Slot generation as writes arriving now must carry it
     input logic [TRACKERS-1:0] i_gen,
 
     // Memory read data
@@ -102,9 +103,36 @@ module pvh_data_in
   wr_t [BEATS-1:0][3:0] head;
   logic [BANKED_SRCS-1:0] in_valid;
   wr_t [BANKED_SRCS-1:0] in_wr;
+  logic dat_valid_r;
+  wr_t dat_r;
+
+  // DATA in port register. The beat takes its slot generation at the port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dat_valid_r <= 1'b0;
+    end else begin
+      dat_valid_r <= i_dat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dat_valid) begin
+      dat_r <= '{
+          slot: i_dat_slot,
+          gen: i_gen[i_dat_slot],
+          beat: i_dat_beat,
+          poison: i_dat_poison,
+          last: 1'b0,
+          amo: 1'b0,
+          en: 1'b1,
+          strb: '1,
+          data: i_dat_data
+      };
+    end
+  end
 
   assign in_valid[SRC_LR] = i_rst_n && i_lr_valid;
-  assign in_valid[SRC_DAT] = i_rst_n && i_dat_valid;
+  assign in_valid[SRC_DAT] = i_rst_n && dat_valid_r;
 
   assign in_wr[SRC_LR] = '{
           slot: i_lr_slot,
@@ -117,17 +145,7 @@ module pvh_data_in
           strb: '1,
           data: i_lr_data
       };
-  assign in_wr[SRC_DAT] = '{
-          slot: i_dat_slot,
-          gen: i_gen[i_dat_slot],
-          beat: i_dat_beat,
-          poison: i_dat_poison,
-          last: 1'b0,
-          amo: 1'b0,
-          en: 1'b1,
-          strb: '1,
-          data: i_dat_data
-      };
+  assign in_wr[SRC_DAT] = dat_r;
 
   // Memory and DATA in queue per bank, so that a beat waiting for a busy
   // bank holds up none for the other

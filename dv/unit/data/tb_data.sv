@@ -1,8 +1,8 @@
 // Unit test of pvh_data. Tracker lifetimes (reads, write-backs, I/O
 // writes and reads, atomics and merges) run at random on the slots against
 // a byte model of each slot. The test checks DATA out, the line writes,
-// the slot reads, the events and the error log, with credits, back-pressure,
-// SRAM bit errors, poison and a reset in mid-traffic.
+// the slot reads, the events, the error log and the error counts, with
+// credits, back-pressure, SRAM bit errors, poison and a reset in mid-traffic.
 module tb_data;
   import pvh_pkg::*;
 
@@ -13,6 +13,7 @@ module tb_data;
   localparam int unsigned MACRO_W = (TRACKERS <= 32) ? 46 : 64;
   localparam int unsigned GAP = 40;  // between writers that may overlap
   localparam int unsigned DEADLINE = 20000;
+  localparam int CUT_LATENCY = 2;  // memory beat to DATA out valid at zero load
 
   // Loop bounds as variables keep the testbench loops from being unrolled
   int n_trk = TRACKERS;
@@ -268,6 +269,7 @@ module tb_data;
   bit                mpoison           [TRACKERS] [ 2];
   int                inj               [TRACKERS] [ 2];  // 0 none, 1 single, 2 double
   int                inj_word          [TRACKERS] [ 2];
+  int                inj_index         [TRACKERS] [ 2];  // entry in the flip list
   bit                full_seen         [TRACKERS];
   bit                send_armed        [TRACKERS];
   dat_op_e           send_op           [TRACKERS];
@@ -311,6 +313,17 @@ module tb_data;
   bit                inj_logged        [       $];
   int                exp_protocol;
   int                last_bad_cycle;
+  int                n_protocol_made;
+  int                cnt_total         [ERR_TYPES];
+  int                n_detail          [ERR_TYPES];
+
+  // Simultaneous errors: two reads with bad words in one cycle and a
+  // refused DATA in beat in the next
+  localparam int COUNT_IO_SLOT = 2;
+  localparam int COUNT_AMO_SLOT = 3;
+  int                count_read_at;
+  bit                count_checked;
+  bit                count_case;
 
   int                errors;
   int                cycle;
@@ -793,6 +806,7 @@ module tb_data;
         dat_in.op = rng.chance(50) ? DAT_OWNER_DATA : DAT_DATA_E;
         dat_in.trk = trk_t'(s);
         exp_protocol++;
+        n_protocol_made++;
         last_bad_cycle = cycle;
         advance(s);
       end else if (traffic_on && cycle - last_bad_cycle > 8 && rng.chance(1)) begin
@@ -803,6 +817,7 @@ module tb_data;
           dat_in.op = DAT_WB_DATA;
           dat_in.trk = trk_t'(t);
           exp_protocol++;
+          n_protocol_made++;
           last_bad_cycle = cycle;
         end
       end
@@ -840,6 +855,12 @@ module tb_data;
       end
       alu_done[s] = 1;
       amo_skip[s] = !amo_wr_en;
+      // A poisoned atomic ends without a line write, so a flip in the beat
+      // it did not read is never read and cannot be logged
+      if (!amo_wr_en) begin
+        int other = 1 - int'(amo_dword[s][2]);
+        if (inj[s][other] != 0) inj_logged[inj_index[s][other]] = 1;
+      end
       advance(s);
     end
 
@@ -863,6 +884,7 @@ module tb_data;
       if (s >= 0) begin
         amo_rd_owner = s;
         amo_dword[s] = dword_idx_t'(rng.below(8));
+        if (s == COUNT_AMO_SLOT && count_case) amo_dword[s][2] = 1'b1;
         amo_rd_trk   = trk_t'(s);
         amo_rd_beat  = amo_dword[s][2];
       end
@@ -906,6 +928,7 @@ module tb_data;
         if (steps[s][0].flips == 2) g_flip.flip(beat, s, word * 72 + bit_b);
         inj[s][beat] = steps[s][0].flips;
         inj_word[s][beat] = word;
+        inj_index[s][beat] = inj_addr.size();
         inj_addr.push_back(addr[s]);
         inj_kind.push_back(steps[s][0].flips);
         inj_logged.push_back(0);
@@ -915,6 +938,16 @@ module tb_data;
 
     // Gaps
     for (int t = 0; t < n_trk; t++) if (step_ready(t, S_GAP)) advance(t);
+
+    // A refused beat detected together with the bad words of the reads
+    if (count_case && count_read_at > 0 && cycle == count_read_at + 1) begin
+      dat_in_valid = 1;
+      dat_in.op = DAT_DATA_E;
+      dat_in.trk = trk_t'(COUNT_IO_SLOT);
+      exp_protocol++;
+      n_protocol_made++;
+      last_bad_cycle = cycle;
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -1001,10 +1034,10 @@ module tb_data;
         check_beat(s, beat, out.data, '1, "DATA out");
         if (out.poison != exp_poison(s, beat))
           fail($sformatf("slot %0d beat %0d: poison %0b", s, beat, out.poison));
-        if (check_cut_latency && lr_cycle[s][beat] >= 0 && cycle != lr_cycle[s][beat] + 1)
+        if (check_cut_latency && lr_cycle[s][beat] >= 0 && cycle != lr_cycle[s][beat] + CUT_LATENCY)
           fail($sformatf(
                "memory beat %0d took %0d cycles to DATA out", beat, cycle - lr_cycle[s][beat]));
-        if (lr_cycle[s][beat] >= 0 && cycle == lr_cycle[s][beat] + 1) n_cut++;
+        if (lr_cycle[s][beat] >= 0 && cycle == lr_cycle[s][beat] + CUT_LATENCY) n_cut++;
         send_next[s] = beat + 1;
         if (beat == 1) send_done[s] = 1;
       end
@@ -1038,6 +1071,26 @@ module tb_data;
         exp_evt_wr[s] = 1;
       end
     end
+
+    // Error counts
+    for (int k = 0; k < ERR_TYPES; k++) begin
+      cnt_total[k] += int'(err_cnt[k]);
+      if (!(k inside {ERR_CORRECTED, ERR_UNCORR, ERR_PROTOCOL}) && err_cnt[k] != 0)
+        fail($sformatf("error count of type %0d is %0d", k, err_cnt[k]));
+    end
+    if (count_case && count_read_at > 0 && cycle == count_read_at + 2) begin
+      // Beat 0 of one slot has two corrected words; beat 1 of the other has
+      // a corrected and an uncorrectable word
+      if (err_cnt[ERR_CORRECTED] != 3 || err_cnt[ERR_UNCORR] != 1 || err_cnt[ERR_PROTOCOL] != 1)
+        fail($sformatf(
+             "simultaneous errors counted as %0d corrected, %0d uncorrectable, %0d protocol",
+             err_cnt[ERR_CORRECTED],
+             err_cnt[ERR_UNCORR],
+             err_cnt[ERR_PROTOCOL]
+             ));
+      count_checked = 1;
+    end
+    if (err.valid) n_detail[err.kind]++;
 
     // Error log
     if (err.valid) begin
@@ -1102,6 +1155,7 @@ module tb_data;
     P_CUT,  // cut-through at zero load
     P_HOL,  // a destination without credits holds up no other slot
     P_HOL_RELEASE,
+    P_COUNT,  // simultaneous errors counted
     P_RANDOM,
     P_DRAIN,
     P_DONE
@@ -1128,6 +1182,70 @@ module tb_data;
       if (steps[s][j].kind == S_ACT) steps[s][j].wr = WR_NONE;
       if (steps[s][j].kind == S_WAIT_WR) steps[s][j].kind = S_GAP;
     end
+  endtask
+
+  // Two settled slots read in one cycle: an I/O read of beat 0 and an
+  // atomic read of beat 1, both with bad words
+  task automatic start_count_lives();
+    step_t st;
+    start_life(COUNT_IO_SLOT, K_IO_RD);
+    start_life(COUNT_AMO_SLOT, K_ATOMIC);
+    steps[COUNT_IO_SLOT].delete();
+    steps[COUNT_AMO_SLOT].delete();
+    for (int i = 0; i < 2; i++) begin
+      int s = i ? COUNT_AMO_SLOT : COUNT_IO_SLOT;
+      steps[s].push_back(mk(S_ALLOC));
+      st = mk(S_ACT);
+      st.wr = i ? WR_ALU : WR_NONE;
+      steps[s].push_back(st);
+      for (int beat = 0; beat < 2; beat++) begin
+        st = mk(S_LR, 1);
+        st.beat = 1'(beat);
+        st.poison = 0;
+        steps[s].push_back(st);
+      end
+      steps[s].push_back(mk(S_WAIT_FULL));
+    end
+    for (int beat = 0; beat < 2; beat++) begin
+      st = mk(S_IO_RD, 1000);
+      st.beat = 1'(beat);
+      steps[COUNT_IO_SLOT].push_back(st);
+    end
+    steps[COUNT_IO_SLOT].push_back(mk(S_END));
+    steps[COUNT_AMO_SLOT].push_back(mk(S_AMO_RD, 1000));
+    steps[COUNT_AMO_SLOT].push_back(mk(S_AMO_WR, 3));
+    steps[COUNT_AMO_SLOT].push_back(mk(S_AMO_RES));
+    steps[COUNT_AMO_SLOT].push_back(mk(S_WAIT_WR));
+    steps[COUNT_AMO_SLOT].push_back(mk(S_WAIT_RES));
+    steps[COUNT_AMO_SLOT].push_back(mk(S_END));
+    count_read_at = 0;
+  endtask
+
+  task automatic count_inject();
+    int a = COUNT_IO_SLOT;
+    int b = COUNT_AMO_SLOT;
+    int bit_a = int'(rng.below(72));
+    int bit_b = (bit_a + 1 + int'(rng.below(71))) % 72;
+    g_flip.flip(0, a, 0 * 72 + int'(rng.below(72)));
+    g_flip.flip(0, a, 1 * 72 + int'(rng.below(72)));
+    inj[a][0] = 1;
+    inj_word[a][0] = 0;
+    inj_index[a][0] = inj_addr.size();
+    inj_addr.push_back(addr[a]);
+    inj_kind.push_back(1);
+    inj_logged.push_back(0);
+    g_flip.flip(1, b, 0 * 72 + int'(rng.below(72)));
+    g_flip.flip(1, b, 3 * 72 + bit_a);
+    g_flip.flip(1, b, 3 * 72 + bit_b);
+    inj[b][1] = 2;
+    inj_word[b][1] = 3;
+    inj_index[b][1] = inj_addr.size();
+    inj_addr.push_back(addr[b]);
+    inj_kind.push_back(2);
+    inj_logged.push_back(0);
+    count_read_at = cycle + 3;
+    ready_at[a] = count_read_at;
+    ready_at[b] = count_read_at;
   endtask
 
   task automatic sequencer();
@@ -1175,6 +1293,21 @@ module tb_data;
       end
       P_HOL_RELEASE: begin
         if (live_count() == 0 || phase_cycles > 400) begin
+          phase = P_COUNT;
+          phase_cycles = 0;
+          count_case = 1;
+          start_count_lives();
+        end
+      end
+      P_COUNT: begin
+        if (count_read_at == 0 && steps[COUNT_IO_SLOT].size() > 0 &&
+            steps[COUNT_AMO_SLOT].size() > 0 && steps[COUNT_IO_SLOT][0].kind == S_IO_RD &&
+            steps[COUNT_AMO_SLOT][0].kind == S_AMO_RD) begin
+          count_inject();
+        end
+        if ((live_count() == 0 && phase_cycles > 20) || phase_cycles > 1000) begin
+          if (!count_checked) fail("simultaneous error case did not run");
+          count_case = 0;
           phase = P_RANDOM;
           phase_cycles = 0;
           traffic_on = 1;
@@ -1285,6 +1418,8 @@ module tb_data;
         reset_cycle();
         reset_left--;
         if (reset_left == 0) begin
+          // Events in the cycle before the reset are lost with it
+          n_protocol_made = cnt_total[ERR_PROTOCOL];
           model_reset();
           for (int i = 0; i < inj_logged.size(); i++) inj_logged[i] = 1;
           exp_protocol = 0;
@@ -1307,12 +1442,21 @@ module tb_data;
     if (exp_protocol != 0) fail("a refused DATA in beat was not logged");
     if (n_corr == 0 || n_unc == 0) fail("corrected or uncorrectable errors never seen");
     if (n_resets == 0) fail("no reset in mid-traffic");
+    if (cnt_total[ERR_PROTOCOL] != n_protocol_made)
+      fail($sformatf(
+           "%0d protocol errors counted, %0d made", cnt_total[ERR_PROTOCOL], n_protocol_made));
+    for (int k = 0; k < ERR_TYPES; k++) begin
+      if (cnt_total[k] < n_detail[k])
+        fail($sformatf("type %0d: %0d counted, %0d logged", k, cnt_total[k], n_detail[k]));
+    end
 
     $display("data: seed %0d, %0d lifetimes, %0d DATA out beats (%0d cut through), %0d line writes",
              seed, lives_done, n_beats, n_cut, n_lw);
     $display("data: %0d flips, %0d corrected and %0d uncorrectable logged, %0d resets",
              inj_addr.size(), n_corr, n_unc, n_resets);
     $display("data: %0d line writes took a racing beat", n_late);
+    $display("data: counted %0d corrected, %0d uncorrectable and %0d protocol errors",
+             cnt_total[ERR_CORRECTED], cnt_total[ERR_UNCORR], cnt_total[ERR_PROTOCOL]);
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL (%0d errors)", errors);
     $finish;

@@ -1,0 +1,194 @@
+// Memory write jobs of the data buffer. D3 arms a job with the condition
+// that makes the slot ready (both beats in, the I/O data complete, or the
+// atomic's result written); a ready slot reads both banks in one cycle and
+// the line goes to the memory master from an output register. A poisoned
+// atomic ends its job without a write.
+module pvh_data_lw
+  import pvh_pkg::*;
+#(
+    parameter int unsigned TRACKERS = FULL_TRACKERS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Job arming from D3, and the slot cleared this cycle
+    // verilator lint_off UNUSEDSIGNAL
+    input act_t                        i_act,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                        i_clear_valid,
+    input logic [$clog2(TRACKERS)-1:0] i_clear_slot,
+
+    // Slot conditions
+    input logic       [TRACKERS-1:0] i_line_valid,    // every byte valid
+    input logic       [TRACKERS-1:0] i_io_loaded,
+    input logic       [TRACKERS-1:0] i_alu_written,
+    input logic       [TRACKERS-1:0] i_alu_poisoned,
+    input logic       [TRACKERS-1:0] i_inflight,
+    input line_addr_t [TRACKERS-1:0] i_addr,
+
+    // Bank read ports and their data one cycle later
+    input  logic  [           BEATS-1:0] i_port_used,
+    output logic                         o_lw_take,
+    output logic  [$clog2(TRACKERS)-1:0] o_lw_slot,
+    input  logic  [$clog2(TRACKERS)-1:0] i_rd_slot,
+    input  strb_t [           BEATS-1:0] i_rd_live,
+    input  logic  [           BEATS-1:0] i_rd_poison,
+    input  beat_t [           BEATS-1:0] i_rd_data,
+
+    // Line writes to the memory master
+    output logic     o_lw_valid,
+    input  logic     i_lw_ready,
+    output line_wr_t o_lw,
+
+    // Job ends
+    output logic                        o_done_valid,
+    output logic [$clog2(TRACKERS)-1:0] o_done_slot,
+    output logic                        o_skip_valid,
+    output logic [$clog2(TRACKERS)-1:0] o_skip_slot
+);
+
+  localparam int unsigned SLOT_W = $clog2(TRACKERS);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  wr_cond_e [TRACKERS-1:0] wr_cond_r;
+  logic     [TRACKERS-1:0] lw_ready;
+  logic     [TRACKERS-1:0] skip_ready;
+  logic     [TRACKERS-1:0] skip_pick;
+  logic                    skip_any;
+  slot_t                   skip_slot;
+  logic     [TRACKERS-1:0] lw_grant;
+  logic                    lw_any;
+  slot_t                   lw_slot;
+  logic                    lw_take;
+  logic                    lw_ret_r;
+  logic                    lw_valid_r;
+  line_wr_t                lw_r;
+  logic                    lw_done;
+  slot_t                   act_slot;
+
+  assign act_slot = i_act.trk[SLOT_W-1:0];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      case (wr_cond_r[slot])
+        WR_NONE: lw_ready[slot] = 1'b0;
+        WR_FULL: lw_ready[slot] = i_line_valid[slot];
+        WR_IO:   lw_ready[slot] = i_io_loaded[slot];
+        WR_ALU:  lw_ready[slot] = i_alu_written[slot];
+        default: lw_ready[slot] = 1'b0;
+      endcase
+      lw_ready[slot]   = lw_ready[slot] && !i_inflight[slot];
+      skip_ready[slot] = (wr_cond_r[slot] == WR_ALU) && i_alu_poisoned[slot] && !i_inflight[slot];
+    end
+  end
+
+  // A poisoned atomic leaves the line as it is in memory, so its write job
+  // ends without a write
+  assign skip_pick = TRACKERS'(lowest_onehot(PICK_W'(skip_ready)));
+  assign skip_any  = (skip_ready != '0);
+
+  always_comb begin
+    skip_slot = '0;
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      if (skip_pick[slot]) begin
+        skip_slot = slot_t'(slot);
+      end
+    end
+  end
+
+  pvh_arb_rr #(
+      .N(TRACKERS)
+  ) u_lw_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (lw_ready),
+      .i_advance(lw_take),
+      .o_grant  (lw_grant),
+      .o_index  (lw_slot),
+      .o_valid  (lw_any)
+  );
+
+  // Both banks in one cycle, into a free output register
+  assign lw_take = i_rst_n && lw_any && !i_port_used[0] && !i_port_used[1] && !lw_ret_r &&
+      (!lw_valid_r || i_lw_ready);
+  assign lw_done = lw_valid_r && i_lw_ready;
+
+  assign o_lw_take = lw_take;
+  assign o_lw_slot = lw_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lw_ret_r   <= 1'b0;
+      lw_valid_r <= 1'b0;
+    end else begin
+      lw_ret_r <= lw_take;
+      if (lw_ret_r) begin
+        lw_valid_r <= 1'b1;
+      end else if (lw_done) begin
+        lw_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lw_ret_r) begin
+      lw_r.trk    <= trk_t'(i_rd_slot);
+      lw_r.addr   <= line_byte_addr(i_addr[i_rd_slot]);
+      lw_r.strb   <= {i_rd_live[1], i_rd_live[0]};
+      lw_r.poison <= i_rd_poison;
+      lw_r.data   <= {i_rd_data[1], i_rd_data[0]};
+    end
+  end
+
+  assign o_lw_valid = lw_valid_r;
+  assign o_lw = lw_r;
+  assign o_done_valid = lw_done;
+  assign o_done_slot = lw_r.trk[SLOT_W-1:0];
+  assign o_skip_valid = skip_any;
+  assign o_skip_slot = skip_slot;
+
+  // Job state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+        wr_cond_r[slot] <= WR_NONE;
+      end
+    end else begin
+      if (lw_take) begin
+        wr_cond_r[lw_slot] <= WR_NONE;
+      end
+      if (skip_any) begin
+        wr_cond_r[skip_slot] <= WR_NONE;
+      end
+
+      // A decision in the clearing cycle is for the new tracker
+      if (i_clear_valid) begin
+        wr_cond_r[i_clear_slot] <= WR_NONE;
+      end
+      if (i_act.valid && (i_act.wr_cond != WR_NONE)) begin
+        wr_cond_r[act_slot] <= i_act.wr_cond;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_lw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lw_valid && !i_lw_ready |=> o_lw_valid && $stable(
+      o_lw
+  ));
+  a_wr_one_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act.valid && (i_act.wr_cond != WR_NONE) |->
+      (wr_cond_r[act_slot] == WR_NONE) || (i_clear_valid && (i_clear_slot == act_slot)));
+  a_lw_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lw_grant));
+  a_alu_outcome_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alu_written & i_alu_poisoned) == '0);
+`endif
+
+endmodule

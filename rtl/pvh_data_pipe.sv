@@ -1,0 +1,393 @@
+// Write and read pipeline of one data-buffer bank. The select stage picks
+// one queued write a cycle and registers it; the next stage looks up the
+// slot's valid bytes and either writes an empty beat directly, drops a
+// stale or redundant write, or reads the beat for a merge. The read port
+// also serves the I/O, atomic, memory-write and send reads. Read data comes
+// out corrected one cycle after the read, and a merge writes its combined
+// beat one cycle later.
+module pvh_data_pipe
+  import pvh_pkg::*;
+#(
+    parameter int unsigned TRACKERS = FULL_TRACKERS,
+    parameter int unsigned BANK     = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Queue heads for this bank: memory, DATA in, I/O and atomic
+    input  logic  [3:0]                       i_head_valid,
+    input  logic  [3:0]                       i_head_urgent,
+    input  logic  [3:0][$clog2(TRACKERS)-1:0] i_head_slot,
+    input  logic  [3:0]                       i_head_gen,
+    input  logic  [3:0]                       i_head_poison,
+    input  logic  [3:0]                       i_head_last,
+    input  logic  [3:0]                       i_head_amo,
+    input  logic  [3:0]                       i_head_en,
+    input  strb_t [3:0]                       i_head_strb,
+    input  beat_t [3:0]                       i_head_data,
+    output logic  [3:0]                       o_pop,
+
+    // Slot state of this bank, and the slot cleared this cycle
+    input strb_t [        TRACKERS-1:0] i_valid,
+    input logic  [        TRACKERS-1:0] i_gen,
+    input logic                         i_clear_valid,
+    input logic  [$clog2(TRACKERS)-1:0] i_clear_slot,
+
+    // Other reads, in priority order around the merge read
+    input  logic                        i_io_take,
+    input  logic [$clog2(TRACKERS)-1:0] i_io_slot,
+    input  logic                        i_amo_take,
+    input  logic [$clog2(TRACKERS)-1:0] i_amo_slot,
+    input  logic                        i_lw_take,
+    input  logic [$clog2(TRACKERS)-1:0] i_lw_slot,
+    input  logic                        i_send_take,
+    input  logic [$clog2(TRACKERS)-1:0] i_send_slot,
+    output logic                        o_port_used,
+
+    // Write stage
+    output logic                         o_x_go,
+    output logic                         o_x_claim,
+    output logic                         o_x_merge_take,
+    output logic                         o_x_stale,
+    output logic                         o_x_from_memory,
+    output logic  [$clog2(TRACKERS)-1:0] o_x_slot,
+    output strb_t                        o_x_eff,
+    output logic                         o_x_poison,
+    output logic                         o_x_last,
+    output logic                         o_x_amo,
+    output logic                         o_x_en,
+    output beat_t                        o_x_data,
+
+    // RAM ports of the bank
+    output logic                              o_re,
+    output logic  [$clog2(TRACKERS)-1:0]      o_raddr,
+    output logic                              o_we,
+    output logic  [$clog2(TRACKERS)-1:0]      o_waddr,
+    output beat_t                             o_wdata,
+    input  beat_t                             i_rdata,
+    input  logic  [                 3:0]      i_corrected,
+    input  logic  [                 3:0]      i_uncorrectable,
+    input  logic  [                 3:0][7:0] i_syndrome,
+
+    // Read results, one cycle after the read
+    output logic                         o_rd_merge,
+    output logic  [$clog2(TRACKERS)-1:0] o_rd_slot,
+    output strb_t                        o_rd_live,
+    output logic                         o_rd_corr,
+    output logic                         o_rd_unc,
+    output logic  [                 2:0] o_rd_corr_words,
+    output logic  [                 2:0] o_rd_unc_words,
+    output logic  [                15:0] o_rd_info,
+
+    // Merge write stage
+    output logic                        o_r2_valid,
+    output logic [$clog2(TRACKERS)-1:0] o_r2_slot
+);
+
+  localparam int unsigned SLOT_W = $clog2(TRACKERS);
+  localparam int unsigned SRCS = 4;
+  localparam int unsigned SRC_LR = 0;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned WORDS = BEAT_W / WORD_W;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+  localparam int unsigned WORD_CNT_W = 3;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  typedef struct packed {
+    slot_t slot;
+    logic  gen;
+    logic  poison;
+    logic  last;
+    logic  amo;
+    logic  en;
+    strb_t strb;
+    beat_t data;
+  } wr_t;
+
+  typedef enum logic [2:0] {
+    RD_NONE = 3'd0,
+    RD_MERGE = 3'd1,
+    RD_SEND = 3'd2,
+    RD_LW = 3'd3,
+    RD_IO = 3'd4,
+    RD_AMO = 3'd5
+  } rd_kind_e;
+
+  wr_t      [SRCS-1:0] head;
+  logic     [SRCS-1:0] cand_pick;
+  logic     [SRCS-1:0] grant;
+  logic                sel_any;
+  logic     [     1:0] sel_index;
+  logic                sel_load;
+  wr_t                 sel_wr;
+
+  logic                x_valid_r;
+  logic                x_from_memory_r;
+  wr_t                 x_r;
+  strb_t               x_old;
+  strb_t               x_eff;
+  logic                x_stale;
+  logic                x_nop;
+  logic                x_merge;
+  logic                x_direct;
+  logic                x_busy;
+  logic                x_go;
+
+  rd_kind_e            rd_kind_r;
+  slot_t               rd_slot_r;
+  beat_t               merge_data_r;
+  strb_t               merge_eff_r;
+  logic                dw_valid_r;
+  slot_t               dw_slot_r;
+  strb_t               dw_eff_r;
+  logic                r2_valid_r;
+  slot_t               r2_slot_r;
+  beat_t               r2_data_r;
+  logic                rd_merge;
+
+  assign rd_merge = (rd_kind_r == RD_MERGE);
+
+  always_comb begin
+    for (int unsigned src = 0; src < SRCS; src++) begin
+      head[src] = '{
+          slot: i_head_slot[src],
+          gen: i_head_gen[src],
+          poison: i_head_poison[src],
+          last: i_head_last[src],
+          amo: i_head_amo[src],
+          en: i_head_en[src],
+          strb: i_head_strb[src],
+          data: i_head_data[src]
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Select: nearly full queues first, then memory data, which may cut
+  // through
+  // ---------------------------------------------------------------------
+  assign cand_pick = ((i_head_valid & i_head_urgent) != '0) ? (i_head_valid & i_head_urgent) :
+      i_head_valid[SRC_LR] ? SRCS'(1 << SRC_LR) : i_head_valid;
+
+  pvh_arb_rr #(
+      .N(SRCS)
+  ) u_src_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (cand_pick),
+      .i_advance(sel_load),
+      .o_grant  (grant),
+      .o_index  (sel_index),
+      .o_valid  (sel_any)
+  );
+
+  always_comb begin
+    sel_wr = '0;
+    for (int unsigned src = 0; src < SRCS; src++) begin
+      sel_wr = sel_wr | (head[src] & wr_t'({$bits(wr_t) {grant[src]}}));
+    end
+  end
+
+  assign sel_load = i_rst_n && sel_any && (!x_valid_r || x_go);
+  assign o_pop = sel_load ? grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_valid_r <= 1'b0;
+    end else if (sel_load) begin
+      x_valid_r <= 1'b1;
+    end else if (x_go) begin
+      x_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sel_load) begin
+      x_r             <= sel_wr;
+      x_from_memory_r <= (32'(sel_index) == SRC_LR);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Write stage: an empty beat is written at once, a partly valid one is
+  // read for a merge
+  // ---------------------------------------------------------------------
+  assign x_old = i_valid[x_r.slot];
+  assign x_eff = x_r.amo ? x_r.strb : (x_r.strb & ~x_old);
+
+  // A beat queued for a tracker that has since been freed is dropped, and
+  // so is one for a slot being cleared now
+  assign x_stale = (x_r.gen != i_gen[x_r.slot]) || (i_clear_valid && (i_clear_slot == x_r.slot));
+  assign x_nop = x_stale || (x_eff == '0) || (x_r.amo && !x_r.en);
+  assign x_merge = !x_nop && ((x_old & ~x_eff) != '0);
+  assign x_direct = !x_nop && !x_merge;
+
+  // The merge in flight owns the slot's beat until its write
+  assign x_busy = (rd_merge && (rd_slot_r == x_r.slot)) || (r2_valid_r && (r2_slot_r == x_r.slot));
+
+  // A merge write in R2 owns the write port; a merge read yields the read
+  // port to the I/O and atomic reads
+  assign x_go = x_valid_r && (x_nop || (!x_busy && ((x_direct && !r2_valid_r) ||
+      (x_merge && !i_io_take && !i_amo_take))));
+
+  assign o_x_go = x_go;
+  assign o_x_claim = x_go && !x_nop;
+  assign o_x_merge_take = x_go && x_merge;
+  assign o_x_stale = x_stale;
+  assign o_x_from_memory = x_from_memory_r;
+  assign o_x_slot = x_r.slot;
+  assign o_x_eff = x_eff;
+  assign o_x_poison = x_r.poison;
+  assign o_x_last = x_r.last;
+  assign o_x_amo = x_r.amo;
+  assign o_x_en = x_r.en;
+  assign o_x_data = x_r.data;
+
+  // ---------------------------------------------------------------------
+  // Read port
+  // ---------------------------------------------------------------------
+  assign o_port_used = i_io_take || i_amo_take || (x_go && x_merge);
+
+  always_comb begin
+    o_raddr = x_r.slot;
+    if (i_io_take) begin
+      o_raddr = i_io_slot;
+    end else if (i_amo_take) begin
+      o_raddr = i_amo_slot;
+    end else if (x_go && x_merge) begin
+      o_raddr = x_r.slot;
+    end else if (i_lw_take) begin
+      o_raddr = i_lw_slot;
+    end else if (i_send_take) begin
+      o_raddr = i_send_slot;
+    end
+  end
+
+  assign o_re = o_port_used || i_lw_take || i_send_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_kind_r  <= RD_NONE;
+      dw_valid_r <= 1'b0;
+      r2_valid_r <= 1'b0;
+    end else begin
+      if (i_io_take) begin
+        rd_kind_r <= RD_IO;
+      end else if (i_amo_take) begin
+        rd_kind_r <= RD_AMO;
+      end else if (x_go && x_merge) begin
+        rd_kind_r <= RD_MERGE;
+      end else if (i_lw_take) begin
+        rd_kind_r <= RD_LW;
+      end else if (i_send_take) begin
+        rd_kind_r <= RD_SEND;
+      end else begin
+        rd_kind_r <= RD_NONE;
+      end
+      dw_valid_r <= x_go && x_direct;
+      r2_valid_r <= rd_merge;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_slot_r    <= o_raddr;
+    merge_data_r <= x_r.data;
+    merge_eff_r  <= x_eff;
+    dw_slot_r    <= x_r.slot;
+    dw_eff_r     <= x_eff;
+  end
+
+  // Write port: the merge in R2 first, else a direct write
+  assign o_we = r2_valid_r || (x_go && x_direct);
+  assign o_waddr = r2_valid_r ? r2_slot_r : x_r.slot;
+  assign o_wdata = r2_valid_r ? r2_data_r : x_r.data;
+
+  // ---------------------------------------------------------------------
+  // R1: judge only words that hold valid bytes. Bytes that a write
+  // claimed in the read cycle were not in the RAM yet.
+  // ---------------------------------------------------------------------
+  strb_t             claim;
+  logic  [WORDS-1:0] word_live;
+  logic  [WORDS-1:0] word_corr;
+  logic  [WORDS-1:0] word_unc;
+
+  always_comb begin
+    claim = '0;
+    if (rd_merge) begin
+      claim = merge_eff_r;
+    end
+    if (dw_valid_r && (dw_slot_r == rd_slot_r)) begin
+      claim = claim | dw_eff_r;
+    end
+  end
+
+  assign o_rd_live = i_valid[rd_slot_r] & ~claim;
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_live
+    assign word_live[word] = (o_rd_live[word*WORD_BYTES+:WORD_BYTES] != '0);
+  end
+
+  assign word_corr  = (rd_kind_r != RD_NONE) ? (i_corrected & word_live) : '0;
+  assign word_unc   = (rd_kind_r != RD_NONE) ? (i_uncorrectable & word_live) : '0;
+
+  assign o_rd_merge = rd_merge;
+  assign o_rd_slot  = rd_slot_r;
+  assign o_rd_corr  = (word_corr != '0);
+  assign o_rd_unc   = (word_unc != '0);
+
+  always_comb begin
+    o_rd_corr_words = '0;
+    o_rd_unc_words  = '0;
+    for (int unsigned word = 0; word < WORDS; word++) begin
+      o_rd_corr_words = o_rd_corr_words + WORD_CNT_W'(word_corr[word]);
+      o_rd_unc_words  = o_rd_unc_words + WORD_CNT_W'(word_unc[word]);
+    end
+  end
+
+  // Syndrome of the first bad word, uncorrectable ones first
+  always_comb begin
+    logic [WORDS-1:0] bad;
+    bad = (word_unc != '0) ? word_unc : word_corr;
+    o_rd_info = '0;
+    for (int unsigned word = WORDS; word > 0; word--) begin
+      if (bad[word-1]) begin
+        o_rd_info = {1'(BANK), 2'(word - 1), 5'd0, i_syndrome[word-1]};
+      end
+    end
+  end
+
+  // Merge into R2
+  always_ff @(posedge i_clk) begin
+    r2_slot_r <= rd_slot_r;
+    for (int unsigned byte_index = 0; byte_index < STRB_W; byte_index++) begin
+      r2_data_r[byte_index*8+:8] <= merge_eff_r[byte_index] ?
+          merge_data_r[byte_index*8+:8] : i_rdata[byte_index*8+:8];
+    end
+  end
+
+  assign o_r2_valid = r2_valid_r;
+  assign o_r2_slot  = r2_slot_r;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_pop_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pop));
+  a_pop_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
+  a_amo_overwrites_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_go && x_r.amo && x_r.en && !x_stale |-> x_old == '1);
+  a_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_io_take && i_amo_take) && !(i_send_take && i_lw_take));
+  a_merge_not_overlapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_x_claim |-> !(rd_merge && (rd_slot_r == x_r.slot)));
+  a_write_port_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(r2_valid_r && x_go && x_direct));
+`endif
+
+endmodule

@@ -1,0 +1,459 @@
+// DATA out of the data buffer. A send job armed by D3 waits for its slot
+// to fill and a credit of its agent. The pick registers the next job while
+// the current candidate reads its two beats from the banks, and memory
+// data for an armed send cuts through as its bank writes it. Atomic results wait in a one-entry buffer
+// and share the credits and the output queue with the sends.
+module pvh_data_send
+  import pvh_pkg::*;
+#(
+    parameter int unsigned AGENTS   = FULL_AGENTS,
+    parameter int unsigned TRACKERS = FULL_TRACKERS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Job arming from D3, and the slot cleared this cycle
+    // verilator lint_off UNUSEDSIGNAL
+    input act_t                        i_act,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                        i_clear_valid,
+    input logic [$clog2(TRACKERS)-1:0] i_clear_slot,
+
+    // Slots with both beats valid and no merge in flight
+    input logic [TRACKERS-1:0] i_full,
+
+    // Bank write stages, for cut-through
+    input logic  [BEATS-1:0]                       i_x_go,
+    input logic  [BEATS-1:0]                       i_x_from_memory,
+    input logic  [BEATS-1:0][$clog2(TRACKERS)-1:0] i_x_slot,
+    input strb_t [BEATS-1:0]                       i_x_eff,
+    input logic  [BEATS-1:0]                       i_x_poison,
+    input beat_t [BEATS-1:0]                       i_x_data,
+    input logic  [BEATS-1:0]                       i_x_slot_poison,
+
+    // Bank read ports
+    input  logic [           BEATS-1:0] i_port_used,
+    input  logic                        i_lw_take,
+    output logic                        o_send_take,
+    output logic                        o_send_beat,
+    output logic [$clog2(TRACKERS)-1:0] o_send_slot,
+
+    // Read data of the banks, one cycle after the read
+    input logic  [BEATS-1:0][$clog2(TRACKERS)-1:0] i_rd_slot,
+    input beat_t [BEATS-1:0]                       i_rd_data,
+    input logic  [BEATS-1:0]                       i_rd_poison,
+
+    // Atomic results
+    input  logic     i_amo_res_valid,
+    output logic     o_amo_res_ready,
+    input  dat_msg_t i_amo_res,
+
+    // DATA out
+    output logic                  o_dat_out_valid,
+    input  logic                  i_dat_out_ready,
+    output dat_msg_t              o_dat_out,
+    input  logic     [AGENTS-1:0] i_dat_out_crd
+);
+
+  localparam int unsigned SLOT_W = $clog2(TRACKERS);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam logic [OUT_CRD_W-1:0] CRD_MAX = '1;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [AGENTS-1:0] agents_t;
+  typedef logic [OUT_CRD_W-1:0] crd_t;
+
+  // Send job fields that travel with a read
+  typedef struct packed {
+    dat_op_e  op;
+    agent_t   dst;
+    txn_t     txn;
+    ack_cnt_t acks;
+  } send_t;
+
+  function automatic agents_t agent_bit(agent_t agent);
+    return agents_t'(1) << agent;
+  endfunction
+
+  slot_t act_slot;
+
+  assign act_slot = i_act.trk[SLOT_W-1:0];
+
+  // ---------------------------------------------------------------------
+  // Credits. Returns are registered before they reach the counters.
+  // ---------------------------------------------------------------------
+  crd_t       [AGENTS-1:0] crd_r;
+  agents_t                 crd_ret_r;
+  agents_t                 has_crd;
+  agent_vec_t              has_crd_all;
+  agents_t                 crd_take;
+
+  always_comb begin
+    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+      has_crd[agent] = (crd_r[agent] != '0);
+    end
+  end
+
+  assign has_crd_all = agent_vec_t'(has_crd);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crd_ret_r <= '0;
+      crd_r     <= '0;
+    end else begin
+      crd_ret_r <= i_dat_out_crd;
+      for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+        crd_r[agent] <= crd_r[agent] + crd_t'(crd_ret_r[agent]) - crd_t'(crd_take[agent]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Send jobs
+  // ---------------------------------------------------------------------
+  logic     [ TRACKERS-1:0] send_pend_r;
+  logic     [ TRACKERS-1:0] send_next_r;  // beat to send next
+  send_t    [ TRACKERS-1:0] send_r;
+
+  // Next job and the current candidate
+  logic     [ TRACKERS-1:0] send_ready;
+  logic     [ TRACKERS-1:0] send_grant;
+  slot_t                    send_pick;
+  logic                     send_any;
+  agent_t                   pick_dst;
+  logic                     next_load;
+  logic                     next_valid_r;
+  slot_t                    next_slot_r;
+  agent_t                   next_dst_r;
+  logic                     cand_load;
+  logic                     cand_valid_r;
+  slot_t                    cand_slot_r;
+  agent_t                   cand_dst_r;
+  logic                     cand_ok;
+  logic                     cand_beat;
+  logic                     cand_leave;
+
+  // Issue
+  logic                     send_can;
+  logic                     send_issue;
+  logic                     send_ret_r;
+  logic                     send_ret_bank_r;
+  send_t                    send_ret_info_r;
+  logic     [    BEATS-1:0] cut_go;
+  send_t    [    BEATS-1:0] cut_info;
+  slot_t                    cut_slot;
+  logic                     cut_bank;
+  send_t                    cut_job;
+  logic                     amo_buf_valid_r;
+  dat_msg_t                 amo_buf_r;
+  logic                     amo_room;
+  logic                     amo_go;
+  logic                     amo_turn_r;
+
+  logic                     out_push;
+  logic                     out_pop;
+  logic                     out_full;
+  logic                     out_empty;
+  logic     [OUT_CNT_W-1:0] out_count;
+  dat_msg_t                 out_msg;
+  dat_msg_t                 out_head;
+
+  // The jobs already taken stay out of the pick
+  always_comb begin
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      send_ready[slot] = send_pend_r[slot] && i_full[slot] && has_crd_all[send_r[slot].dst] &&
+          !(cand_valid_r && (cand_slot_r == slot_t'(slot))) &&
+          !(next_valid_r && (next_slot_r == slot_t'(slot)));
+    end
+  end
+
+  pvh_arb_rr #(
+      .N(TRACKERS)
+  ) u_send_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (send_ready),
+      .i_advance(next_load),
+      .o_grant  (send_grant),
+      .o_index  (send_pick),
+      .o_valid  (send_any)
+  );
+
+  always_comb begin
+    pick_dst = '0;
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      pick_dst = pick_dst | (send_r[slot].dst & {AGENT_W{send_grant[slot]}});
+    end
+  end
+
+  // The pick fills an empty next register, so its advance waits for no
+  // issue decision
+  assign next_load = i_rst_n && send_any && !next_valid_r;
+
+  // The candidate stays for both beats. It is dropped when it lost its
+  // credit or its slot since the pick, and picked again later.
+  assign cand_ok = cand_valid_r && send_pend_r[cand_slot_r] && i_full[cand_slot_r] &&
+      has_crd_all[cand_dst_r];
+  assign cand_beat = send_next_r[cand_slot_r];
+  assign cand_leave = (send_issue && cand_beat) || (cand_valid_r && !cand_ok);
+  assign cand_load = next_valid_r && (!cand_valid_r || cand_leave);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_valid_r <= 1'b0;
+      cand_valid_r <= 1'b0;
+    end else begin
+      if (next_load) begin
+        next_valid_r <= 1'b1;
+      end else if (cand_load) begin
+        next_valid_r <= 1'b0;
+      end
+      if (cand_load) begin
+        cand_valid_r <= 1'b1;
+      end else if (cand_leave) begin
+        cand_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (next_load) begin
+      next_slot_r <= send_pick;
+      next_dst_r  <= pick_dst;
+    end
+    if (cand_load) begin
+      cand_slot_r <= next_slot_r;
+      cand_dst_r  <= next_dst_r;
+    end
+  end
+
+  // Memory data cuts through when its beat is the next one to send and
+  // nothing else was in the beat, one beat a cycle
+  always_comb begin
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      cut_info[bank] = send_r[i_x_slot[bank]];
+    end
+  end
+
+  always_comb begin
+    cut_go   = '0;
+    cut_slot = i_x_slot[0];
+    cut_bank = 1'b0;
+    cut_job  = cut_info[0];
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      cut_go[bank] = i_rst_n && i_x_go[bank] && i_x_from_memory[bank] && (i_x_eff[bank] == '1) &&
+          send_pend_r[i_x_slot[bank]] && (send_next_r[i_x_slot[bank]] == 1'(bank)) &&
+          has_crd_all[cut_info[bank].dst] && !send_ret_r &&
+          (out_count < OUT_CNT_W'(OUT_DEPTH)) && (cut_go == '0);
+      if (cut_go[bank]) begin
+        cut_slot = i_x_slot[bank];
+        cut_bank = 1'(bank);
+        cut_job  = cut_info[bank];
+      end
+    end
+  end
+
+  // One credit a cycle: a cut-through first, then sends and atomic results
+  // in turn
+  assign send_can = i_rst_n && cand_ok && !i_port_used[cand_beat] && !i_lw_take &&
+      (cut_go == '0) && ((out_count + OUT_CNT_W'(send_ret_r)) < OUT_CNT_W'(OUT_DEPTH));
+  assign amo_room = i_rst_n && amo_buf_valid_r && has_crd_all[amo_buf_r.dst] && !send_ret_r &&
+      (cut_go == '0) && (out_count < OUT_CNT_W'(OUT_DEPTH));
+  assign amo_go = amo_room && (!send_can || amo_turn_r);
+  assign send_issue = send_can && !amo_go;
+
+  assign o_send_take = send_issue;
+  assign o_send_beat = cand_beat;
+  assign o_send_slot = cand_slot_r;
+
+  always_comb begin
+    crd_take = '0;
+    if (cut_go != '0) begin
+      crd_take = agent_bit(cut_job.dst);
+    end else if (send_issue) begin
+      crd_take = agent_bit(cand_dst_r);
+    end else if (amo_go) begin
+      crd_take = agent_bit(amo_buf_r.dst);
+    end
+  end
+
+  // Atomic results are taken into a register, so the result queue's ready
+  // does not wait for the credit and cut-through decisions
+  assign o_amo_res_ready = i_rst_n && !amo_buf_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      amo_buf_valid_r <= 1'b0;
+    end else if (i_amo_res_valid && o_amo_res_ready) begin
+      amo_buf_valid_r <= 1'b1;
+    end else if (amo_go) begin
+      amo_buf_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_amo_res_valid && o_amo_res_ready) begin
+      amo_buf_r <= i_amo_res;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_ret_r <= 1'b0;
+      amo_turn_r <= 1'b0;
+    end else begin
+      send_ret_r <= send_issue;
+      if (send_can && amo_room) begin
+        amo_turn_r <= !amo_turn_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    send_ret_bank_r <= cand_beat;
+    send_ret_info_r <= send_r[cand_slot_r];
+  end
+
+  // ---------------------------------------------------------------------
+  // Job state
+  // ---------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_pend_r <= '0;
+      send_next_r <= '0;
+    end else begin
+      if (send_issue) begin
+        send_next_r[cand_slot_r] <= 1'b1;
+        if (cand_beat) begin
+          send_pend_r[cand_slot_r] <= 1'b0;
+        end
+      end
+      if (cut_go != '0) begin
+        send_next_r[cut_slot] <= 1'b1;
+        if (cut_bank) begin
+          send_pend_r[cut_slot] <= 1'b0;
+        end
+      end
+
+      // A decision in the clearing cycle is for the new tracker
+      if (i_clear_valid) begin
+        send_pend_r[i_clear_slot] <= 1'b0;
+      end
+      if (i_act.valid && i_act.send_valid) begin
+        send_pend_r[act_slot] <= 1'b1;
+        send_next_r[act_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Job fields hold no control state
+  always_ff @(posedge i_clk) begin
+    if (i_act.valid && i_act.send_valid) begin
+      send_r[act_slot] <= '{
+          op: i_act.send_op,
+          dst: i_act.src,
+          txn: i_act.txn,
+          acks: i_act.send_acks
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------
+  always_comb begin
+    out_msg = '0;
+    if (send_ret_r) begin
+      out_msg.op     = send_ret_info_r.op;
+      out_msg.dst    = send_ret_info_r.dst;
+      out_msg.txn    = send_ret_info_r.txn;
+      out_msg.trk    = trk_t'(i_rd_slot[send_ret_bank_r]);
+      out_msg.acks   = send_ret_info_r.acks;
+      out_msg.beat   = send_ret_bank_r;
+      out_msg.poison = i_rd_poison[send_ret_bank_r];
+      out_msg.data   = i_rd_data[send_ret_bank_r];
+    end else if (cut_go != '0) begin
+      out_msg.op     = cut_job.op;
+      out_msg.dst    = cut_job.dst;
+      out_msg.txn    = cut_job.txn;
+      out_msg.trk    = trk_t'(cut_slot);
+      out_msg.acks   = cut_job.acks;
+      out_msg.beat   = cut_bank;
+      out_msg.poison = i_x_poison[cut_bank] || i_x_slot_poison[cut_bank];
+      out_msg.data   = i_x_data[cut_bank];
+    end else begin
+      out_msg = amo_buf_r;
+    end
+  end
+
+  assign out_push = send_ret_r || (cut_go != '0) || amo_go;
+  assign out_pop  = o_dat_out_valid && i_dat_out_ready;
+
+  pvh_fifo #(
+      .WIDTH($bits(dat_msg_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (out_push),
+      .i_data (out_msg),
+      .o_full (out_full),
+      .i_pop  (out_pop),
+      .o_data (out_head),
+      .o_empty(out_empty),
+      .o_count(out_count)
+  );
+
+  assign o_dat_out_valid = !out_empty;
+  assign o_dat_out = out_head;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dat_out_valid && !i_dat_out_ready |=> o_dat_out_valid && $stable(
+      o_dat_out
+  ));
+  a_amo_res_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_amo_res_valid && !o_amo_res_ready |=> i_amo_res_valid && $stable(
+      i_amo_res
+  ));
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_full || out_pop);
+  a_one_credit_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {cut_go != '0, send_issue, amo_go}
+  ));
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {send_ret_r, cut_go != '0, amo_go}
+  ));
+  a_send_one_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act.valid && i_act.send_valid |->
+      !send_pend_r[act_slot] || (i_clear_valid && (i_clear_slot == act_slot)));
+  a_cut_one_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cut_go));
+  a_send_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(send_grant));
+  a_next_not_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_valid_r && cand_valid_r |-> next_slot_r != cand_slot_r);
+  a_cand_not_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_issue |-> (cut_go == '0));
+
+  for (genvar agent = 0; agent < AGENTS; agent++) begin : g_crd_check
+    a_crd_nonneg :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        crd_take[agent] |-> crd_r[agent] != '0);
+    a_crd_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        crd_ret_r[agent] && !crd_take[agent] |-> crd_r[agent] != CRD_MAX);
+  end
+`endif
+
+endmodule
