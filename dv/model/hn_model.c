@@ -26,6 +26,7 @@
  *    gets SLVERR and never reaches a line. Only INCR bursts are modelled.
  *  - A recovery runs without a tracker of its own, and a RAS range uses at
  *    most two trackers while it is open.
+ *  - An I/O write takes its place in the line's order at its last W beat.
  */
 
 #include <stdarg.h>
@@ -761,15 +762,26 @@ static int same_state(const dstate_t *a, const dstate_t *b) {
          a->sharers == b->sharers && a->recover == b->recover;
 }
 
+/* A silent answer that would also have left the entry before y alone */
+static int silent_before(const txn_t *x, const txn_t *y) {
+  plan_t q;
+
+  hn_plan(&y->pre, x, &q);
+  return q.silent && same_state(&q.next, &y->pre);
+}
+
 static void commit(line_t *ln, txn_t *x, const plan_t *p, mread_t *want,
                    int trk) {
   /* A silent answer that leaves the entry alone could have been decided
-   * before the open request, so it is no evidence of overtaking. */
+   * before the open request, so it is no evidence of overtaking. It must
+   * be silent in the state that request found too: an I/O write on a line
+   * that an open atomic took from P to I still had to wait for it. */
   int neutral = p->silent && ln && same_state(&p->next, &ln->st);
 
-  if (ln && !x->bad && !neutral) {
+  if (ln && !x->bad) {
     for (txn_t *y = ln->head; y; y = y->lnext) {
       if (y == x || y->phase != PH_BOUND || !hn_inputs_left(y)) continue;
+      if (neutral && silent_before(x, y)) continue;
       if (!x->ser_flagged)
         hn_err(x, x->lidx,
                "served while #%d %s on the line still waits for its replies",
@@ -780,7 +792,9 @@ static void commit(line_t *ln, txn_t *x, const plan_t *p, mread_t *want,
 
   x->phase = PH_BOUND;
   x->t_bind = hn.now;
+  if (ln) x->pre = ln->st;
   x->fwd_op = p->fwd_op;
+  x->fwd_targets = p->fwd_targets;
   x->fwd_left = p->fwd_targets;
   x->fwd_to_home = p->fwd_to_home;
   x->rsp_op = p->rsp_op;
@@ -895,6 +909,100 @@ int hn_bind(line_t *ln, txn_t *x, const ev_t *e, int force, mread_t *want) {
   }
   commit(ln, x, &p, want, e->trk);
   return ok;
+}
+
+/* An atomic and an I/O write that wait on one line both start with the
+ * same INV or RECALL to the home, and the home allocates the I/O write only
+ * after its last W beat, so either may go first. The model binds that
+ * forward to one of them; when later evidence names the other, the binding
+ * moves over with what has been seen of it. */
+
+static void resolve_recall(txn_t *x);
+
+static int home_forward_only(const txn_t *y) {
+  return y->phase == PH_BOUND && y->fwd_to_home && y->fwd_op >= 0 &&
+         (y->kind == OP_ATOMIC || y->kind == OP_IO_WRITE) && !y->aw_seen &&
+         !(y->kind == OP_IO_WRITE && !y->io_left) &&
+         (y->rsp_op < 0 || y->rsp_left) && (y->dat_op < 0 || y->dat_left == 1) &&
+         !y->operand_got && !y->mr;
+}
+
+/* A bound atomic that has not yet sent its DBID */
+txn_t *hn_home_fwd_guess(const line_t *ln, const txn_t *except) {
+  for (txn_t *y = ln ? ln->head : NULL; y; y = y->lnext)
+    if (y != except && y->kind == OP_ATOMIC && home_forward_only(y)) return y;
+  return NULL;
+}
+
+/* An I/O write with all its data in that the home has not yet served */
+txn_t *hn_io_write_waiting(const line_t *ln) {
+  for (txn_t *y = ln ? ln->head : NULL; y; y = y->lnext)
+    if (y->kind == OP_IO_WRITE && y->phase == PH_PENDING && !y->bad && y->io_w_done)
+      return y;
+  return NULL;
+}
+
+int hn_rebind(txn_t *y, txn_t *x) {
+  line_t *ln = y->ln;
+  int trk = y->trk;
+  int fwd_left = y->fwd_left;
+  int reply_from = y->reply_from;
+  int reply_kind = y->reply_kind;
+  int any_data = y->any_data;
+  int wb_got = y->wb_got;
+  int poison = y->poison;
+  plan_t px;
+
+  if (!ln || x->ln != ln || x->phase != PH_PENDING || x->bad ||
+      !home_forward_only(y))
+    return 0;
+  hn_plan(&y->pre, x, &px);
+  if (px.fwd_op != y->fwd_op || !px.fwd_to_home ||
+      px.fwd_targets != y->fwd_targets || px.reply_kind != reply_kind)
+    return 0;
+
+  TRACE("rebind #%d %s to #%d %s", y->serial, hn_kind_name(y->kind), x->serial,
+        hn_kind_name(x->kind));
+  y->phase = PH_PENDING;
+  y->fwd_op = -1;
+  y->fwd_targets = 0;
+  y->fwd_left = 0;
+  y->fwd_to_home = 0;
+  y->rsp_op = -1;
+  y->rsp_left = 0;
+  y->dat_op = -1;
+  y->dat_left = 0;
+  y->ar_left = 0;
+  y->wr_left = 0;
+  y->wr_cond = WR_NONE;
+  y->wr_io_merge = 0;
+  y->need_comp_ack = 0;
+  y->reply_from = 0;
+  y->reply_kind = RK_NONE;
+  y->wb_ok = 0;
+  y->wb_need = 0;
+  y->wb_got = 0;
+  y->operand_need = 0;
+  y->data_need = 0;
+  y->io_left = 0;
+  y->any_data = 0;
+  y->poison = 0;
+  y->ser_flagged = 0;
+  if (trk >= 0 && hn.trk_map[trk] == y) hn.trk_map[trk] = NULL;
+  y->trk = -1;
+
+  ln->st = y->pre;
+  commit(ln, x, &px, NULL, trk);
+  x->fwd_left = px.fwd_targets & fwd_left;
+  x->reply_from = reply_from;
+  x->any_data = any_data;
+  x->wb_got = wb_got;
+  x->poison = poison;
+  if (any_data) x->wb_need = 1;
+  if (trk >= 0) hn_note_trk(x, trk);
+  if (reply_kind == RK_RECALL && !reply_from) resolve_recall(x);
+  hn_check_done(x);
+  return 1;
 }
 
 /* ------------------------------------------------------------------ */
@@ -1293,6 +1401,16 @@ void hn_model_rsp_out(long long cycle, int op, int src, int dst, int txn,
     hn_err(NULL, 0, "%s to agent %d txn %d, which has no open request",
            NAME(rsp_name, op), dst, txn);
     return;
+  }
+  if (op == HN_RSP_DBID && x->kind == OP_ATOMIC) {
+    txn_t *y = trk >= 0 && trk < TRK_MAX ? hn.trk_map[trk] : NULL;
+    if (x->phase == PH_PENDING && y && y != x && y->kind == OP_IO_WRITE &&
+        y->ln == x->ln) {
+      hn_rebind(y, x);
+    } else if (x->phase == PH_BOUND && x->trk >= 0 && x->trk != trk) {
+      txn_t *w = hn_io_write_waiting(x->ln);
+      if (w) hn_rebind(x, w);
+    }
   }
   if (x->phase == PH_PENDING) {
     if (!hn_bind(x->ln, x, &e, 1, NULL)) return;

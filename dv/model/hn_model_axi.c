@@ -291,6 +291,10 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
       if (hn_bind(ln, c, &e, 0, NULL)) x = c;
     }
   }
+  if (x && x->kind == OP_ATOMIC) {
+    txn_t *w = hn_io_write_waiting(ln);
+    if (w && hn_rebind(x, w)) x = w;
+  }
   if (!x) {
     hn_err(NULL, lidx, "memory write that no request on the line owes (state %d)",
            ln->st.state);
@@ -305,6 +309,7 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
   w->serial = x->serial;
   w->mask = x->wr_cond == WR_IO ? x->io_mask : LINE_MASK_ALL;
   x->wr_left = 0;
+  x->aw_seen = 1;
   push_wexp(w);
   hn_check_done(x);
 }
@@ -378,7 +383,9 @@ static txn_t *io_txn(int kind, int id, uint64_t addr, int len, int size,
   x->io_size = size;
   x->io_cross = burst != AXI_BURST_INCR || hn_io_crosses(addr, len, size);
   x->bad = x->io_cross || hn_bad_line(line);
-  if (!x->bad) hn_txn_link_line(x);
+  /* The home allocates a write only once its data is in, so it joins the
+   * line's order at its last W beat */
+  if (!x->bad && kind == OP_IO_READ) hn_txn_link_line(x);
   return x;
 }
 
@@ -399,6 +406,7 @@ static void apply_sw(txn_t *x, uint64_t strb, int last) {
            x->io_len);
   if (last || beat >= x->io_len) {
     x->io_w_done = 1;
+    if (!x->bad) hn_txn_link_line(x);
     hn.s_w_head = x->io_wnext;
     x->io_wnext = NULL;
     hn_check_done(x);
@@ -460,7 +468,10 @@ void hn_model_s_b(long long cycle, int id, int resp) {
   hn.s_b_head[x->io_id] = x->io_next;
   x->io_next = NULL;
   if (!x->io_w_done) hn_err(x, x->lidx, "I/O B before the last W beat");
-  if (x->phase == PH_PENDING) hn_bind(x->ln, x, &e, 1, NULL);
+  if (x->phase == PH_PENDING) {
+    txn_t *z = hn_home_fwd_guess(x->ln, x);
+    if (!z || !hn_rebind(z, x)) hn_bind(x->ln, x, &e, 1, NULL);
+  }
   if (!x->io_left) {
     hn_err(x, x->lidx, "I/O B not expected");
     return;

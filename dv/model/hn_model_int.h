@@ -130,9 +130,11 @@ struct txn {
   int retry_ok;
   int in_amap;
   int ser_flagged;
+  dstate_t pre; /* directory state the request was bound in */
 
   /* predicted outputs still to be seen */
   int fwd_op;
+  int fwd_targets;
   int fwd_left;
   int fwd_to_home;
   int rsp_op;
@@ -148,6 +150,7 @@ struct txn {
   int wr_io_merge;
   uint64_t wr_mask;
   int wr_optional;
+  int aw_seen;
   int io_left;
 
   /* inputs the home waits for */
@@ -297,6 +300,9 @@ line_t *hn_line(uint64_t lidx, int create);
 txn_t *hn_txn_new(int kind, uint64_t line);
 void hn_txn_link_line(txn_t *x);
 int hn_bind(line_t *ln, txn_t *x, const ev_t *e, int force, mread_t *want);
+int hn_rebind(txn_t *y, txn_t *x);
+txn_t *hn_home_fwd_guess(const line_t *ln, const txn_t *except);
+txn_t *hn_io_write_waiting(const line_t *ln);
 void hn_attach_mread(txn_t *x, mread_t *m);
 void hn_unlink_line(txn_t *x);
 int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p);

@@ -766,6 +766,88 @@ static void test_long_run(void) {
   CHECK(finish() == 0, "errors");
 }
 
+/* A full I/O write and an ATOMIC waiting on one line in P: both start with
+ * the same RECALL to the home, and the home may serve either first */
+static void io_write_and_atomic(long long n) {
+  gets_on_i(2, 5, 3, n);
+  hn_model_s_aw(cyc, 1, PA(n), 1, 5, 1);
+  hn_model_s_w(cyc, ALL_STRB, 0);
+  hn_model_s_w(cyc + 1, ALL_STRB, 1);
+  tick(2);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 1, 8, LN(n), QOS0, 0, 2, 3);
+  tick(2);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x4, 1, 0, 0, 13, LN(n));
+  tick(2);
+}
+
+static void atomic_on_i(long long n, int trk) {
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 1, 8, trk, 0, 0, 0);
+  tick(1);
+  mem_read(trk, n);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, trk, 0, 0);
+  tick(1);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, trk, 0, 0, 0, 0);
+  tick(1);
+  mem_write(trk, n, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 1, trk);
+}
+
+static void test_io_write_meets_atomic(void) {
+  /* the atomic first: its DBID names the tracker of the RECALL */
+  setup(4, 16);
+  io_write_and_atomic(0x170);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 1, 8, 13, 0, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, 13, 0, 0);
+  tick(1);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 13);
+  wb_data(2, 13);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, 13, 0, 0, 0, 0);
+  tick(1);
+  mem_write(13, 0x170, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 1, 13);
+  mem_write(14, 0x170, ALL_STRB, ALL_STRB);
+  hn_model_s_b(cyc, 1, 0);
+  tick(1);
+  CHECK(hn_model_dir_state(LN(0x170)) == HN_DIR_I, "state %d",
+        hn_model_dir_state(LN(0x170)));
+  CHECK(finish() == 0, "atomic first");
+
+  /* the I/O write first: its memory write and B, then the atomic on I */
+  setup(4, 16);
+  io_write_and_atomic(0x171);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 13);
+  wb_data(2, 13);
+  mem_write(13, 0x171, ALL_STRB, ALL_STRB);
+  hn_model_s_b(cyc, 1, 0);
+  tick(1);
+  atomic_on_i(0x171, 14);
+  CHECK(hn_model_dir_state(LN(0x171)) == HN_DIR_I, "state");
+  CHECK(finish() == 0, "I/O write first");
+
+  /* the atomic first, and the I/O B before the atomic's COMP_ACK */
+  setup(4, 16);
+  io_write_and_atomic(0x172);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 1, 8, 13, 0, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, 13, 0, 0);
+  tick(1);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 13);
+  wb_data(2, 13);
+  hn_model_s_b(cyc, 1, 0);
+  tick(1);
+  CHECK(hn_model_errors() >= 1, "I/O B inside the atomic not flagged");
+
+  /* the I/O write first, and its memory write with the atomic's strobes
+   * missing a byte */
+  setup(4, 16);
+  io_write_and_atomic(0x173);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 13);
+  wb_data(2, 13);
+  mem_write(13, 0x173, ALL_STRB, ALL_STRB >> 1);
+  CHECK(hn_model_errors() >= 1, "strobes of the I/O write not checked");
+}
+
 int main(void) {
   test_gets_on_i();
   test_gets_on_i_wrong_data();
@@ -800,6 +882,7 @@ int main(void) {
   test_never_answered();
   test_wb_ack_trails_getx();
   test_io_read_then_getx();
+  test_io_write_meets_atomic();
   test_poison();
   test_long_run();
   printf("test_model: %d checks passed, %d failed\n", passes, fails);
