@@ -139,7 +139,7 @@ tests are top-level tests, and "planned" marks one that is not written yet.
      - major
      - Every tracker keeps the full line address, and operations the home
        starts rebuild PA[8:6] from SLICE and the HASH registers.
-     - test_flush (range), test_scrub (recovery)
+     - test_flush (range), test_scrub (recovery), test_maint_hash
    * - 17
      - A pass reads pending in D0, the fill installs before D3, and the pass
        parks on a way no install will wake.
@@ -171,7 +171,7 @@ tests are top-level tests, and "planned" marks one that is not written yet.
        retried request to use it for.
      - major
      - The agent keeps the grant until the RETRY arrives.
-     - pvh_msg.m, test_grant_before_retry planned
+     - pvh_msg.m, test_grant_before_retry
    * - 22
      - An agent still reads its clean copy after the home has served its
        EJECT and another agent has changed the line.

@@ -58,6 +58,19 @@ Tests
        recovery, poison, the scrubber with fills in the same set
    * - test_flush, test_irq, test_timeout
      - maintenance by address and range, the interrupt, the tracker timeout
+   * - test_grant_before_retry
+     - a CRD_GRANT that reaches the agent before its RETRY is kept, and the
+       request is resent once the RETRY arrives
+   * - test_atomic_recovery
+     - an ATOMIC whose entry is uncorrectable, from the owner and from
+       another agent, gets one DBID and sends one operand, with the old
+       value and the result checked
+   * - test_err_count
+     - uncorrectable errors in a tag copy, an entry word, the data buffer
+       and a directory block from memory at once, counted once each
+   * - test_maint_hash
+     - a range flush and scrub recoveries with nonzero SLICE and HASH
+       masks, every forward naming the full line address
 
 Cover points
 ------------
@@ -126,8 +139,8 @@ Status
 
 These documents were written against the models and the package. The model
 runs listed in the design document were run and passed. The top-level and
-unit tests were not run while writing them. The four directed tests below
-are planned and not yet written.
+unit tests were not run while writing them. Of the four directed tests
+below, test_grant_before_retry is written and the other three are planned.
 
 Directed tests from the model findings
 --------------------------------------

@@ -22,6 +22,8 @@ class hn_op;
   string how = "";  // hit, DATA_S, DATA_E, OWNER, OWNER_DIRTY, UPG_ACK, DBID, WB_ACK, SILENT
   int acks;
   int retries;
+  int dbids;
+  int operands;
   longint t_start;
   longint t_done;
   cstate_e final_state;
@@ -67,6 +69,7 @@ class hn_agent;
   hn_req busy[line_addr_t];
   hn_req by_txn[int];
   hn_req retried[$];
+  rsp_msg_t kept_grants[$];  // CRD_GRANTs that came before their RETRY
   hn_op ops[$];
   int txn_next;
   int outstanding;
@@ -110,7 +113,10 @@ class hn_agent;
   int n_req;
   int n_retry;
   int n_grant;
+  int n_grant_kept;
   bit hold_req;  // tests may keep requests from leaving for a while
+  bit hold_retry;  // tests may keep RETRY back while later responses go ahead
+  rsp_msg_t held_rsp[$];
 
   function new(int i, hn_cfg c, hn_checker k, longint unsigned seed);
     id  = i;
@@ -126,6 +132,9 @@ class hn_agent;
     busy.delete();
     by_txn.delete();
     retried.delete();
+    kept_grants.delete();
+    held_rsp.delete();
+    hold_retry = 0;
     foreach (ops[i]) begin
       ops[i].done  = 1;
       ops[i].error = 1;
@@ -190,7 +199,7 @@ class hn_agent;
   function bit idle();
     return ops.size() == 0 && by_txn.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 &&
         dat_q.size() == 0 && a2a_rsp_q.size() == 0 && a2a_dat_q.size() == 0 &&
-        fwd_in.size() == 0 && rsp_in.size() == 0 && dat_in.size() == 0 &&
+        fwd_in.size() == 0 && rsp_in.size() == 0 && dat_in.size() == 0 && held_rsp.size() == 0 &&
         a2a_rsp_in.size() == 0 && a2a_dat_in.size() == 0;
   endfunction
 
@@ -671,8 +680,10 @@ class hn_agent;
         r.op_h.retries++;
         retried.push_back(r);
         n_retry++;
+        use_kept_grant();
       end
       RSP_DBID: begin
+        r.op_h.dbids++;
         if (r.op == REQ_PUTX) begin
           if (state(r.line) != CS_EVICT_M) begin
             chk.error(
@@ -689,6 +700,7 @@ class hn_agent;
           b[63:0] = r.op_h.value;
           b[127:64] = r.op_h.compare;
           send_dat(DAT_OPERAND, r.txn, m.trk, 1'b0, b);
+          r.op_h.operands++;
           r.operand_sent = 1;
           r.trk = m.trk;
         end else begin
@@ -740,25 +752,53 @@ class hn_agent;
     endcase
   endfunction
 
+  function bit grant_fits(rsp_msg_t m, hn_req r);
+    return m.amo ? (r.op == REQ_ATOMIC) : (r.op != REQ_ATOMIC && r.qos == m.qos);
+  endfunction
+
+  function void resend(int i);
+    hn_req r;
+    r = retried[i];
+    retried.delete(i);
+    r.waiting_grant = 0;
+    r.resent = 1;
+    send_req(r, 1'b1);
+  endfunction
+
+  // A grant may overtake its RETRY, so one that fits no retried request is
+  // kept for the next RETRY of its kind
   function void on_grant(rsp_msg_t m);
     n_grant++;
     foreach (retried[i]) begin
-      hn_req r;
-      bit fits;
-      r = retried[i];
-      fits = m.amo ? (r.op == REQ_ATOMIC) : (r.op != REQ_ATOMIC && r.qos == m.qos);
-      if (fits) begin
-        retried.delete(i);
-        r.waiting_grant = 0;
-        r.resent = 1;
-        send_req(r, 1'b1);
+      if (grant_fits(m, retried[i])) begin
+        resend(i);
         return;
       end
     end
-    chk.error(
-        $sformatf(
-        "%s: CRD_GRANT class %0d amo %0d with no retried request of that kind", name(), m.qos, m.amo
-        ));
+    chk.note($sformatf("%s keeps CRD_GRANT class %0d amo %0d until its RETRY", name(), m.qos, m.amo
+             ));
+    kept_grants.push_back(m);
+    n_grant_kept++;
+  endfunction
+
+  function void use_kept_grant();
+    hn_req r;
+    r = retried[$];
+    foreach (kept_grants[g]) begin
+      if (grant_fits(kept_grants[g], r)) begin
+        kept_grants.delete(g);
+        resend(retried.size() - 1);
+        return;
+      end
+    end
+  endfunction
+
+  // A kept grant that no RETRY ever claimed was sent for nothing
+  function void check_grants_used();
+    foreach (kept_grants[g]) begin
+      chk.error($sformatf("%s: CRD_GRANT class %0d amo %0d with no retried request of that kind",
+                          name(), kept_grants[g].qos, kept_grants[g].amo));
+    end
   endfunction
 
   function void on_a2a_rsp(rsp_msg_t m);
@@ -876,11 +916,15 @@ class hn_agent;
     end
     n = 0;
     while (rsp_in.size() > 0 && rsp_in_t[0] <= now && n < 4) begin
+      rsp_msg_t m;
       void'(rsp_in_t.pop_front());
       give_rsp++;
-      on_rsp(rsp_in.pop_front());
+      m = rsp_in.pop_front();
+      if (hold_retry && m.op == RSP_RETRY) held_rsp.push_back(m);
+      else on_rsp(m);
       n++;
     end
+    while (!hold_retry && held_rsp.size() > 0) on_rsp(held_rsp.pop_front());
     n = 0;
     while (a2a_rsp_in.size() > 0 && a2a_rsp_in_t[0] <= now && n < 4) begin
       void'(a2a_rsp_in_t.pop_front());

@@ -343,6 +343,7 @@ class hn_test_base;
     int errs;
     wait_idle();
     check_directory();
+    foreach (env.ag[i]) env.ag[i].check_grants_used();
     test_model_errors = hn_model_finish(env.now);
     errs = env.chk.errors;
     $display("cycles %0d, requests %0d, retries %0d, grants %0d", env.now, env.n_req_hs,
