@@ -273,6 +273,9 @@ class hn_env;
     // handshakes out of the home
     if (s.fwd_valid && d.fwd_ready) begin
       check_targets(s.fwd.targets, s.fwd.op.name());
+      if (cfg.line_of(line_index(s.fwd.addr)) != s.fwd.addr)
+        chk.error($sformatf("%s names line %h, whose PA[8:6] is not of this slice", s.fwd.op.name(),
+                            s.fwd.addr));
       for (int i = 0; i < cfg.agents; i++) if (s.fwd.targets[i]) ag[i].recv_fwd(s.fwd);
       n_fwd++;
     end

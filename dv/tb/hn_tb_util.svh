@@ -162,9 +162,13 @@ class hn_cfg;
     return c;
   endfunction
 
-  // Full line address of line index idx in this slice
+  // Full line address of line index idx in this slice. PA[8:6] is computed
+  // here rather than by the package helper, so the address checks do not
+  // share the design's own code.
   function line_addr_t line_of(lidx_t idx);
-    return rebuild_line(regs(), idx);
+    logic [HASH_W-1:0] bits;
+    bits = slice ^ {^(idx & hash2), ^(idx & hash1), ^(idx & hash0)};
+    return {idx, bits};
   endfunction
 
   // Lines usable for traffic: below the carve-out and inside the directory
