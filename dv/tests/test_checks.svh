@@ -4,6 +4,9 @@ class hn_test_checks extends hn_test_errors;
   localparam int GRANT_READ_LATENCY = 3000;
   localparam int RETRY_BOUND = 500;
   localparam int GRANT_HOLD = 64;
+  localparam int COUNT_ROUNDS = 8;
+  localparam int SKEW_MAX = 2;
+  localparam int FIRST_ROUND_GAP = 16;
 
   function new(hn_cfg c, hn_env e, virtual hn_tb_if v, string name, longint unsigned s);
     super.new(c, e, v, name, s);
@@ -54,7 +57,7 @@ class hn_test_checks extends hn_test_errors;
     while (a.held_rsp.size() == 0 && env.now - t0 < RETRY_BOUND) @(posedge vif.clk);
     expect_that(a.held_rsp.size() == 1, "agent 0 holds the RETRY of its GETS");
     t0 = env.now;
-    while (a.n_grant_kept == 0 && env.now - t0 < 2 * GRANT_READ_LATENCY) @(posedge vif.clk);
+    while (a.n_grant_kept == 0 && env.now - t0 < cfg.watchdog) @(posedge vif.clk);
     expect_that(a.n_grant_kept == 1, "agent 0 got its CRD_GRANT before it saw the RETRY");
     wait_cycles(GRANT_HOLD);
     expect_that(!op.done, "the GETS waits for its RETRY before it is resent");
@@ -140,86 +143,180 @@ class hn_test_checks extends hn_test_errors;
   // Uncorrectable errors from the tags, the entry words, the data buffer
   // and directory blocks from memory, all at once
   // ---------------------------------------------------------------------
-  task test_err_count();
+  int site_way;
+  int site_entry_row;
+  int site_tag_row;
+  axi_addr_t site_block;
+  bit site_watch;
+  longint site_read[string];
+  longint site_delay[string];
+  string site_names[4] = '{"buffer", "memory", "entry", "tag"};
+
+  // The first cycle each flipped site is read in
+  task watch_sites();
+    fork
+      forever begin
+        @(negedge vif.clk);
+        if (site_watch) begin
+          if (!site_read.exists("entry") && hn_sram_inject::vif.rd(KIND_DCD, site_way) &&
+              hn_sram_inject::vif.raddr(KIND_DCD, site_way) == site_entry_row)
+            site_read["entry"] = env.now + 1;
+          if (!site_read.exists("tag") && hn_sram_inject::vif.rd(KIND_TAG, 0) &&
+              hn_sram_inject::vif.raddr(KIND_TAG, 0) == site_tag_row)
+            site_read["tag"] = env.now + 1;
+          if (!site_read.exists("buffer") && inj.armed_hit >= 0 &&
+              hn_sram_inject::vif.rd(KIND_DBUF, 0) &&
+              hn_sram_inject::vif.raddr(KIND_DBUF, 0) == inj.armed_hit)
+            site_read["buffer"] = env.now + 1;
+          if (!site_read.exists("memory") && env.mem.o.rvalid && env.mem.cur_rd != null &&
+              env.mem.cur_rd.addr == site_block)
+            site_read["memory"] = env.now + 1;
+        end
+      end
+    join_none
+  endtask
+
+  // One round: four sites prepared, flipped, then used within a few cycles
+  task count_round(hn_rng r, int round, output bit coincide);
     hn_op ops[$];
     hn_op op;
-    hn_rng r;
     line_addr_t entry_line;
     line_addr_t tag_line;
     line_addr_t mem_line;
     line_addr_t buffer_line;
-    int way;
-    int row;
-    int entry_row;
+    longint entry_block;
+    longint tag_block;
+    longint mem_block;
+    longint cycles[$];
     int chunk;
     int b0;
     int b1;
-    int d;
+    longint delay[string];
+    longint launched[string];
     bit entry_ok;
     bit tag_ok;
     bit mem_ok;
     longint t0;
+    coincide = 0;
+    entry_block = 130 + round;
+    tag_block = 150 + round;
+    mem_block = 170 + round;
+    b0 = int'(r.below(ENTRY_CW_W));
+    b1 = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
+
+    // the sites
+    entry_line = bl(entry_block, 0);
+    store(ag(0), entry_line, op);
+    load(ag(3), bl(tag_block, 0), op);
+    mem_line = bl(mem_block, 5);
+    store(ag(0), mem_line, op);
+    evict_block(mem_block, ag(1), mem_ok);
+    buffer_line = ln(1800 + 16 * round);
+    store(ag(6), buffer_line, op);
+    wait_idle();
+    locate_tag(mk(AOP_LOAD, ag(3), bl(tag_block + longint'(cfg.sets), 0)), site_tag_row, chunk,
+               tag_ok);
+    tag_line = bl(tag_block + longint'(cfg.sets), 1);
+    locate_entry(mk(AOP_LOAD, ag(1), bl(entry_block, 1)), site_way, site_entry_row, entry_ok);
+    wait_idle();
+    expect_that(entry_ok && tag_ok && mem_ok, $sformatf("round %0d: every error site found", round
+                ));
+    if (!(entry_ok && tag_ok && mem_ok)) return;
+
+    // the flips
+    mark_counts();
+    site_block = cfg.dir_base + axi_addr_t'(mem_block) * 64;
+    site_read.delete();
+    site_watch = 1;
+    inj.flip_now(KIND_DCD, site_way, site_entry_row, slot_of(0) * ENTRY_CW_W + b0);
+    inj.flip_now(KIND_DCD, site_way, site_entry_row, slot_of(0) * ENTRY_CW_W + b1);
+    inj.flip_now(KIND_TAG, 0, site_tag_row, chunk * TAG_CW_W + b0 % TAG_CW_W);
+    inj.flip_now(KIND_TAG, 0, site_tag_row, chunk * TAG_CW_W + (b0 + 1) % TAG_CW_W);
+    env.flip_bits(beat_addr(entry_addr(mem_line)), entry_mask(mem_line, b0, b1));
+
+    // Each site is used so that its read lands on a common cycle, by the
+    // delay from launch to read measured in the rounds before, and a small
+    // random skew on top. The first round launches the write-back, and the
+    // loads a few cycles later.
+    inj.arm(KIND_DBUF, 0, 1);
+    foreach (site_names[i]) begin
+      string site;
+      site = site_names[i];
+      delay[site] = longint'(r.below(SKEW_MAX + 1));
+      if (site_delay.size() == $size(site_names)) begin
+        longint most;
+        most = 0;
+        foreach (site_delay[k]) if (site_delay[k] > most) most = site_delay[k];
+        delay[site] += most - site_delay[site];
+      end else if (site != "buffer") begin
+        delay[site] += FIRST_ROUND_GAP;
+      end
+    end
+    t0 = env.now;
+    while (launched.size() < $size(site_names) && env.now - t0 < RETRY_BOUND) begin
+      foreach (site_names[i]) begin
+        string site;
+        site = site_names[i];
+        if (launched.exists(site) || env.now - t0 < delay[site]) continue;
+        launched[site] = env.now;
+        case (site)
+          "entry": ops.push_back(start(AOP_LOAD, ag(2), entry_line));
+          "tag": ops.push_back(start(AOP_LOAD, ag(4), tag_line));
+          "memory": ops.push_back(start(AOP_LOAD, ag(5), mem_line));
+          default: ops.push_back(start(AOP_EVICT, ag(6), buffer_line));
+        endcase
+      end
+      @(negedge vif.clk);
+    end
+    wait_ops(ops);
+    wait_idle();
+    site_watch = 0;
+    foreach (ops[i]) begin
+      expect_that(ops[i].done && !ops[i].error, $sformatf("round %0d: operation %0d done", round, i
+                  ));
+    end
+    expect_that(env.mem.mem_poison.exists(line_byte_addr(buffer_line)), $sformatf(
+                "round %0d: the flipped write-back beat reached memory poisoned", round));
+    env.chk.poisoned[line_index(buffer_line)] = 1;
+    foreach (site_read[k]) begin
+      cycles.push_back(site_read[k]);
+      if (launched.exists(k)) site_delay[k] = site_read[k] - launched[k];
+    end
+    expect_that(cycles.size() == 4, $sformatf(
+                "round %0d: %0d of 4 flipped sites seen read", round, cycles.size()));
+    foreach (cycles[i]) for (int j = 0; j < i; j++) if (cycles[i] == cycles[j]) coincide = 1;
+    $display("round %0d: entry read at %0d, tag %0d, buffer %0d, memory beat %0d", round,
+             site_read.exists("entry") ? site_read["entry"] : -1,
+             site_read.exists("tag") ? site_read["tag"] : -1,
+             site_read.exists("buffer") ? site_read["buffer"] : -1,
+             site_read.exists("memory") ? site_read["memory"] : -1);
+
+    // one count per error, and nothing of any other type
+    expect_count(ERR_UNCORR, 4, 4, $sformatf("round %0d: four uncorrectable errors", round));
+    for (int t = 0; t < ERR_TYPES; t++) begin
+      if (t != int'(ERR_UNCORR))
+        expect_count(t, 0, 0, $sformatf("round %0d: four uncorrectable errors", round));
+    end
+  endtask
+
+  task test_err_count();
+    hn_rng r;
+    int same_cycle;
+    bit coincide;
     r = new(seed * 61 + 47);
     cfg.place_carveout(4096);
     bring_up();
     start_inject();
+    watch_sites();
     hn_model_set_option(HN_OPT_RECOVERY, 1);
-    b0 = int'(r.below(ENTRY_CW_W));
-    b1 = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
-
-    // an entry word, a tag copy and a directory block in memory, ready
-    entry_line = bl(90, 0);
-    store(ag(0), entry_line, op);
-    load(ag(3), bl(100, 0), op);
-    locate_tag(mk(AOP_LOAD, ag(3), bl(100 + longint'(cfg.sets), 0)), row, chunk, tag_ok);
-    tag_line = bl(100 + longint'(cfg.sets), 1);
-    mem_line = bl(110, 5);
-    store(ag(0), mem_line, op);
-    evict_block(110, ag(1), mem_ok);
-    buffer_line = ln(1800);
-    store(ag(6), buffer_line, op);
-    locate_entry(mk(AOP_LOAD, ag(1), bl(90, 1)), way, entry_row, entry_ok);
-    wait_idle();
-    expect_that(entry_ok && tag_ok && mem_ok, "every error site was found");
-    if (!(entry_ok && tag_ok && mem_ok)) begin
-      finish_test();
-      return;
-    end
-
     clear_log();
-    mark_counts();
-    inj.flip_now(KIND_DCD, way, entry_row, slot_of(0) * ENTRY_CW_W + b0);
-    inj.flip_now(KIND_DCD, way, entry_row, slot_of(0) * ENTRY_CW_W + b1);
-    inj.flip_now(KIND_TAG, 0, row, chunk * TAG_CW_W + b0 % TAG_CW_W);
-    inj.flip_now(KIND_TAG, 0, row, chunk * TAG_CW_W + (b0 + 1) % TAG_CW_W);
-    env.flip_bits(beat_addr(entry_addr(mem_line)), entry_mask(mem_line, b0, b1));
-
-    // the write-back first, and the other three while its data is flipped
-    inj.arm(KIND_DBUF, 0, 1);
-    op = mk(AOP_EVICT, ag(6), buffer_line);
-    env.push(op);
-    ops.push_back(op);
-    t0 = env.now;
-    while (inj.armed_hit < 0 && env.now - t0 < RETRY_BOUND) @(negedge vif.clk);
-    expect_that(inj.armed_hit >= 0, "the write-back reached the data buffer");
-    ops.push_back(start(AOP_LOAD, ag(2), entry_line));
-    ops.push_back(start(AOP_LOAD, ag(4), tag_line));
-    ops.push_back(start(AOP_LOAD, ag(5), mem_line));
-    wait_ops(ops);
-    wait_idle();
-    foreach (ops[i]) expect_that(ops[i].done && !ops[i].error, $sformatf("operation %0d done", i));
-    expect_that(env.mem.mem_poison.exists(line_byte_addr(buffer_line)),
-                "the write-back beat with the uncorrectable error reached memory poisoned");
-    env.chk.poisoned[line_index(buffer_line)] = 1;
-
-    // one count per error, and nothing of any other type
-    count_since(ERR_UNCORR, d);
-    $display("METRIC err_count_uncorrectable=%0d", d);
-    expect_count(ERR_UNCORR, 4, 4, "four uncorrectable errors at once");
-    for (int t = 0; t < ERR_TYPES; t++) begin
-      if (t != int'(ERR_UNCORR)) expect_count(t, 0, 0, "four uncorrectable errors at once");
+    same_cycle = 0;
+    for (int round = 0; round < COUNT_ROUNDS; round++) begin
+      count_round(r, round, coincide);
+      same_cycle += int'(coincide);
     end
-    expect_status(bit_of(ERR_UNCORR), bit_of(ERR_UNCORR), "four uncorrectable errors at once");
+    $display("METRIC err_count_rounds_with_sites_read_in_one_cycle=%0d", same_cycle);
+    expect_status(bit_of(ERR_UNCORR), bit_of(ERR_UNCORR), "uncorrectable errors at once");
     finish_test();
   endtask
 
