@@ -2,7 +2,7 @@
 // maintenance with a hashed slice
 class hn_test_checks extends hn_test_errors;
   localparam int GRANT_READ_LATENCY = 3000;
-  localparam int RETRY_BOUND = 500;
+  localparam int WAIT_BOUND = 500;
   localparam int GRANT_HOLD = 64;
   localparam int COUNT_ROUNDS = 8;
   localparam int SKEW_MAX = 2;
@@ -41,7 +41,7 @@ class hn_test_checks extends hn_test_errors;
       fill.push_back(f);
     end
     t0 = env.now;
-    while (env.n_req_hs - base < class0 && env.now - t0 < RETRY_BOUND) @(posedge vif.clk);
+    while (env.n_req_hs - base < class0 && env.now - t0 < WAIT_BOUND) @(posedge vif.clk);
     wait_cycles(16);
     expect_that(env.n_req_hs - base == class0, $sformatf(
                 "%0d of %0d class-0 requests handed over", env.n_req_hs - base, class0));
@@ -54,7 +54,7 @@ class hn_test_checks extends hn_test_errors;
     op = mk(AOP_LOAD, 0, ln(3500));
     env.push(op);
     t0 = env.now;
-    while (a.held_rsp.size() == 0 && env.now - t0 < RETRY_BOUND) @(posedge vif.clk);
+    while (a.held_rsp.size() == 0 && env.now - t0 < WAIT_BOUND) @(posedge vif.clk);
     expect_that(a.held_rsp.size() == 1, "agent 0 holds the RETRY of its GETS");
     t0 = env.now;
     while (a.n_grant_kept == 0 && env.now - t0 < cfg.watchdog) @(posedge vif.clk);
@@ -253,7 +253,7 @@ class hn_test_checks extends hn_test_errors;
       end
     end
     t0 = env.now;
-    while (launched.size() < $size(site_names) && env.now - t0 < RETRY_BOUND) begin
+    while (launched.size() < $size(site_names) && env.now - t0 < WAIT_BOUND) begin
       foreach (site_names[i]) begin
         string site;
         site = site_names[i];
@@ -316,6 +316,7 @@ class hn_test_checks extends hn_test_errors;
       same_cycle += int'(coincide);
     end
     $display("METRIC err_count_rounds_with_sites_read_in_one_cycle=%0d", same_cycle);
+    expect_that(same_cycle > 0, "two or more error sites were read in one cycle in some round");
     expect_status(bit_of(ERR_UNCORR), bit_of(ERR_UNCORR), "uncorrectable errors at once");
     finish_test();
   endtask
