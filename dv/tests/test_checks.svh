@@ -1,0 +1,411 @@
+// Retry and grant order, atomics through recovery, error counting and
+// maintenance with a hashed slice
+class hn_test_checks extends hn_test_errors;
+  localparam int GRANT_READ_LATENCY = 3000;
+  localparam int WAIT_BOUND = 500;
+  localparam int GRANT_HOLD = 64;
+  localparam int COUNT_ROUNDS = 8;
+  localparam int SKEW_MAX = 2;
+  localparam int FIRST_ROUND_GAP = 16;
+
+  function new(hn_cfg c, hn_env e, virtual hn_tb_if v, string name, longint unsigned s);
+    super.new(c, e, v, name, s);
+  endfunction
+
+  function bit knows(string name);
+    return name inside {"grant_before_retry", "atomic_recovery", "err_count", "maint_hash"};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // A CRD_GRANT that reaches the agent before its RETRY
+  // ---------------------------------------------------------------------
+  task test_grant_before_retry();
+    hn_op fill[$];
+    hn_op op;
+    hn_agent a;
+    int class0;
+    longint base;
+    longint t0;
+    bring_up();
+    clear_log();
+    env.mem.rd_lat_min = GRANT_READ_LATENCY;
+    env.mem.rd_lat_max = GRANT_READ_LATENCY;
+
+    // every class-0 tracker on a slow read
+    class0 = cfg.trackers - RESV_WB_DEFAULT - RESV_C1_DEFAULT - RESV_C2_DEFAULT;
+    base = env.n_req_hs;
+    for (int k = 0; k < class0; k++) begin
+      hn_op f;
+      f = mk(AOP_LOAD, 1 + k % (cfg.agents - 1), ln(3000 + k));
+      env.push(f);
+      fill.push_back(f);
+    end
+    t0 = env.now;
+    while (env.n_req_hs - base < class0 && env.now - t0 < WAIT_BOUND) @(posedge vif.clk);
+    wait_cycles(16);
+    expect_that(env.n_req_hs - base == class0, $sformatf(
+                "%0d of %0d class-0 requests handed over", env.n_req_hs - base, class0));
+    expect_that(env.total_retries() == 0, $sformatf(
+                "%0d class-0 requests retried while filling the trackers", env.total_retries()));
+
+    // agent 0 keeps its RETRY back until the grant is in
+    a = env.ag[0];
+    a.hold_retry = 1;
+    op = mk(AOP_LOAD, 0, ln(3500));
+    env.push(op);
+    t0 = env.now;
+    while (a.held_rsp.size() == 0 && env.now - t0 < WAIT_BOUND) @(posedge vif.clk);
+    expect_that(a.held_rsp.size() == 1, "agent 0 holds the RETRY of its GETS");
+    t0 = env.now;
+    while (a.n_grant_kept == 0 && env.now - t0 < cfg.watchdog) @(posedge vif.clk);
+    expect_that(a.n_grant_kept == 1, "agent 0 got its CRD_GRANT before it saw the RETRY");
+    wait_cycles(GRANT_HOLD);
+    expect_that(!op.done, "the GETS waits for its RETRY before it is resent");
+    a.hold_retry = 0;
+    wait_op(op);
+    expect_op(op, "DATA_E", CS_E, "GETS resent with a grant kept from before its RETRY");
+    expect_that(op.retries == 1, $sformatf("GETS retried %0d times, want 1", op.retries));
+    wait_ops(fill);
+    wait_idle();
+    check_no_error_logged("grant before its RETRY");
+    finish_test();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // An atomic whose entry is uncorrectable, from the owner and from another
+  // agent
+  // ---------------------------------------------------------------------
+  task atomic_round(hn_rng r, longint blk, int owner, int requester, string what);
+    hn_op op;
+    hn_op atomic;
+    line_addr_t x;
+    line_data_t g;
+    logic [63:0] old;
+    int way;
+    int row;
+    int base;
+    int b0;
+    int b1;
+    bit ok;
+    x = bl(blk, 0);
+    store(owner, x, op);
+    wait_idle();
+    locate_entry(mk(AOP_LOAD, ag(5), bl(blk, 1)), way, row, ok);
+    if (!ok) return;
+    clear_log();
+    mark_counts();
+    base = slot_of(0) * ENTRY_CW_W;
+    b0   = int'(r.below(ENTRY_CW_W));
+    b1   = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
+    inj.flip_now(KIND_DCD, way, row, base + b0);
+    inj.flip_now(KIND_DCD, way, row, base + b1);
+
+    atomic = mk(AOP_ATOMIC, requester, x);
+    atomic.amo = AMO_ADD;
+    atomic.dword = dword_idx_t'(r.below(8));
+    atomic.value = r.next();
+    g = env.chk.get(line_index(x));
+    old = g[int'(atomic.dword)*64+:64];
+    do_op(atomic);
+    expect_that(atomic.done && !atomic.error && !atomic.poison, $sformatf(
+                "%s: atomic completed", what));
+    expect_that(atomic.dbids == 1, $sformatf("%s: %0d DBIDs, want 1", what, atomic.dbids));
+    expect_that(atomic.operands == 1, $sformatf(
+                "%s: %0d operands sent, want 1", what, atomic.operands));
+    expect_that(atomic.result == old, $sformatf(
+                "%s: old value %h, want %h", what, atomic.result, old));
+    expect_state(owner, x, CS_I, $sformatf("%s: the owner was recalled", what));
+    wait_idle();
+    expect_count(ERR_UNCORR, 1, 2, what);
+    expect_first(ERR_UNCORR, x, 1, what);
+
+    op = mk(AOP_LOAD, ag(6), x);
+    op.dword = atomic.dword;
+    do_op(op);
+    expect_op(op, "DATA_E", CS_E, $sformatf("%s: GETS after the atomic", what));
+    expect_that(op.result == old + atomic.value, $sformatf(
+                "%s: memory holds %h after the ADD, want %h", what, op.result, old + atomic.value));
+  endtask
+
+  task test_atomic_recovery();
+    hn_rng r;
+    r = new(seed * 59 + 43);
+    cfg.place_carveout(4096);
+    bring_up();
+    start_inject();
+    hn_model_set_option(HN_OPT_RECOVERY, 1);
+    atomic_round(r, 62, ag(1), ag(2), "atomic from another agent through recovery");
+    atomic_round(r, 60, ag(0), ag(0), "atomic from the owner through recovery");
+    finish_test();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Uncorrectable errors from the tags, the entry words, the data buffer
+  // and directory blocks from memory, all at once
+  // ---------------------------------------------------------------------
+  int site_way;
+  int site_entry_row;
+  int site_tag_row;
+  axi_addr_t site_block;
+  bit site_watch;
+  longint site_read[string];
+  longint site_delay[string];
+  string site_names[4] = '{"buffer", "memory", "entry", "tag"};
+
+  // The first cycle each flipped site is read in
+  task watch_sites();
+    fork
+      forever begin
+        @(negedge vif.clk);
+        if (site_watch) begin
+          if (!site_read.exists("entry") && hn_sram_inject::vif.rd(KIND_DCD, site_way) &&
+              hn_sram_inject::vif.raddr(KIND_DCD, site_way) == site_entry_row)
+            site_read["entry"] = env.now + 1;
+          if (!site_read.exists("tag") && hn_sram_inject::vif.rd(KIND_TAG, 0) &&
+              hn_sram_inject::vif.raddr(KIND_TAG, 0) == site_tag_row)
+            site_read["tag"] = env.now + 1;
+          if (!site_read.exists("buffer") && inj.armed_hit >= 0 &&
+              hn_sram_inject::vif.rd(KIND_DBUF, 0) &&
+              hn_sram_inject::vif.raddr(KIND_DBUF, 0) == inj.armed_hit)
+            site_read["buffer"] = env.now + 1;
+          if (!site_read.exists("memory") && env.mem.o.rvalid && env.mem.cur_rd != null &&
+              env.mem.cur_rd.addr == site_block)
+            site_read["memory"] = env.now + 1;
+        end
+      end
+    join_none
+  endtask
+
+  // One round: four sites prepared, flipped, then used within a few cycles
+  task count_round(hn_rng r, int round, output bit coincide);
+    hn_op ops[$];
+    hn_op op;
+    line_addr_t entry_line;
+    line_addr_t tag_line;
+    line_addr_t mem_line;
+    line_addr_t buffer_line;
+    longint entry_block;
+    longint tag_block;
+    longint mem_block;
+    longint cycles[$];
+    int chunk;
+    int b0;
+    int b1;
+    longint delay[string];
+    longint launched[string];
+    bit entry_ok;
+    bit tag_ok;
+    bit mem_ok;
+    longint t0;
+    coincide = 0;
+    entry_block = 130 + round;
+    tag_block = 150 + round;
+    mem_block = 170 + round;
+    b0 = int'(r.below(ENTRY_CW_W));
+    b1 = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
+
+    // the sites
+    entry_line = bl(entry_block, 0);
+    store(ag(0), entry_line, op);
+    load(ag(3), bl(tag_block, 0), op);
+    mem_line = bl(mem_block, 5);
+    store(ag(0), mem_line, op);
+    evict_block(mem_block, ag(1), mem_ok);
+    buffer_line = ln(1800 + 16 * round);
+    store(ag(6), buffer_line, op);
+    wait_idle();
+    locate_tag(mk(AOP_LOAD, ag(3), bl(tag_block + longint'(cfg.sets), 0)), site_tag_row, chunk,
+               tag_ok);
+    tag_line = bl(tag_block + longint'(cfg.sets), 1);
+    locate_entry(mk(AOP_LOAD, ag(1), bl(entry_block, 1)), site_way, site_entry_row, entry_ok);
+    wait_idle();
+    expect_that(entry_ok && tag_ok && mem_ok, $sformatf("round %0d: every error site found", round
+                ));
+    if (!(entry_ok && tag_ok && mem_ok)) return;
+
+    // the flips
+    mark_counts();
+    site_block = cfg.dir_base + axi_addr_t'(mem_block) * 64;
+    site_read.delete();
+    site_watch = 1;
+    inj.flip_now(KIND_DCD, site_way, site_entry_row, slot_of(0) * ENTRY_CW_W + b0);
+    inj.flip_now(KIND_DCD, site_way, site_entry_row, slot_of(0) * ENTRY_CW_W + b1);
+    inj.flip_now(KIND_TAG, 0, site_tag_row, chunk * TAG_CW_W + b0 % TAG_CW_W);
+    inj.flip_now(KIND_TAG, 0, site_tag_row, chunk * TAG_CW_W + (b0 + 1) % TAG_CW_W);
+    env.flip_bits(beat_addr(entry_addr(mem_line)), entry_mask(mem_line, b0, b1));
+
+    // Each site is used so that its read lands on a common cycle, by the
+    // delay from launch to read measured in the rounds before, and a small
+    // random skew on top. The first round launches the write-back, and the
+    // loads a few cycles later.
+    inj.arm(KIND_DBUF, 0, 1);
+    foreach (site_names[i]) begin
+      string site;
+      site = site_names[i];
+      delay[site] = longint'(r.below(SKEW_MAX + 1));
+      if (site_delay.size() == $size(site_names)) begin
+        longint most;
+        most = 0;
+        foreach (site_delay[k]) if (site_delay[k] > most) most = site_delay[k];
+        delay[site] += most - site_delay[site];
+      end else if (site != "buffer") begin
+        delay[site] += FIRST_ROUND_GAP;
+      end
+    end
+    t0 = env.now;
+    while (launched.size() < $size(site_names) && env.now - t0 < WAIT_BOUND) begin
+      foreach (site_names[i]) begin
+        string site;
+        site = site_names[i];
+        if (launched.exists(site) || env.now - t0 < delay[site]) continue;
+        launched[site] = env.now;
+        case (site)
+          "entry": ops.push_back(start(AOP_LOAD, ag(2), entry_line));
+          "tag": ops.push_back(start(AOP_LOAD, ag(4), tag_line));
+          "memory": ops.push_back(start(AOP_LOAD, ag(5), mem_line));
+          default: ops.push_back(start(AOP_EVICT, ag(6), buffer_line));
+        endcase
+      end
+      @(negedge vif.clk);
+    end
+    wait_ops(ops);
+    wait_idle();
+    site_watch = 0;
+    foreach (ops[i]) begin
+      expect_that(ops[i].done && !ops[i].error, $sformatf("round %0d: operation %0d done", round, i
+                  ));
+    end
+    expect_that(env.mem.mem_poison.exists(line_byte_addr(buffer_line)), $sformatf(
+                "round %0d: the flipped write-back beat reached memory poisoned", round));
+    env.chk.poisoned[line_index(buffer_line)] = 1;
+    foreach (site_read[k]) begin
+      cycles.push_back(site_read[k]);
+      if (launched.exists(k)) site_delay[k] = site_read[k] - launched[k];
+    end
+    expect_that(cycles.size() == 4, $sformatf(
+                "round %0d: %0d of 4 flipped sites seen read", round, cycles.size()));
+    foreach (cycles[i]) for (int j = 0; j < i; j++) if (cycles[i] == cycles[j]) coincide = 1;
+    $display("round %0d: entry read at %0d, tag %0d, buffer %0d, memory beat %0d", round,
+             site_read.exists("entry") ? site_read["entry"] : -1,
+             site_read.exists("tag") ? site_read["tag"] : -1,
+             site_read.exists("buffer") ? site_read["buffer"] : -1,
+             site_read.exists("memory") ? site_read["memory"] : -1);
+
+    // one count per error, and nothing of any other type
+    expect_count(ERR_UNCORR, 4, 4, $sformatf("round %0d: four uncorrectable errors", round));
+    for (int t = 0; t < ERR_TYPES; t++) begin
+      if (t != int'(ERR_UNCORR))
+        expect_count(t, 0, 0, $sformatf("round %0d: four uncorrectable errors", round));
+    end
+  endtask
+
+  task test_err_count();
+    hn_rng r;
+    int same_cycle;
+    bit coincide;
+    r = new(seed * 61 + 47);
+    cfg.place_carveout(4096);
+    bring_up();
+    start_inject();
+    watch_sites();
+    hn_model_set_option(HN_OPT_RECOVERY, 1);
+    clear_log();
+    same_cycle = 0;
+    for (int round = 0; round < COUNT_ROUNDS; round++) begin
+      count_round(r, round, coincide);
+      same_cycle += int'(coincide);
+    end
+    $display("METRIC err_count_rounds_with_sites_read_in_one_cycle=%0d", same_cycle);
+    expect_that(same_cycle > 0, "two or more error sites were read in one cycle in some round");
+    expect_status(bit_of(ERR_UNCORR), bit_of(ERR_UNCORR), "uncorrectable errors at once");
+    finish_test();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Range flush and scrub recovery on a slice with hashed PA[8:6]
+  // ---------------------------------------------------------------------
+  task test_maint_hash();
+    hn_op op;
+    hn_rng r;
+    line_data_t old[longint];
+    line_addr_t x;
+    line_data_t g;
+    int way;
+    int row;
+    int base;
+    int b0;
+    int b1;
+    int d;
+    bit ok;
+    longint t0;
+    r = new(seed * 67 + 53);
+    cfg.slice = HASH_W'(5);
+    cfg.hash0 = lidx_t'(r.next()) | lidx_t'(1);
+    cfg.hash1 = lidx_t'(r.next()) | lidx_t'(2);
+    cfg.hash2 = lidx_t'(r.next()) | lidx_t'(4);
+    cfg.place_carveout(4096);
+    bring_up();
+    start_inject();
+    hn_model_set_option(HN_OPT_RECOVERY, 1);
+    clear_log();
+
+    // range flush over lines in every state
+    fill_mix(2000, 40, old);
+    maint(0, ln(2000), ln(2039), 1, "range flush on a hashed slice");
+    for (int i = 0; i < 40; i++) begin
+      x = ln(2000 + i);
+      expect_uncached(x, "range flush on a hashed slice");
+      expect_in_memory(x, env.chk.get(line_index(x)), "range flush on a hashed slice");
+    end
+    check_no_error_logged("range flush on a hashed slice");
+
+    // the scrubber finds an uncorrectable entry of a line in M and in S
+    for (int k = 0; k < 2; k++) begin
+      longint blk;
+      blk = 64 + 2 * k;
+      x = bl(blk, 0);
+      if (k == 0) begin
+        store(ag(0), x, op);
+      end else begin
+        load(ag(0), x, op);
+        load(ag(1), x, op);
+      end
+      g = env.chk.get(line_index(x));
+      wait_idle();
+      locate_entry(mk(AOP_LOAD, ag(2), bl(blk, 1)), way, row, ok);
+      if (!ok) continue;
+      mark_counts();
+      base = slot_of(0) * ENTRY_CW_W;
+      b0   = int'(r.below(ENTRY_CW_W));
+      b1   = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
+      inj.flip_now(KIND_DCD, way, row, base + b0);
+      inj.flip_now(KIND_DCD, way, row, base + b1);
+      apb_write(REG_SCRUB_RATE, SCRUB_FASTEST);
+      apb_write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_SCRUB));
+      t0 = env.now;
+      do begin
+        wait_cycles(256);
+        count_since(ERR_UNCORR, d);
+      end while (d == 0 && env.now - t0 < SCRUB_BOUND);
+      apb_write(REG_CTRL, 32'(1) << CTRL_ENABLE);
+      wait_idle();
+      expect_that(d >= 1, $sformatf(
+                  "the scrubber logged the uncorrectable entry within %0d cycles", SCRUB_BOUND));
+      expect_uncached(x, "scrub recovery on a hashed slice");
+      expect_in_memory(x, g, "scrub recovery on a hashed slice");
+      load(ag(3), x, op);
+      expect_op(op, "DATA_E", CS_E, "GETS after scrub recovery on a hashed slice");
+    end
+    finish_test();
+  endtask
+
+  task run_named(string name);
+    case (name)
+      "grant_before_retry": test_grant_before_retry();
+      "atomic_recovery": test_atomic_recovery();
+      "err_count": test_err_count();
+      "maint_hash": test_maint_hash();
+      default: ;
+    endcase
+  endtask
+endclass
