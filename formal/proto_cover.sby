@@ -1,0 +1,20 @@
+# pvh_proto at 4 agents: an upgrade with invalidations, an owner forwarded
+# to, a PS waiter, a RESOLVE to two sharers and a recovery are reached
+[options]
+mode cover
+depth 1
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL pvh_pkg.sv pvh_proto.sv fv_proto.sv --top fv_proto
+prep -top fv_proto
+opt_clean
+setundef -undriven -anyseq
+
+[files]
+../rtl/pvh_pkg.sv
+../rtl/pvh_proto.sv
+fv_proto.sv
