@@ -92,6 +92,10 @@ module fv_tt
   logic  pass_valid;
   pass_t pass;
   logic  pass_kill;
+  logic  amo_go_valid;
+  logic  io_done_valid;
+  trk_t  io_done_trk;
+  amo_go_t amo_go;
 
   pvh_tt #(
       .AGENTS  (AGENTS),
@@ -131,10 +135,10 @@ module fv_tt
       .i_evt_io        (i_evt_io),
       .i_evt_dat_in    (i_evt_dat_in),
       .o_dat_expect    (),
-      .o_amo_go_valid  (),
-      .o_amo_go        (),
-      .o_io_done_valid (),
-      .o_io_done_trk   (),
+      .o_amo_go_valid  (amo_go_valid),
+      .o_amo_go        (amo_go),
+      .o_io_done_valid (io_done_valid),
+      .o_io_done_trk   (io_done_trk),
       .o_io_done_err   (),
       .o_clear_valid   (),
       .o_clear_trk     (),
@@ -254,6 +258,32 @@ module fv_tt
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       if (served && (take_trk_r == id_t'(t))) begin
         kind_r[t] <= take_kind_r;
+      end
+    end
+  end
+
+  // Atomics started and I/O operations ended, until the tracker is
+  // allocated again
+  tvec_t amo_started_r;
+  tvec_t io_ended_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      amo_started_r <= '0;
+      io_ended_r <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (alloc_new && (alloc_id == id_t'(t))) begin
+          amo_started_r[t] <= 1'b0;
+          io_ended_r[t] <= 1'b0;
+        end else begin
+          if (amo_go_valid && (amo_go.trk == trk_t'(t))) begin
+            amo_started_r[t] <= 1'b1;
+          end
+          if (io_done_valid && (io_done_trk == trk_t'(t))) begin
+            io_ended_r[t] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -391,9 +421,10 @@ module fv_tt
       if (dut_valid[t] && !dut_new[t]) begin
         h_chain_ok = h_chain_ok && (dut_blocked[t] == (older_live[t] != '0));
         if (dut_blocked[t]) begin
-          h_chain_ok = h_chain_ok && older_live[t][u_tt.ctl_r[t].pred] &&
-              ((older_live[t] & ~older_r[u_tt.ctl_r[t].pred]) ==
-               (tvec_t'(1) << u_tt.ctl_r[t].pred));
+          h_chain_ok = h_chain_ok && (u_tt.ctl_r[t].pred < trk_t'(TRACKERS)) &&
+              older_live[t][u_tt.ctl_r[t].pred[ID_W-1:0]] &&
+              ((older_live[t] & ~older_r[u_tt.ctl_r[t].pred[ID_W-1:0]]) ==
+               (tvec_t'(1) << u_tt.ctl_r[t].pred[ID_W-1:0]));
         end
         // The tail is the youngest linked tracker of its line
         for (int unsigned v = 0; v < TRACKERS; v++) begin
@@ -443,6 +474,19 @@ module fv_tt
     end
   end
 
+  logic h_amo_ok;
+
+  always_comb begin
+    h_amo_ok = 1'b1;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (dut_valid[t]) begin
+        h_amo_ok = h_amo_ok && (!u_tt.ctl_r[t].alu || amo_started_r[t]) &&
+            (!amo_started_r[t] || u_tt.ctl_r[t].amo_sent) && (!u_tt.ctl_r[t].io || io_ended_r[t]) &&
+            (!io_ended_r[t] || u_tt.ctl_r[t].io_sent);
+      end
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
       h_live : assert (h_live_ok);
@@ -460,6 +504,9 @@ module fv_tt
       assert (((u_tt.u_done.comp_ready_r & ~u_tt.u_done.comp_ready) == '0) &&
               ((u_tt.u_done.amo_ready_r & ~u_tt.u_done.amo_ready) == '0) &&
               ((u_tt.u_done.io_ready_r & ~u_tt.u_done.io_ready) == '0));
+      // An atomic executes only after it started, a slot is released only
+      // after its I/O operation ended
+      h_amo : assert (h_amo_ok);
       h_free_pool :
       assert (!free_valid || ((free_pool == pool_r[free_id]) &&
                                             (free_amo == (op_r[free_id] == OP_ATOMIC))));
@@ -481,6 +528,12 @@ module fv_tt
       assume (!i_act.valid || ((i_act.trk < trk_t'(TRACKERS)) && flight_r[act_id]));
       assume (!i_act.valid || (kind_r[act_id] == PASS_LOOKUP) ||
               (!i_act.need.replies && !i_act.recover));
+      // The atomic unit executes only what the trackers started
+      assume ((i_evt_alu & ~amo_started_r) == '0);
+      // The I/O port releases only a slot whose operation has ended
+      assume ((i_evt_io & ~io_ended_r) == '0);
+      // Parks name one of the three wake-ups
+      assume (!i_act.valid || !i_act.park || (i_act.park_on <= PARK_VCRD));
     end
   end
 
@@ -545,5 +598,180 @@ module fv_tt
     a_head_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[t] <= WAIT_W'(OFFER_BOUND));
   end
+
+  // ---------------------------------------------------------------------
+  // Progress once the replies are in. The pipeline side is free, so each
+  // step is bounded on its own: the last reply turns into a pass request
+  // in the next cycle, a pass request reaches D0 within OFFER_BOUND cycles
+  // in which D0 is ready, and a tracker whose needs are all met frees
+  // within COMP_BOUND cycles.
+  // ---------------------------------------------------------------------
+  localparam int unsigned COMP_BOUND = TRACKERS;
+
+  tvec_t replies_in;
+  tvec_t replies_in_r;
+  tvec_t pass_wait;
+  tvec_t comp_wait;
+  logic [TRACKERS-1:0][WAIT_W-1:0] pass_wait_r;
+  logic [TRACKERS-1:0][WAIT_W-1:0] comp_wait_r;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      replies_in[t] = dut_valid[t] && u_tt.ctl_r[t].rphase && (u_tt.ctl_r[t].pending == '0) &&
+          !u_tt.u_done.o_comp_grant[t];
+      pass_wait[t] = dut_valid[t] && u_tt.ctl_r[t].preq && !dut_blocked[t] &&
+          !(pass_valid && (pass_id == id_t'(t)));
+      comp_wait[t] = u_tt.u_done.comp_ready[t] && !u_tt.u_done.o_comp_grant[t];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replies_in_r <= '0;
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        pass_wait_r[t] <= '0;
+        comp_wait_r[t] <= '0;
+      end
+    end else begin
+      replies_in_r <= replies_in;
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (!pass_wait[t]) begin
+          pass_wait_r[t] <= '0;
+        end else if (i_pass_ready && (pass_wait_r[t] != '1)) begin
+          pass_wait_r[t] <= pass_wait_r[t] + 1'b1;
+        end
+        if (!comp_wait[t]) begin
+          comp_wait_r[t] <= '0;
+        end else if (comp_wait_r[t] != '1) begin
+          comp_wait_r[t] <= comp_wait_r[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_progress
+    a_resolve_asked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !replies_in_r[t] || (u_tt.ctl_r[t].preq && !u_tt.ctl_r[t].rphase &&
+                             (u_tt.ctl_r[t].pkind != PASS_LOOKUP)));
+    a_done_pass_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_wait_r[t] <= WAIT_W'(OFFER_BOUND));
+    a_done_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_wait_r[t] <= WAIT_W'(COMP_BOUND));
+  end
+
+  // ---------------------------------------------------------------------
+  // Parked passes. The model parks a tracker on a decision with park set
+  // and no wake-up in the same cycle, and wakes it on the first install,
+  // way release or victim credit that matches. A parked tracker has no
+  // pass anywhere, and a woken one asks for exactly one replay.
+  // ---------------------------------------------------------------------
+  localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+
+  typedef logic [SET_W-1:0] park_set_t;
+
+  tvec_t                  parked_r;
+  park_e     [TRACKERS-1:0] park_on_r;
+  park_set_t [TRACKERS-1:0] park_set_r;
+  way_t      [TRACKERS-1:0] park_way_r;
+  tvec_t                  woken;
+  tvec_t                  woken_r;
+  logic                   act_wake;
+
+  function automatic logic wakes(park_e on, park_set_t set, way_t way);
+    unique case (on)
+      PARK_FILL:
+      return i_install_valid && (set == i_install_set[SET_W-1:0]) && (way == i_install_way);
+      PARK_WAY: return i_way_free_valid && (set == i_way_free_set[SET_W-1:0]);
+      PARK_VCRD: return i_vcrd_free;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  assign act_wake = wakes(i_act.park_on, i_act.park_set[SET_W-1:0], i_act.park_way);
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      woken[t] = (parked_r[t] && wakes(park_on_r[t], park_set_r[t], park_way_r[t])) ||
+          (i_act.valid && (act_id == id_t'(t)) && !i_act.replay && i_act.park && act_wake);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parked_r <= '0;
+      woken_r  <= '0;
+    end else begin
+      woken_r <= woken;
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (i_act.valid && (act_id == id_t'(t)) && !i_act.replay && i_act.park) begin
+          parked_r[t] <= !act_wake;
+        end else if (woken[t]) begin
+          parked_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (i_act.valid && (act_id == id_t'(t)) && !i_act.replay && i_act.park) begin
+        park_on_r[t]  <= i_act.park_on;
+        park_set_r[t] <= i_act.park_set[SET_W-1:0];
+        park_way_r[t] <= i_act.park_way;
+      end
+    end
+  end
+
+  // Unit and model agree on the parked trackers and what each waits for
+  logic h_park_ok;
+
+  always_comb begin
+    h_park_ok = 1'b1;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      h_park_ok = h_park_ok && (u_tt.ctl_r[t].parked == parked_r[t]) && (!parked_r[t] ||
+          ((u_tt.ctl_r[t].park_on == park_on_r[t]) && (u_tt.ctl_r[t].park_set == set_t'(park_set_r[t])) &&
+           (u_tt.ctl_r[t].park_way == park_way_r[t]) && live_r[t] && !freeing[t]));
+    end
+    if (i_rst_n) begin
+      h_park : assert (h_park_ok);
+    end
+  end
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_park
+    // Nothing of a parked tracker is offered, in flight or let through D1
+    a_park_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !parked_r[t] || (!(pass_valid && (pass_id == id_t'(t))) && !flight_r[t] &&
+                         !(served && (take_trk_r == id_t'(t))) && !u_tt.ctl_r[t].preq));
+    // A wake-up is never missed: the tracker asks for its replay
+    a_park_replay :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !woken_r[t] || (u_tt.ctl_r[t].preq && !u_tt.ctl_r[t].parked));
+  end
+
+  // A woken tracker's replay is let through D1
+  tvec_t replay_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_r <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (woken[t]) begin
+          replay_r[t] <= 1'b1;
+        end else if ((served && (take_trk_r == id_t'(t))) || freeing[t]) begin
+          replay_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  c_park_replay :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) served && replay_r[take_trk_r]);
+
+  // Every step of the progress is reached
+  c_done_resolve :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) replies_in_r != '0);
 
 endmodule

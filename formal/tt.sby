@@ -13,7 +13,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL pvh_pkg.sv pvh_arb_rr.sv pvh_tt_pkg.sv pvh_tt_alloc.sv pvh_tt_pass.sv pvh_tt_done.sv pvh_tt_timeout.sv pvh_tt.sv fv_tt.sv --top fv_tt
 prep -top fv_tt
-chformal -assert -remove c:*.a_head_offered
+chformal -assert -remove c:*.a_head_offered c:*.a_done_*
 memory_map
 opt_clean
 setundef -undriven -anyseq

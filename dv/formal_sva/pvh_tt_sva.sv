@@ -3,8 +3,10 @@
 // completion, and checks them against the properties of the proof.
 module pvh_tt_sva
   import pvh_pkg::*;
+  import pvh_tt_pkg::*;
 #(
-    parameter int unsigned TRACKERS = FULL_TRACKERS
+    parameter int unsigned TRACKERS = FULL_TRACKERS,
+    parameter int unsigned SETS     = FULL_SETS
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -20,7 +22,25 @@ module pvh_tt_sva
     input logic     i_pass_ready,
     input pass_t    o_pass,
     input logic     o_pass_kill,
-    input act_t     i_act
+    input act_t     i_act,
+    input logic     i_install_valid,
+    input set_t     i_install_set,
+    input way_t     i_install_way,
+    input logic     i_way_free_valid,
+    input set_t     i_way_free_set,
+    input logic     i_vcrd_free,
+
+    input logic [TRACKERS-1:0] i_evt_alu,
+    input logic [TRACKERS-1:0] i_evt_io,
+    input logic                o_amo_go_valid,
+    input amo_go_t             o_amo_go,
+    input logic                o_io_done_valid,
+    input trk_t                o_io_done_trk,
+
+    // Tracker state for the progress and park checks
+    input trk_ctl_t [TRACKERS-1:0] i_ctl,
+    input logic     [TRACKERS-1:0] i_comp_ready,
+    input logic     [TRACKERS-1:0] i_comp_grant
 );
 
   localparam int unsigned OFFER_BOUND = TRACKERS + 2;
@@ -185,6 +205,42 @@ module pvh_tt_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_act.valid && (kind_r[i_act.trk] != PASS_LOOKUP) |-> !i_act.need.replies && !i_act.recover);
 
+  // The other units as the proof assumes them: an atomic executes only
+  // after it started, and a slot is released only after its I/O operation
+  // ended
+  tvec_t amo_started_r;
+  tvec_t io_ended_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      amo_started_r <= '0;
+      io_ended_r <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (i_alloc_valid && (o_alloc_trk == trk_t'(t))) begin
+          amo_started_r[t] <= 1'b0;
+          io_ended_r[t] <= 1'b0;
+        end else begin
+          if (o_amo_go_valid && (o_amo_go.trk == trk_t'(t))) begin
+            amo_started_r[t] <= 1'b1;
+          end
+          if (o_io_done_valid && (o_io_done_trk == trk_t'(t))) begin
+            io_ended_r[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_evt_alu :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_evt_alu & ~amo_started_r) == '0);
+  a_evt_io :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_evt_io & ~io_ended_r) == '0);
+
+  a_act_park_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act.valid && i_act.park |-> i_act.park_on inside {PARK_FILL, PARK_WAY, PARK_VCRD});
+
   // A tracker at the head of its line is offered within the bound, counted
   // in cycles with D0 ready
   for (genvar t = 0; t < TRACKERS; t++) begin : g_offer
@@ -192,24 +248,136 @@ module pvh_tt_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[t] <= OFFER_BOUND);
   end
 
+  // Progress once the replies are in: the RESOLVE or RECOVER pass is asked
+  // for in the next cycle, any pass request is offered within the bound,
+  // and a tracker whose needs are all met is granted completion within
+  // TRACKERS cycles and freed in the next
+  localparam int unsigned COMP_BOUND = TRACKERS;
+
+  int pass_wait_r[TRACKERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        pass_wait_r[t] <= 0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (!(i_ctl[t].valid && i_ctl[t].preq && !i_ctl[t].blocked) ||
+            (o_pass_valid && (o_pass.trk == trk_t'(t)))) begin
+          pass_wait_r[t] <= 0;
+        end else if (i_pass_ready) begin
+          pass_wait_r[t] <= pass_wait_r[t] + 1;
+        end
+      end
+    end
+  end
+
+  // Parked passes: the model parks a tracker on its decision and wakes it
+  // on the first matching install, way release or victim credit
+  localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+
+  tvec_t                parked_r;
+  park_e                park_on_r [TRACKERS];
+  logic     [SET_W-1:0] park_set_r[TRACKERS];
+  way_t                 park_way_r[TRACKERS];
+  tvec_t                woken;
+
+  function automatic logic wakes(park_e on, logic [SET_W-1:0] set, way_t way);
+    unique case (on)
+      PARK_FILL:
+      return i_install_valid && (set == i_install_set[SET_W-1:0]) && (way == i_install_way);
+      PARK_WAY: return i_way_free_valid && (set == i_way_free_set[SET_W-1:0]);
+      PARK_VCRD: return i_vcrd_free;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  logic act_park;
+  logic act_wake;
+
+  assign act_park = i_act.valid && !i_act.replay && i_act.park;
+  assign act_wake = wakes(i_act.park_on, i_act.park_set[SET_W-1:0], i_act.park_way);
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      woken[t] = (parked_r[t] && wakes(park_on_r[t], park_set_r[t], park_way_r[t])) ||
+          (act_park && (i_act.trk == trk_t'(t)) && act_wake);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parked_r <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (act_park && (i_act.trk == trk_t'(t))) begin
+          parked_r[t]   <= !act_wake;
+          park_on_r[t]  <= i_act.park_on;
+          park_set_r[t] <= i_act.park_set[SET_W-1:0];
+          park_way_r[t] <= i_act.park_way;
+        end else if (woken[t]) begin
+          parked_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_progress
+    a_resolve_asked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ctl[t].valid && i_ctl[t].rphase && (i_ctl[t].pending == '0) && !i_comp_grant[t]
+        |=> i_ctl[t].preq && !i_ctl[t].rphase && (i_ctl[t].pkind != PASS_LOOKUP));
+    a_done_pass_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_wait_r[t] <= OFFER_BOUND);
+    a_done_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_comp_ready[t] |-> ##[0:COMP_BOUND] i_comp_grant[t] ##1 o_free_valid && (o_free_trk == trk_t'(t)));
+
+    a_park_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        parked_r[t] |-> i_ctl[t].parked && !i_ctl[t].preq && !flight_r[t] &&
+                        !(o_pass_valid && (o_pass.trk == trk_t'(t))) &&
+                        !(served && (take_trk_r == trk_t'(t))));
+    a_park_replay :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        woken[t] |=> i_ctl[t].preq && !i_ctl[t].parked);
+  end
+
 endmodule
 
 bind pvh_tt pvh_tt_sva #(
-    .TRACKERS(TRACKERS)
+    .TRACKERS(TRACKERS),
+    .SETS    (SETS)
 ) u_tt_sva (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_alloc_valid(i_alloc_valid),
-    .i_alloc      (i_alloc),
-    .o_alloc_trk  (o_alloc_trk),
-    .o_alloc_avail(o_alloc_avail),
-    .o_free_valid (o_free_valid),
-    .o_free_trk   (o_free_trk),
-    .o_free_pool  (o_free_pool),
-    .o_free_amo   (o_free_amo),
-    .o_pass_valid (o_pass_valid),
-    .i_pass_ready (i_pass_ready),
-    .o_pass       (o_pass),
-    .o_pass_kill  (o_pass_kill),
-    .i_act        (i_act)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_alloc_valid   (i_alloc_valid),
+    .i_alloc         (i_alloc),
+    .o_alloc_trk     (o_alloc_trk),
+    .o_alloc_avail   (o_alloc_avail),
+    .o_free_valid    (o_free_valid),
+    .o_free_trk      (o_free_trk),
+    .o_free_pool     (o_free_pool),
+    .o_free_amo      (o_free_amo),
+    .o_pass_valid    (o_pass_valid),
+    .i_pass_ready    (i_pass_ready),
+    .o_pass          (o_pass),
+    .o_pass_kill     (o_pass_kill),
+    .i_act           (i_act),
+    .i_install_valid (i_install_valid),
+    .i_install_set   (i_install_set),
+    .i_install_way   (i_install_way),
+    .i_way_free_valid(i_way_free_valid),
+    .i_way_free_set  (i_way_free_set),
+    .i_vcrd_free     (i_vcrd_free),
+    .i_evt_alu       (i_evt_alu),
+    .i_evt_io        (i_evt_io),
+    .o_amo_go_valid  (o_amo_go_valid),
+    .o_amo_go        (o_amo_go),
+    .o_io_done_valid (o_io_done_valid),
+    .o_io_done_trk   (o_io_done_trk),
+    .i_ctl           (ctl_r),
+    .i_comp_ready    (u_done.comp_ready),
+    .i_comp_grant    (comp_grant)
 );
