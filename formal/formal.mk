@@ -6,7 +6,7 @@ FORMAL_MK := $(lastword $(MAKEFILE_LIST))
 BUILD ?= build
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := fifo axim_order axim_flow axim_cover req_in req_in_cover tt tt_offer tt_cover \
-  proto proto_cover tt_done
+  proto proto_cover tt_done dcache_park dcache_park_cover
 FORMAL_JOBS ?= $(shell nproc)
 
 .PHONY: formal $(FORMAL_PROOFS:%=formal-%)
@@ -28,7 +28,7 @@ formal:
 # One proof. The result line gives the mode, the depth of a bounded check,
 # the engine and the run time.
 $(FORMAL_PROOFS:%=formal-%): formal-%:
-	@dir=$(FORMAL_BUILD)/$*; rm -rf $$dir; \
+	@mkdir -p $(FORMAL_BUILD); dir=$(FORMAL_BUILD)/$*; rm -rf $$dir; \
 	mode=$$(sed -n 's/^mode //p' formal/$*.sby); \
 	depth=$$(sed -n 's/^depth //p' formal/$*.sby); \
 	engine=$$(sed -n '/^\[engines\]/{n;p;}' formal/$*.sby); \

@@ -617,8 +617,10 @@ module fv_tt
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      replies_in[t] = dut_valid[t] && u_tt.ctl_r[t].rphase && (u_tt.ctl_r[t].pending == '0) &&
-          !u_tt.u_done.o_comp_grant[t];
+      // The last expected reply arrives
+      replies_in[t] = dut_valid[t] && u_tt.ctl_r[t].rphase && u_tt.rsp_hit[t] &&
+          (i_rsp_in.op != RSP_COMP_ACK) &&
+          ((u_tt.ctl_r[t].pending & ~(agent_vec_t'(1) << i_rsp_in.src)) == '0);
       pass_wait[t] = dut_valid[t] && u_tt.ctl_r[t].preq && !dut_blocked[t] &&
           !(pass_valid && (pass_id == id_t'(t)));
       comp_wait[t] = u_tt.u_done.comp_ready[t] && !u_tt.u_done.o_comp_grant[t];

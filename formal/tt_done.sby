@@ -4,7 +4,7 @@
 # whose needs are all met is granted completion within TRACKERS cycles
 [options]
 mode bmc
-depth 16
+depth 22
 timeout 560
 
 [engines]

@@ -40,6 +40,8 @@ module pvh_tt_sva
     // Tracker state for the progress and park checks
     input trk_ctl_t [TRACKERS-1:0] i_ctl,
     input logic     [TRACKERS-1:0] i_comp_ready,
+    input logic     [TRACKERS-1:0] i_rsp_hit,
+    input rsp_msg_t                i_rsp_in,
     input logic     [TRACKERS-1:0] i_comp_grant
 );
 
@@ -326,7 +328,8 @@ module pvh_tt_sva
   for (genvar t = 0; t < TRACKERS; t++) begin : g_progress
     a_resolve_asked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_ctl[t].valid && i_ctl[t].rphase && (i_ctl[t].pending == '0) && !i_comp_grant[t]
+        i_ctl[t].valid && i_ctl[t].rphase && i_rsp_hit[t] && (i_rsp_in.op != RSP_COMP_ACK) &&
+        ((i_ctl[t].pending & ~(agent_vec_t'(1) << i_rsp_in.src)) == '0)
         |=> i_ctl[t].preq && !i_ctl[t].rphase && (i_ctl[t].pkind != PASS_LOOKUP));
     a_done_pass_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_wait_r[t] <= OFFER_BOUND);
@@ -379,5 +382,7 @@ bind pvh_tt pvh_tt_sva #(
     .o_io_done_trk   (o_io_done_trk),
     .i_ctl           (ctl_r),
     .i_comp_ready    (u_done.comp_ready),
+    .i_rsp_hit       (rsp_hit),
+    .i_rsp_in        (i_rsp_in),
     .i_comp_grant    (comp_grant)
 );
