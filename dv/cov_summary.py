@@ -66,7 +66,8 @@ def main():
     # Points of every instance and build of a file add up by source position
     for fields, count in read_points(args.data):
         kind, name = fields.get("t"), fields.get("f")
-        if kind in ("user", "covergroup"):
+        # Ignore and illegal bins are not goals
+        if kind in ("user", "covergroup") and "bin_type" not in fields:
             covers[(name, fields.get("l"), fields.get("h"))] += count
         if name not in scope or kind not in ("line", "branch"):
             continue

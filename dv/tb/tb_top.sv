@@ -173,6 +173,17 @@ module tb_top
       .o_irq(irq)
   );
 
+  // Cover points
+  bind pvh_top hn_cover #(
+      .AGENTS  (AGENTS),
+      .TRACKERS(TRACKERS)
+  ) u_cover (.*);
+  bind pvh_req_in hn_cover_req_in #(.AGENTS(AGENTS)) u_cover (.*);
+  bind pvh_tt hn_cover_tt #(.TRACKERS(TRACKERS)) u_cover (.*);
+  bind pvh_dcache hn_cover_dcache u_cover (.*);
+  bind pvh_dmem_wr hn_cover_dmem_wr u_cover (.*);
+  bind pvh_dmem_fill hn_cover_dmem_fill u_cover (.*);
+
   // ---------------------------------------------------------------------
   // Environment, stepped at every edge
   // ---------------------------------------------------------------------
