@@ -16,6 +16,9 @@ include tools/tools.mk
 -include dv/coverage.mk
 -include formal/formal.mk
 
+# Top-level tests in the simulator, after the test lists above
+include tools/sim.mk
+
 UNIT_TESTS ?=
 DV_TESTS ?=
 ALL_TESTS = $(UNIT_TESTS) $(DV_TESTS)
@@ -24,8 +27,21 @@ ALL_TESTS = $(UNIT_TESTS) $(DV_TESTS)
 
 all: check
 
-# What continuous integration runs
-check: lint elab test mutants
+# What continuous integration runs. Every stage runs even after one fails,
+# and the last line counts the stages.
+CHECK_STAGES := lint elab test test-sim coverage formal mutants
+
+check:
+	@mkdir -p $(BUILD); rm -f $(BUILD)/check.txt; pass=0; fail=0; \
+	for stage in $(CHECK_STAGES); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$stage; then result=PASS; pass=$$((pass+1)); \
+	  else result=FAIL; fail=$$((fail+1)); fi; \
+	  echo "$$result $$stage ($$(( $$(date +%s) - start )) s)" >> $(BUILD)/check.txt; \
+	done; \
+	cat $(BUILD)/check.txt; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a
 # copy of the tree and run against its unit test
