@@ -62,58 +62,95 @@ Tests
 Cover points
 ------------
 
-Each cover point is a counter in the testbench or an SVA cover property, and
-coverage closure needs every one hit at least once in the test list.
+The cover points are covergroups and SVA cover properties in
+``dv/tb/hn_cover.sv``. They are bound into pvh_top and read its ports and
+the wires between its units, mostly the D3 decision and the pass and entry
+that pvh_proto sees. The few that only a unit can see are bound into that
+unit by its own signal names. Covergroup bins are plain, with explicit bins
+and plain crosses, because Verilator ignores ``binsof`` and its
+``get_coverage()`` returns 0. Hits are read from Verilator's coverage data,
+and ``make coverage`` fails while any bin or cover property has none.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 34 66
 
    * - Cover point
      - Hit when
-   * - every (state, event) row
-     - each row of the agent-request, RESOLVE and home-operation tables
-       fires, including ERROR rows
-   * - owner reply kinds
-     - ACCEPTS, PUTS, EJECT and PUTX each resolve a PS, and each arrives
-       both before and after the requester's COMP_ACK
-   * - early owner data
+   * - ``cg_lookup``
+     - a LOOKUP decision leaves D3 for each row of the agent-request table
+       against I, S and P (an UPGRADE from a sharer and one whose requester
+       was invalidated are separate bins, as are the ERROR rows of a
+       request from the owner), each home operation against I, S and P,
+       the four causes of a recovery and a bad address
+   * - ``cg_resolve_owner``
+     - a RESOLVE of GETS, GET_INSTR and an I/O read with each owner reply
+       (ACCEPTS, PUTS, EJECT, PUTX)
+   * - ``cg_resolve_home``
+     - a RESOLVE of each home operation after a recall with and without
+       dirty data or after invalidation acks, both RECOVER outcomes, and a
+       RESOLVE that ends in a protocol error
+   * - ``cg_owner_reply``
+     - each owner reply kind arrives for FWD_GETS and FWD_GET_INSTR, both
+       before and after the requester's COMP_ACK
+   * - ``c_early_owner_data``
      - WB_DATA of an owner reply arrives before its RSP
-   * - eviction crossing
-     - PUTX and EJECT each cross FWD_GETS and FWD_GETX
-   * - lost upgrade
-     - an UPGRADE is served with DATA_E and with OWNER_DATA
-   * - dirty owner data
-     - OWNER_DATA with dirty 1 is later evicted by the requester
-   * - acks before data
-     - a requester collects INV_ACKs before its DATA_E or UPG_ACK
-   * - chain depth
-     - chains of 1, 2, 3 and 8 or more trackers on one line
-   * - tail completes at match
-     - a tail completes in the cycle a new tracker matches it
-   * - retry and grant
-     - RETRY in each class, atomic-only grant, a grant before its RETRY, a
-       grant won by the age limit
-   * - write-back waits
-     - a PUTX waits at its queue head with the pool and shared trackers busy
-   * - park reasons
-     - PARK_FILL, PARK_WAY and PARK_VCRD, each also replayed by the re-check
-   * - protected way
-     - a victim choice skips a protected way
-   * - posted write
-     - a RESOLVE misses and posts, merged into a victim and on its own
-   * - write buffer hold
-     - D3 writes a full buffer while D1 reads the same way
-   * - fill behind write-back
-     - a fill waits for a queued write of its block
-   * - multicast split
+   * - ``cg_crossing``
+     - PUTX and EJECT each cross FWD_GETS and FWD_GETX, in either order at
+       the ports
+   * - ``c_fwd_getx_owner_evicts_with_putx``
+     - the new owner of a line taken by FWD_GETX later writes it back with
+       PUTX (the dirty flag itself goes from agent to agent and is not
+       seen by the home)
+   * - ``cg_chain``
+     - a tracker is allocated as the 1st, 2nd, 3rd, 4th to 7th, and 8th or
+       later on one line
+   * - ``c_tail_completes_at_match``
+     - a tail completes in the cycle a new tracker matches it (pvh_tt)
+   * - ``cg_credit``
+     - RETRY and CRD_GRANT each go out in classes 0, 1 and 2 and for atomics
+   * - ``c_grant_by_age_limit``, ``c_writeback_waits_at_head``
+     - a grant is chosen by the age limit, and a PUTX or EJECT waits at its
+       queue head for a tracker (pvh_req_in)
+   * - ``c_park_fill``, ``c_park_way``, ``c_park_vcrd``, ``c_replay``
+     - a pass parks for each reason, and a pass replays
+   * - ``c_replay_on_fill``, ``c_replay_on_way``
+     - the re-check before a park finds the fill installed or a victim
+       candidate and replays (pvh_dcache)
+   * - ``c_vcrd_wakes_parked_pass``
+     - a victim-buffer credit frees while a pass is parked on PARK_VCRD
+   * - ``c_victim_skips_protected_way``, ``c_write_buffer_hold``
+     - a victim choice passes over a freshly filled, protected way, and D1
+       holds because D3 writes a full write buffer (pvh_dcache)
+   * - ``c_post_entry_write``, ``c_resolve_posts``
+     - an entry write is posted, and a RESOLVE posts because its block was
+       evicted while the tracker held the line
+   * - ``c_post_merged_into_victim``, ``c_post_on_its_own``,
+       ``c_fill_waits_for_write``
+     - a post merges into a victim or takes a buffer of its own, and a fill
+       waits for a queued write of its block (pvh_dmem)
+   * - ``c_inv_multicast_split``
      - an INV goes out in two or more parts for lack of credits
-   * - I/O per-ID order
-     - two writes and a read with one ID to one line, and with different IDs
-   * - errors
-     - every err_type_e logged, ERR_FIRST overflow, counter saturation
-   * - reset
-     - reset while each channel has a transfer in flight
+   * - ``c_atomic_to_ps_line``
+     - an atomic request arrives for a line in PS
+   * - ``c_stall_*``
+     - FWD, RSP out, DATA out, AXI AW, W and AR of the memory master and R
+       and B of the I/O slave each hold valid for a cycle with ready low
+   * - ``c_io_two_writes_read_one_id``, ``c_io_two_writes_read_mixed_ids``
+     - two writes and a read are open on one line with one ID, and with
+       more than one ID
+   * - ``cg_error``, ``c_err_first_overflow_read``,
+       ``c_err_count_saturated_read``
+     - every err_type_e is counted, and software reads ERR_FIRST with its
+       overflow flag and an error count at its saturated value
+   * - ``c_reset_*``
+     - reset is asserted while each agent channel, each AXI channel of the
+       memory master and each AXI channel of the I/O slave has valid high
+
+Two cases happen inside the agents: a requester that collects its INV_ACKs
+before its data, and a CRD_GRANT that overtakes its RETRY on the way to the
+agent. The home sees neither at its ports, so they have no cover point
+here; test_grant_before_retry checks the second.
 
 Model runs
 ----------
