@@ -1,5 +1,6 @@
 # Line and branch coverage of the RTL over the top-level and unit tests.
-# Every testbench is rebuilt with coverage into $(BUILD)/cov, every run
+# Every testbench is rebuilt with coverage into a fresh $(BUILD)/cov, so no
+# binary of an earlier tree or of `make test` is run, every run
 # writes its own coverage file, and the merged file is annotated and
 # summarized per RTL file. `make coverage` fails when a build or a run fails,
 # when line or branch coverage is below COV_MIN percent, when a cover point
@@ -123,7 +124,7 @@ $(COV_DIR)/dat/%.dat:
 
 .PHONY: coverage
 coverage:
-	@rm -rf $(COV_DIR)/dat $(COV_DIR)/log $(COV_DIR)/annotate; mkdir -p $(COV_DIR); status=0; \
+	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR); status=0; \
 	$(COV_MAKE) -j $(COV_BUILD_JOBS) $(COV_BINS) || status=1; \
 	$(COV_MAKE) -j $(COV_RUN_JOBS) $(COV_DATS) || status=1; \
 	dats=$$(ls $(COV_DIR)/dat/*.dat 2>/dev/null); \
