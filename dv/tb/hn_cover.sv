@@ -35,7 +35,10 @@ module hn_cover
     input logic o_m_arvalid,
     input logic i_m_arready,
     input logic i_m_rvalid,
+    input logic o_m_rready,
+    input logic i_m_rlast,
     input logic i_m_bvalid,
+    input logic o_m_bready,
 
     // I/O slave
     input logic i_s_awvalid,
@@ -732,6 +735,8 @@ module hn_cover
   io_op_t io_open[$];
   logic io_same_id;
   logic io_mixed_id;
+  logic io_reads_open;
+  logic io_writes_open;
 
   function automatic void io_close(logic [IO_ID_W-1:0] id, logic write);
     foreach (io_open[i]) begin
@@ -786,6 +791,12 @@ module hn_cover
         io_open.push_back('{id: i_s_arid, line: line_addr_t'(i_s_araddr >> 6), write: 1'b0});
         io_check(line_addr_t'(i_s_araddr >> 6), i_s_arid);
       end
+    end
+    io_reads_open  = 1'b0;
+    io_writes_open = 1'b0;
+    foreach (io_open[i]) begin
+      if (io_open[i].write) io_writes_open = 1'b1;
+      else io_reads_open = 1'b1;
     end
   end
 
@@ -843,28 +854,91 @@ module hn_cover
   // ---------------------------------------------------------------------
   // Reset with a transfer on each channel
   // ---------------------------------------------------------------------
-  logic rst_n_r = 1'b0;
-  logic reset_edge;
+  // The testbench drops its valids in the cycle it asserts reset, so a
+  // transfer counts as in flight when its valid was high in the cycle
+  // before, or for AXI while a read or write is open.
+  typedef enum int {
+    CH_REQ,
+    CH_FWD,
+    CH_RSP_OUT,
+    CH_RSP_IN,
+    CH_DAT_OUT,
+    CH_DAT_IN,
+    CH_MEM_AR,
+    CH_MEM_AW,
+    CH_MEM_W,
+    CH_MEM_R,
+    CH_MEM_B,
+    CH_IO_AW,
+    CH_IO_W,
+    CH_IO_AR,
+    CH_IO_R,
+    CH_IO_B,
+    CHANNELS
+  } channel_e;
 
-  always @(posedge i_clk) rst_n_r <= i_rst_n;
+  logic [CHANNELS-1:0] busy;
+  logic [CHANNELS-1:0] busy_r;
+  logic rst_n_r;
+  logic reset_edge;
+  int mem_reads_open;
+  int mem_writes_open;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_reads_open  <= 0;
+      mem_writes_open <= 0;
+    end else begin
+      mem_reads_open <= mem_reads_open + ((o_m_arvalid && i_m_arready) ? 1 : 0) -
+          ((i_m_rvalid && o_m_rready && i_m_rlast) ? 1 : 0);
+      mem_writes_open <= mem_writes_open + ((o_m_awvalid && i_m_awready) ? 1 : 0) -
+          ((i_m_bvalid && o_m_bready) ? 1 : 0);
+    end
+  end
+
+  always_comb begin
+    busy = '0;
+    busy[CH_REQ] = i_req_valid;
+    busy[CH_FWD] = o_fwd_valid;
+    busy[CH_RSP_OUT] = o_rsp_out_valid;
+    busy[CH_RSP_IN] = i_rsp_in_valid;
+    busy[CH_DAT_OUT] = o_dat_out_valid;
+    busy[CH_DAT_IN] = i_dat_in_valid;
+    busy[CH_MEM_AR] = o_m_arvalid;
+    busy[CH_MEM_AW] = o_m_awvalid;
+    busy[CH_MEM_W] = o_m_wvalid;
+    busy[CH_MEM_R] = i_m_rvalid || (mem_reads_open > 0);
+    busy[CH_MEM_B] = i_m_bvalid || (mem_writes_open > 0);
+    busy[CH_IO_AW] = i_s_awvalid;
+    busy[CH_IO_W] = i_s_wvalid;
+    busy[CH_IO_AR] = i_s_arvalid;
+    busy[CH_IO_R] = o_s_rvalid || io_reads_open;
+    busy[CH_IO_B] = o_s_bvalid || io_writes_open;
+  end
+
+  always @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+    busy_r  <= busy;
+  end
+
   assign reset_edge = !i_rst_n && rst_n_r;
 
-  c_reset_req : cover property (@(posedge i_clk) reset_edge && i_req_valid);
-  c_reset_fwd : cover property (@(posedge i_clk) reset_edge && o_fwd_valid);
-  c_reset_rsp_out : cover property (@(posedge i_clk) reset_edge && o_rsp_out_valid);
-  c_reset_rsp_in : cover property (@(posedge i_clk) reset_edge && i_rsp_in_valid);
-  c_reset_dat_out : cover property (@(posedge i_clk) reset_edge && o_dat_out_valid);
-  c_reset_dat_in : cover property (@(posedge i_clk) reset_edge && i_dat_in_valid);
-  c_reset_mem_ar : cover property (@(posedge i_clk) reset_edge && o_m_arvalid);
-  c_reset_mem_aw : cover property (@(posedge i_clk) reset_edge && o_m_awvalid);
-  c_reset_mem_w : cover property (@(posedge i_clk) reset_edge && o_m_wvalid);
-  c_reset_mem_r : cover property (@(posedge i_clk) reset_edge && i_m_rvalid);
-  c_reset_mem_b : cover property (@(posedge i_clk) reset_edge && i_m_bvalid);
-  c_reset_io_aw : cover property (@(posedge i_clk) reset_edge && i_s_awvalid);
-  c_reset_io_w : cover property (@(posedge i_clk) reset_edge && i_s_wvalid);
-  c_reset_io_ar : cover property (@(posedge i_clk) reset_edge && i_s_arvalid);
-  c_reset_io_r : cover property (@(posedge i_clk) reset_edge && o_s_rvalid);
-  c_reset_io_b : cover property (@(posedge i_clk) reset_edge && o_s_bvalid);
+  c_reset_req : cover property (@(posedge i_clk) reset_edge && busy_r[CH_REQ]);
+  c_reset_fwd : cover property (@(posedge i_clk) reset_edge && busy_r[CH_FWD]);
+  c_reset_rsp_out : cover property (@(posedge i_clk) reset_edge && busy_r[CH_RSP_OUT]);
+  c_reset_rsp_in : cover property (@(posedge i_clk) reset_edge && busy_r[CH_RSP_IN]);
+  c_reset_dat_out : cover property (@(posedge i_clk) reset_edge && busy_r[CH_DAT_OUT]);
+  c_reset_dat_in : cover property (@(posedge i_clk) reset_edge && busy_r[CH_DAT_IN]);
+  c_reset_mem_ar : cover property (@(posedge i_clk) reset_edge && busy_r[CH_MEM_AR]);
+  c_reset_mem_aw : cover property (@(posedge i_clk) reset_edge && busy_r[CH_MEM_AW]);
+  c_reset_mem_w : cover property (@(posedge i_clk) reset_edge && busy_r[CH_MEM_W]);
+  c_reset_mem_r : cover property (@(posedge i_clk) reset_edge && busy_r[CH_MEM_R]);
+  c_reset_mem_b : cover property (@(posedge i_clk) reset_edge && busy_r[CH_MEM_B]);
+  c_reset_io_aw : cover property (@(posedge i_clk) reset_edge && busy_r[CH_IO_AW]);
+  c_reset_io_w : cover property (@(posedge i_clk) reset_edge && busy_r[CH_IO_W]);
+  c_reset_io_ar : cover property (@(posedge i_clk) reset_edge && busy_r[CH_IO_AR]);
+  c_reset_io_r : cover property (@(posedge i_clk) reset_edge && busy_r[CH_IO_R]);
+  c_reset_io_b : cover property (@(posedge i_clk) reset_edge && busy_r[CH_IO_B]);
 
 endmodule
 
