@@ -539,8 +539,7 @@ module pvh_tt
   // One tracker per line active: when a new tracker links to none, no other
   // tracker holds its line
   a_one_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      new_valid && !link |-> line_peers == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid && !link |-> line_peers == '0);
 
   // Chain integrity
   for (genvar t = 0; t < TRACKERS; t++) begin : g_chain_asserts

@@ -152,7 +152,7 @@ module pvh_tt_alloc
       new_addr_r <= '0;
     end else begin
       new_valid_r <= i_alloc_valid;
-      new_mask_r <= '0;
+      new_mask_r  <= '0;
       if (i_alloc_valid) begin
         new_id_r <= head_r;
         new_mask_r[head_r] <= 1'b1;

@@ -21,12 +21,12 @@ module pvh_tt_done
     input logic                      i_alloc_valid,
 
     // RSP in, credit-checked
-    input  logic                i_rsp_in_valid,
-    input  rsp_msg_t            i_rsp_in,
-    output logic [TRACKERS-1:0] o_rsp_hit,
-    output logic                o_rsp_is_data,
-    output logic                o_rsp_err,
-    output line_addr_t          o_rsp_line,
+    input  logic                      i_rsp_in_valid,
+    input  rsp_msg_t                  i_rsp_in,
+    output logic       [TRACKERS-1:0] o_rsp_hit,
+    output logic                      o_rsp_is_data,
+    output logic                      o_rsp_err,
+    output line_addr_t                o_rsp_line,
 
     // Look-up after a recovery
     output logic [TRACKERS-1:0] o_relook_pick,
@@ -119,10 +119,8 @@ module pvh_tt_done
           (!i_ctl[t].need.alu || i_ctl[t].alu) && (!i_ctl[t].need.operand || i_ctl[t].opnd) &&
           (!i_ctl[t].fwd_need || i_ctl[t].fwd_done) && (!i_ctl[t].rsp_need || i_ctl[t].rsp_done) &&
           (!i_ctl[t].rdata || i_ctl[t].datin);
-      comp_ready[t] = quiet[t] && !i_new_mask[t] && met[t] &&
-          (!i_ctl[t].need.io || i_ctl[t].io);
-      io_ready[t] = quiet[t] && !i_new_mask[t] && met[t] && i_ctl[t].need.io &&
-          !i_ctl[t].io_sent;
+      comp_ready[t] = quiet[t] && !i_new_mask[t] && met[t] && (!i_ctl[t].need.io || i_ctl[t].io);
+      io_ready[t] = quiet[t] && !i_new_mask[t] && met[t] && i_ctl[t].need.io && !i_ctl[t].io_sent;
       amo_ready[t] = quiet[t] && i_ctl[t].need.alu && !i_ctl[t].amo_sent && i_ctl[t].full &&
           i_ctl[t].opnd;
     end
@@ -164,12 +162,12 @@ module pvh_tt_done
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comp_ready_r <= '0;
-      amo_ready_r <= '0;
-      io_ready_r <= '0;
+      amo_ready_r  <= '0;
+      io_ready_r   <= '0;
     end else begin
       comp_ready_r <= comp_ready & ~o_comp_grant;
-      amo_ready_r <= amo_ready & ~o_amo_grant;
-      io_ready_r <= io_ready & ~o_io_grant;
+      amo_ready_r  <= amo_ready & ~o_amo_grant;
+      io_ready_r   <= io_ready & ~o_io_grant;
     end
   end
 

@@ -18,12 +18,12 @@ module pvh_tt_pass
     input logic       [TRACKERS-1:0] i_bad_v,
 
     // New tracker
-    input logic                i_alloc_valid,
-    input trk_req_t            i_alloc,
-    input trk_t                i_head,
-    input logic [TRACKERS-1:0] i_new_mask,
-    input logic                i_new_bad,
-    input logic                i_link,
+    input logic                    i_alloc_valid,
+    input trk_req_t                i_alloc,
+    input trk_t                    i_head,
+    input logic     [TRACKERS-1:0] i_new_mask,
+    input logic                    i_new_bad,
+    input logic                    i_link,
 
     // Candidate to D0
     output logic  o_pass_valid,
@@ -40,17 +40,17 @@ module pvh_tt_pass
 
   localparam int unsigned ID_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
 
-  logic  cand_valid_r;
+  logic cand_valid_r;
   pass_t cand_r;
-  logic  cand_new_r;
-  logic  cand_doomed_r;
-  logic  cand_doomed;
-  logic  cand_take;
-  logic  cand_free;
-  logic  kill_r;
-  logic  [TRACKERS-1:0] arb_req;
-  logic  [ID_W-1:0] arb_index;
-  logic  arb_valid;
+  logic cand_new_r;
+  logic cand_doomed_r;
+  logic cand_doomed;
+  logic cand_take;
+  logic cand_free;
+  logic kill_r;
+  logic [TRACKERS-1:0] arb_req;
+  logic [ID_W-1:0] arb_index;
+  logic arb_valid;
   pass_t arb_pass;
 
   assign cand_doomed = cand_doomed_r || (cand_new_r && i_link);

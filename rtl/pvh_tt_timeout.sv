@@ -148,7 +148,7 @@ module pvh_tt_timeout
   // Record of the lowest tracker that timed out, one cycle later
   // ---------------------------------------------------------------------
   logic rec_valid_r;
-  id_t rec_id_r;
+  id_t  rec_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -162,7 +162,7 @@ module pvh_tt_timeout
 
   // What the tracker waits for, first unmet in this order
   trk_ctl_t rec;
-  phase_e rec_phase;
+  phase_e   rec_phase;
 
   assign rec = i_ctl[rec_id_r];
 
@@ -237,8 +237,7 @@ module pvh_tt_timeout
   a_groups_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) GROUPS * GROUP == TRACKERS);
   a_late_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_valid_r |-> late_r[rec_id_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid_r |-> late_r[rec_id_r]);
 `endif
 
 endmodule
