@@ -376,6 +376,14 @@ I/O operation stays ready until it is granted, so these readiness vectors
 are registered before their round-robin arbiters. Completion then takes one
 cycle more than the needs alone would, which is off the latency path.
 
+In the same way a tracker keeps its pass request until its pass is loaded
+into the candidate. The pass arbiter therefore writes a registered pick,
+and the pick's pass is loaded into the candidate when the candidate is free,
+which keeps the 64-way choice and the wide pass multiplexer in separate
+cycles. A woken lookup, a replay or a RESOLVE pass reaches D0 one cycle
+later than it would with a single stage. A new tracker's first lookup still
+goes straight into the candidate whenever no pick is waiting.
+
 The timeouts are checked for one group of eight trackers a cycle, so a
 tracker is found within eight cycles of its expiry. Every tracker of the
 group that has expired is counted in that cycle, and the lowest of them is

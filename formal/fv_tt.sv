@@ -306,6 +306,21 @@ module fv_tt
   logic h_chain_ok;
   logic h_tail_ok;
   logic h_new_ok;
+  logic h_shape_ok;
+
+  always_comb begin
+    h_shape_ok = (u_tt.u_alloc.new_mask_r ==
+                  (u_tt.u_alloc.new_valid_r ? (tvec_t'(1) << u_tt.u_alloc.new_id_r) : '0)) &&
+        (u_tt.u_pass.pick_valid_r ?
+         ((u_tt.u_pass.pick_r != '0) &&
+          ((u_tt.u_pass.pick_r & (u_tt.u_pass.pick_r - 1'b1)) == '0)) :
+         (u_tt.u_pass.pick_r == '0));
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      h_shape_ok = h_shape_ok && (u_tt.ctl_r[t].pred < trk_t'(TRACKERS)) &&
+          (!u_tt.u_pass.pick_r[t] || (u_tt.ctl_r[t].valid && u_tt.ctl_r[t].preq &&
+                                      !u_tt.ctl_r[t].blocked && !dut_new[t]));
+    end
+  end
 
   always_comb begin
     logic [2:0] seen;
@@ -455,6 +470,10 @@ module fv_tt
       h_chain : assert (h_chain_ok);
       h_tail : assert (h_tail_ok);
       h_new : assert (h_new_ok);
+      // Chain links name a tracker of the build, and the new-tracker mask
+      // matches the new tracker
+      h_shape :
+      assert (h_shape_ok);
       // Registered readiness is still current
       h_ready :
       assert (((u_tt.u_done.comp_ready_r & ~u_tt.u_done.comp_ready) == '0) &&

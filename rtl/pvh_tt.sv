@@ -170,7 +170,6 @@ module pvh_tt
   // Pass candidate
   // ---------------------------------------------------------------------
   tvec_t arb_grant;
-  logic  cand_free;
   logic  cand_bypass;
   tvec_t flight_set;
   tvec_t cand_hold;
@@ -195,7 +194,6 @@ module pvh_tt
       .o_pass       (o_pass),
       .o_pass_kill  (o_pass_kill),
       .o_grant      (arb_grant),
-      .o_cand_free  (cand_free),
       .o_bypass     (cand_bypass),
       .o_flight_set (flight_set),
       .o_cand_hold  (cand_hold)
@@ -329,8 +327,8 @@ module pvh_tt
           c.pkind = PASS_LOOKUP;
         end
 
-        // Pass request taken by the candidate, pass taken by D0
-        if (arb_grant[t] && cand_free) begin
+        // Pass request loaded into the candidate, pass taken by D0
+        if (arb_grant[t]) begin
           c.preq = 1'b0;
         end
         if (flight_set[t]) begin

@@ -166,8 +166,8 @@ module pvh_tt_done
       io_ready_r   <= '0;
     end else begin
       comp_ready_r <= comp_ready & ~o_comp_grant;
-      amo_ready_r  <= amo_ready & ~o_amo_grant;
-      io_ready_r   <= io_ready & ~o_io_grant;
+      amo_ready_r  <= amo_ready & ~o_amo_grant & ~o_comp_grant;
+      io_ready_r   <= io_ready & ~o_io_grant & ~o_comp_grant;
     end
   end
 

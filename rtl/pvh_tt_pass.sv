@@ -1,5 +1,6 @@
-// Pass scheduling. Trackers that want a pass are arbitrated round robin
-// into one registered candidate for D0. When the arbiter has nothing, a new
+// Pass scheduling. Trackers that want a pass are arbitrated round robin into
+// a registered pick, and the pick's pass is loaded into one registered
+// candidate for D0 when the candidate frees. When no pick waits, a new
 // tracker's first lookup goes straight into the candidate in its allocation
 // cycle. A candidate taken while its tracker turns out to be chained is
 // killed in the next cycle.
@@ -32,7 +33,6 @@ module pvh_tt_pass
     output logic  o_pass_kill,
 
     output logic [TRACKERS-1:0] o_grant,
-    output logic                o_cand_free,
     output logic                o_bypass,
     output logic [TRACKERS-1:0] o_flight_set,
     output logic [TRACKERS-1:0] o_cand_hold
@@ -49,20 +49,29 @@ module pvh_tt_pass
   logic cand_free;
   logic kill_r;
   logic [TRACKERS-1:0] arb_req;
+  logic [TRACKERS-1:0] arb_grant;
   logic [ID_W-1:0] arb_index;
   logic arb_valid;
-  pass_t arb_pass;
+  logic pick_valid_r;
+  logic [TRACKERS-1:0] pick_r;
+  logic pick_load;
+  logic pick_free;
+  pass_t pick_pass;
 
   assign cand_doomed = cand_doomed_r || (cand_new_r && i_link);
   assign cand_take   = cand_valid_r && i_pass_ready;
   assign cand_free   = !cand_valid_r || cand_take;
-  assign o_bypass    = cand_free && !arb_valid && i_alloc_valid;
-  assign o_cand_free = cand_free;
+  assign pick_load   = cand_free && pick_valid_r;
+  assign pick_free   = !pick_valid_r || pick_load;
+  assign o_bypass    = cand_free && !pick_valid_r && i_alloc_valid;
+  assign o_grant     = pick_load ? pick_r : '0;
 
-  // A new tracker waits a cycle for its compare before it may ask
+  // A new tracker waits a cycle for its compare before it may ask. A picked
+  // tracker keeps its request until its pass is loaded, so the pick never
+  // goes stale, and the tracker loaded now is not picked again.
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !i_new_mask[t];
+      arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !i_new_mask[t] && !o_grant[t];
     end
   end
 
@@ -72,15 +81,26 @@ module pvh_tt_pass
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (arb_req),
-      .i_advance(cand_free),
-      .o_grant  (o_grant),
+      .i_advance(pick_free),
+      .o_grant  (arb_grant),
       .o_index  (arb_index),
       .o_valid  (arb_valid)
   );
 
-  // Granted tracker's pass. A lookup carries no reply.
+  // The pick is registered to keep the arbiter apart from the wide mux
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_r <= '0;
+    end else if (pick_free) begin
+      pick_valid_r <= arb_valid;
+      pick_r <= arb_grant;
+    end
+  end
+
+  // Picked tracker's pass. A lookup carries no reply.
   always_comb begin
-    arb_pass = '0;
+    pick_pass = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       pass_t one;
       one = '{
@@ -104,8 +124,8 @@ module pvh_tt_pass
         one.reply_data = 1'b0;
         one.acked = '0;
       end
-      if (o_grant[t]) begin
-        arb_pass = arb_pass | one;
+      if (pick_r[t]) begin
+        pick_pass = pick_pass | one;
       end
     end
   end
@@ -122,11 +142,11 @@ module pvh_tt_pass
     end else begin
       kill_r <= cand_take && cand_doomed;
       if (cand_free) begin
-        cand_valid_r <= arb_valid || i_alloc_valid;
-        cand_new_r <= !arb_valid && i_alloc_valid;
+        cand_valid_r <= pick_valid_r || i_alloc_valid;
+        cand_new_r <= !pick_valid_r && i_alloc_valid;
         cand_doomed_r <= 1'b0;
-        if (arb_valid) begin
-          cand_r <= arb_pass;
+        if (pick_valid_r) begin
+          cand_r <= pick_pass;
         end else if (i_alloc_valid) begin
           cand_r <= '{
               kind: PASS_LOOKUP,
@@ -182,6 +202,14 @@ module pvh_tt_pass
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [TRACKERS-1:0] arb_live;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      arb_live[t] = i_ctl[t].valid && i_ctl[t].preq && !i_ctl[t].blocked;
+    end
+  end
+
   a_pass_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pass_valid && !i_pass_ready |=> o_pass_valid && $stable(
@@ -191,6 +219,10 @@ module pvh_tt_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_kill |-> $past(
       o_pass_valid && i_pass_ready
   ));
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot(pick_r));
+  a_pick_wants :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_r & ~arb_live) == '0);
   a_new_is_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cand_new_r |-> cand_valid_r && (cand_r.kind == PASS_LOOKUP));
