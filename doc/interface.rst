@@ -860,6 +860,48 @@ that ERR_FIRST recorded, counted from the last clear of all of them. For
 example, three events in one cycle with VALID clear record the lowest unit's
 event, set OVF and add two to ERR_LOST.
 
+ERR_INFO of a TIMEOUT record holds the tracker's operation in [15:12]
+(GETS 0, GET_INSTR 1, GETX 2, UPGRADE 3, PUTX 4, EJECT 5, ATOMIC 6, I/O read
+7, I/O full-line write 8, I/O partial write 9, flush 10, invalidate 11,
+recovery 12), the phase in [11:8], zero in [7:6] and the tracker id in
+[5:0]. The phase is the first of the following that the tracker still
+waits for when its timeout expires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Phase
+     - The tracker waits for
+   * - 0
+     - its chain predecessor on the line to complete
+   * - 1
+     - a pass it has requested to enter the pipeline
+   * - 2
+     - a pass of its own that is still in the pipeline
+   * - 3
+     - a parked pass to be woken (fill, way or buffer credit)
+   * - 4
+     - the owner reply or the acks that resolve its operation
+   * - 5
+     - its look-up after a recovery
+   * - 6
+     - COMP_ACK from the requester
+   * - 7
+     - the line's data in its slot (memory read or owner data)
+   * - 8
+     - the atomic operand
+   * - 9
+     - the atomic result
+   * - 10
+     - its memory write to be handed to the memory master
+   * - 11
+     - a forward or response that has not been sent
+   * - 12
+     - the I/O port to take its result
+   * - 13
+     - nothing listed above, so it is about to complete
+
 Writing MAINT_CMD with GO set while MAINT_BUSY is clear starts an operation.
 Without RANGE it flushes or invalidates the line in MAINT_ADDR. With RANGE
 it walks every line index from that of MAINT_ADDR to that of MAINT_END of
