@@ -49,9 +49,10 @@ def run_one(row):
         return ident, "timeout", "wall-clock limit, not a kill"
     log = result.stdout + result.stderr
     (WORK / f"{ident}.log").write_text(log)
-    if "build failed" in log:
+    if "build failed" in log or "no testbench binary" in log:
         return ident, "no-build", "the mutant did not build"
-    if f"TEST {test} FAIL" in log:
+    # Unit tests close with TEST <name> FAIL, top-level tests with FAIL <name>
+    if f"TEST {test} FAIL" in log or f"FAIL {test} (log:" in log:
         return ident, "killed", test
     if result.returncode == 0:
         return ident, "survived", test
