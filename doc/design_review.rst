@@ -5,7 +5,7 @@ The plan was reviewed before design work by readers who had only the
 requirements and the plan, and who worked concrete cases through it. A
 second review of the refined plan followed, and the protocol models added
 their own findings. Every fault below was fixed in the specification. The
-tests are top-level tests, and "planned" marks one that is not written yet.
+tests are top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -84,7 +84,7 @@ tests are top-level tests, and "planned" marks one that is not written yet.
      - Budget redone, memory data cut through to DATA out, write-backs take
        freed trackers ahead of grants, D1 and D3 meet through a write buffer
        per macro. Eviction mixes are reported beside the bandwidth test.
-     - test_read_bw_warm, eviction mixes planned
+     - test_read_bw_warm, test_read_bw_evict_clean, test_read_bw_evict_dirty
    * - 9
      - With trackers full, every request costs a RETRY, a CRD_GRANT and a
        resend, so REQ and RSP out need about 1.3 messages a cycle for 0.425
@@ -93,7 +93,7 @@ tests are top-level tests, and "planned" marks one that is not written yet.
      - Both channels are budgeted at one message a cycle, the bandwidth
        tests keep at most 4 requests outstanding per agent, and saturation
        is measured apart.
-     - test_retry, test_saturation planned
+     - test_retry, test_saturation
    * - 10
      - Atomic operands sank into the line slot, and the recalled line or the
        memory read then overwrote them or lost the owner's bytes.
@@ -147,7 +147,7 @@ tests are top-level tests, and "planned" marks one that is not written yet.
      - D3 re-checks pending, candidates and credit before parking,
        including events of the same cycle, and replays if the event
        happened.
-     - pvh_pipe.m, test_park_on_installed_fill planned
+     - pvh_pipe.m, test_park_on_installed_fill
    * - 18
      - Dirty owner data sent on FWD_GETX is taken as clean, the requester
        later EJECTs it, and the last stores are lost.
@@ -160,7 +160,7 @@ tests are top-level tests, and "planned" marks one that is not written yet.
        granted ATOMIC finds the operand store full and must be retried.
      - major
      - Atomic-only grants (amo bit) reserve both.
-     - pvh_msg.m, test_atomic_retry planned
+     - pvh_msg.m, test_atomic_retry
    * - 20
      - A far atomic from the line's owner: the table had no row for it.
      - major
@@ -171,17 +171,17 @@ tests are top-level tests, and "planned" marks one that is not written yet.
        retried request to use it for.
      - major
      - The agent keeps the grant until the RETRY arrives.
-     - pvh_msg.m, test_grant_before_retry planned
+     - pvh_msg.m, test_grant_before_retry
    * - 22
      - An agent still reads its clean copy after the home has served its
        EJECT and another agent has changed the line.
      - major
      - An agent never uses a line it is evicting.
-     - pvh_msg.m, test_eject_then_remote_write planned
+     - pvh_msg.m, test_eject_then_remote_write
    * - 23
      - Posted entry writes pile up while AWREADY is low, beyond any fixed
        store, and D3 cannot refuse one.
      - critical
      - A posted write takes a pvh_dmem buffer credit, shared with victims,
        or parks.
-     - pvh_pipe.m, test_posted_write_stall planned
+     - pvh_pipe.m, test_posted_write_stall

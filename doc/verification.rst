@@ -58,6 +58,29 @@ Tests
        recovery, poison, the scrubber with fills in the same set
    * - test_flush, test_irq, test_timeout
      - maintenance by address and range, the interrupt, the tracker timeout
+   * - test_grant_before_retry
+     - a CRD_GRANT that reaches the agent before its RETRY, with every
+       class-0 tracker busy
+   * - test_atomic_retry
+     - one and then two atomics beyond a full operand store, retried and
+       resent with atomic-only grants
+   * - test_eject_then_remote_write
+     - a store or an atomic from another agent while an EJECT's WB_ACK is
+       still on its way
+   * - test_park_on_installed_fill
+     - a lookup of another entry of a block being filled, moved cycle by
+       cycle across the install
+   * - test_posted_write_stall
+     - RESOLVE passes that miss their evicted blocks and post entry writes
+       while AWREADY is low
+   * - test_saturation
+     - every agent without a limit on requests in flight, RETRY and
+       CRD_GRANT rates, and the longest time a source completes nothing
+   * - test_read_bw_evict_clean
+     - the warm read-bandwidth traffic with every miss evicting a clean line
+       (EJECT), reported beside the read-bandwidth figure
+   * - test_read_bw_evict_dirty
+     - the same with every miss evicting a dirty line (PUTX)
 
 Cover points
 ------------
@@ -126,8 +149,9 @@ Status
 
 These documents were written against the models and the package. The model
 runs listed in the design document were run and passed. The top-level and
-unit tests were not run while writing them. The four directed tests below
-are planned and not yet written.
+unit tests were not run while writing them. The directed tests below were
+written later, and the known-issues list names those that fail on the
+current design.
 
 Directed tests from the model findings
 --------------------------------------
@@ -148,11 +172,40 @@ test_park_on_installed_fill
    Two trackers look up two lines of one uncached directory block, the second
    issued into D0 one cycle before the fill installs. The second pass must
    replay rather than park, and both requests complete within the bound.
-   Repeat with the install one and two cycles later.
+   Repeat with the install one and two cycles later. The install is not
+   seen at the ports, so the memory model holds the block fill while the
+   first request parks, and each round moves the second REQ handshake by one
+   cycle against the fill's last R beat, from 16 cycles before it to 8
+   after. With D0 two cycles after the handshake, that puts D0 zero, one and
+   two cycles before the install for any delay from the last beat to the
+   install of up to 11 cycles. Both requests must complete within 440
+   cycles of the last fill beat (two memory reads of 120 cycles and 200
+   cycles of slack).
 
 test_posted_write_stall
    Keep trackers holding lines in many directory blocks while a stride of
    other lines evicts those blocks, and hold AWREADY low so pvh_dmem fills.
    Then let the owners reply so every RESOLVE misses. Passes must park on
    PARK_VCRD and replay, no entry write is lost (the model and the coverage
-   checker agree after AWREADY returns), and nothing hangs.
+   checker agree after AWREADY returns), and nothing hangs. Half the trackers
+   hold a line in PS, one line in each of as many blocks, with the owners'
+   replies held back. Twelve further blocks per set evict them while AWREADY
+   and WREADY are low for 1,500 of every 2,000 cycles. With both then held
+   low, four more blocks per set add dirty victims and the owners reply.
+   After 4,000 cycles AWREADY returns, and every PS line is read again by an
+   agent that does not hold it. It must get DATA_S, because a lost entry
+   write would bring back the stale PS entry.
+
+test_atomic_retry
+   Eight atomics hold the operand store while the memory keeps their reads
+   back, and trackers are free. A further ATOMIC is retried, and once one
+   atomic completes its source gets an atomic-only grant (amo 1), resends
+   and completes. The test is repeated with two atomics waiting.
+
+test_saturation
+   Every agent sends 160 misses at once with no limit on requests in flight,
+   with a 120-cycle memory. RETRY and CRD_GRANT are counted over 4,000
+   cycles while the trackers are full and reported as rates. Every request
+   completes, every RETRY gets one grant, and every agent completes a
+   request at least once every 2,048 cycles (eight times AGE_LIMIT) while
+   it has one open.

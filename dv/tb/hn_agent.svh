@@ -110,7 +110,18 @@ class hn_agent;
   int n_req;
   int n_retry;
   int n_grant;
+  int n_grant_amo;
+  int n_evict;  // PUTX and EJECT sent
   bit hold_req;  // tests may keep requests from leaving for a while
+
+  // Tests may hold one kind of RSP out back until a cycle while others pass
+  rsp_op_e hold_rsp_op = RSP_RETRY;
+  longint hold_rsp_until;
+  rsp_msg_t held_rsp[$];
+
+  // Grants that came before their RETRY, kept until it arrives
+  rsp_msg_t early_grant[$];
+  longint early_grant_t[$];
 
   function new(int i, hn_cfg c, hn_checker k, longint unsigned seed);
     id  = i;
@@ -160,6 +171,10 @@ class hn_agent;
     room_rsp = 0;
     room_dat = 0;
     hold_req = 0;
+    hold_rsp_until = 0;
+    held_rsp.delete();
+    early_grant.delete();
+    early_grant_t.delete();
   endfunction
 
   // Outbound credits granted to the home once reset has ended
@@ -191,7 +206,8 @@ class hn_agent;
     return ops.size() == 0 && by_txn.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 &&
         dat_q.size() == 0 && a2a_rsp_q.size() == 0 && a2a_dat_q.size() == 0 &&
         fwd_in.size() == 0 && rsp_in.size() == 0 && dat_in.size() == 0 &&
-        a2a_rsp_in.size() == 0 && a2a_dat_in.size() == 0;
+        a2a_rsp_in.size() == 0 && a2a_dat_in.size() == 0 && held_rsp.size() == 0 &&
+        early_grant.size() == 0;
   endfunction
 
   function void push(hn_op op);
@@ -421,6 +437,7 @@ class hn_agent;
           if (new_req(op, REQ_EJECT) == null) return 0;
           set_st(op.line, CS_EVICT_E);
         end
+        n_evict++;
         return 1;
       end
       AOP_ATOMIC: begin
@@ -671,6 +688,14 @@ class hn_agent;
         r.op_h.retries++;
         retried.push_back(r);
         n_retry++;
+        foreach (early_grant[i]) begin
+          if (grant_fits(early_grant[i], r)) begin
+            early_grant.delete(i);
+            early_grant_t.delete(i);
+            resend(r);
+            break;
+          end
+        end
       end
       RSP_DBID: begin
         if (r.op == REQ_PUTX) begin
@@ -740,25 +765,31 @@ class hn_agent;
     endcase
   endfunction
 
+  function bit grant_fits(rsp_msg_t m, hn_req r);
+    return m.amo ? (r.op == REQ_ATOMIC) : (r.op != REQ_ATOMIC && r.qos == m.qos);
+  endfunction
+
+  function void resend(hn_req r);
+    r.waiting_grant = 0;
+    r.resent = 1;
+    send_req(r, 1'b1);
+  endfunction
+
   function void on_grant(rsp_msg_t m);
     n_grant++;
+    if (m.amo) n_grant_amo++;
     foreach (retried[i]) begin
-      hn_req r;
-      bit fits;
-      r = retried[i];
-      fits = m.amo ? (r.op == REQ_ATOMIC) : (r.op != REQ_ATOMIC && r.qos == m.qos);
-      if (fits) begin
+      if (grant_fits(m, retried[i])) begin
+        resend(retried[i]);
         retried.delete(i);
-        r.waiting_grant = 0;
-        r.resent = 1;
-        send_req(r, 1'b1);
         return;
       end
     end
-    chk.error(
-        $sformatf(
-        "%s: CRD_GRANT class %0d amo %0d with no retried request of that kind", name(), m.qos, m.amo
-        ));
+    // the RETRY it answers is still on its way
+    chk.note($sformatf("%s keeps CRD_GRANT class %0d amo %0d until its RETRY", name(), m.qos, m.amo
+             ));
+    early_grant.push_back(m);
+    early_grant_t.push_back(now);
   endfunction
 
   function void on_a2a_rsp(rsp_msg_t m);
@@ -881,6 +912,10 @@ class hn_agent;
       on_rsp(rsp_in.pop_front());
       n++;
     end
+    while (held_rsp.size() > 0 && now >= hold_rsp_until) begin
+      give_rsp++;
+      on_rsp(held_rsp.pop_front());
+    end
     n = 0;
     while (a2a_rsp_in.size() > 0 && a2a_rsp_in_t[0] <= now && n < 4) begin
       void'(a2a_rsp_in_t.pop_front());
@@ -899,6 +934,18 @@ class hn_agent;
   endfunction
 
   function void watchdog();
+    // a grant that no RETRY claims is reported once and dropped
+    while (early_grant.size() > 0 && now - early_grant_t[0] > longint'(cfg.watchdog)) begin
+      chk.error($sformatf(
+                "%s: CRD_GRANT class %0d amo %0d kept for %0d cycles with no RETRY",
+                name(),
+                early_grant[0].qos,
+                early_grant[0].amo,
+                cfg.watchdog
+                ));
+      void'(early_grant.pop_front());
+      void'(early_grant_t.pop_front());
+    end
     foreach (by_txn[t]) begin
       hn_req r;
       r = by_txn[t];
@@ -931,6 +978,10 @@ class hn_agent;
   function void recv_rsp(rsp_msg_t m);
     if (room_rsp <= 0) chk.error($sformatf("%s: RSP without a credit", name()));
     room_rsp--;
+    if (m.op == hold_rsp_op && now < hold_rsp_until) begin
+      held_rsp.push_back(m);
+      return;
+    end
     rsp_in.push_back(m);
     rsp_in_t.push_back(take_time());
   endfunction

@@ -55,6 +55,7 @@ class hn_mem_wr;
   axi_addr_t addr;
   int beats;
   int got;
+  bit strobed;  // a beat with a strobe clear
   longint due;
   logic [1:0] resp;
 endclass
@@ -110,6 +111,9 @@ class hn_axi_mem;
   longint n_w_beats;
   int max_rd_inflight;
   int max_wr_inflight;
+  // Writes per 64-byte address, all of them and those with a strobe clear
+  int n_aw_to[axi_addr_t];
+  int n_strobed_to[axi_addr_t];
 
   function new(hn_checker k, longint unsigned seed);
     chk = k;
@@ -245,6 +249,7 @@ class hn_axi_mem;
     w.resp = wr_err_line.exists({s.awaddr[AXI_ADDR_W-1:6], 6'd0}) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     aws.push_back(w);
     n_aw++;
+    n_aw_to[{s.awaddr[AXI_ADDR_W-1:6], 6'd0}]++;
     if (aws.size() + bs.size() > max_wr_inflight) max_wr_inflight = aws.size() + bs.size();
   endfunction
 
@@ -255,6 +260,7 @@ class hn_axi_mem;
       bit last;
       w = aws[0];
       last = w_last.pop_front();
+      if (w_strb[0] != '1) w.strobed = 1;
       write_beat(w.addr + axi_addr_t'(w.got * 32), w_data.pop_front(), w_strb.pop_front(),
                  w_user.pop_front());
       w.got++;
@@ -263,6 +269,7 @@ class hn_axi_mem;
                   "memory W for %h: WLAST %0d on beat %0d of %0d", w.addr, last, w.got, w.beats));
       end
       if (w.got == w.beats) begin
+        if (w.strobed) n_strobed_to[{w.addr[AXI_ADDR_W-1:6], 6'd0}]++;
         void'(aws.pop_front());
         w.due = now + 64'(rng.range(b_lat_min, b_lat_max));
         bs.push_back(w);

@@ -18,5 +18,6 @@ package hn_tb_pkg;
   `include "test_perf.svh"
   `include "test_io.svh"
   `include "test_errors.svh"
+  `include "test_directed.svh"
   `include "hn_tests.svh"
 endpackage

@@ -8,6 +8,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_perf t_perf;
   hn_test_io t_io;
   hn_test_errors t_errors;
+  hn_test_directed t_directed;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
   t_table = new(c, e, v, name, s);
@@ -22,6 +23,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_io.knows(name)) return t_io;
   t_errors = new(c, e, v, name, s);
   if (t_errors.knows(name)) return t_errors;
+  t_directed = new(c, e, v, name, s);
+  if (t_directed.knows(name)) return t_directed;
   // nobody knows it, so the base reports it and fails
   return t_basic;
 endfunction
