@@ -113,6 +113,7 @@ class hn_agent;
   int n_grant_amo;
   int n_evict;  // PUTX and EJECT sent
   bit hold_req;  // tests may keep requests from leaving for a while
+  bit resend_first;  // a resend overtakes requests not yet sent
 
   // Tests may hold one kind of RSP out back until a cycle while others pass
   rsp_op_e hold_rsp_op = RSP_RETRY;
@@ -773,6 +774,12 @@ class hn_agent;
     r.waiting_grant = 0;
     r.resent = 1;
     send_req(r, 1'b1);
+    // the head may be on the channel already, so the resend goes second
+    if (resend_first && req_q.size() > 2) begin
+      req_msg_t m;
+      m = req_q.pop_back();
+      req_q.insert(1, m);
+    end
   endfunction
 
   function void on_grant(rsp_msg_t m);

@@ -26,11 +26,15 @@ class hn_test_directed extends hn_test_perf;
   localparam int STRIDE_EXTRA = 4;
   localparam int AW_HOLD = 4000;
 
+  // Read bandwidth with evictions
+  localparam int EVICT_CACHE_LINES = 4;
+
   // Saturation
   localparam int SAT_OPS = 160;
   localparam int SAT_WARM = 1000;
   localparam int SAT_WINDOW = 4000;
-  localparam int STARVE_BOUND = 2048;
+  localparam int AGE_LIMIT_DEFAULT = 256;
+  localparam int GRANT_WAIT_BOUND = 4 * AGE_LIMIT_DEFAULT;
 
   function new(hn_cfg c, hn_env e, virtual hn_tb_if v, string name, longint unsigned s);
     super.new(c, e, v, name, s);
@@ -550,6 +554,8 @@ class hn_test_directed extends hn_test_perf;
              evicted, nps);
     $display("posted write stall: %0d of %0d PS blocks got a strobed entry write after it",
              posted, nps);
+    expect_that(evicted == nps, "the stride evicted every block that holds a PS line");
+    expect_that(posted == nps, "every RESOLVE that missed posted a strobed entry write");
 
     // every PS line was resolved to S, and its entry says so
     for (int i = 0; i < nps; i++) begin
@@ -584,15 +590,19 @@ class hn_test_directed extends hn_test_perf;
   // ---------------------------------------------------------------------
 
   // Every agent sends all its misses at once with no limit on requests in
-  // flight. RETRY and CRD_GRANT rates are measured while the trackers are
-  // full, and every agent must complete a request in every STARVE_BOUND
-  // cycles while it has one open.
+  // flight, and resends a retried request ahead of its new ones. RETRY and
+  // CRD_GRANT rates are measured while the trackers are full. No agent may
+  // wait longer than GRANT_WAIT_BOUND for a grant while it has a retried
+  // request, and the longest time an agent completes nothing is reported.
   task test_saturation();
     hn_op ops[$];
     hn_rng r;
     longint last_progress[AGENTS_MAX];
     int done_count[AGENTS_MAX];
+    longint wait_since[AGENTS_MAX];
+    int grants_seen[AGENTS_MAX];
     longint worst_gap;
+    longint worst_wait;
     int worst_agent;
     longint t0;
     int retries0;
@@ -605,6 +615,7 @@ class hn_test_directed extends hn_test_perf;
     bring_up();
     perf_memory();
     cfg.max_outstanding = 250;
+    foreach (env.ag[a]) env.ag[a].resend_first = 1;
     for (int k = 0; k < SAT_OPS; k++) begin
       for (int a = 0; a < cfg.agents; a++) begin
         hn_op op;
@@ -620,8 +631,11 @@ class hn_test_directed extends hn_test_perf;
     for (int a = 0; a < cfg.agents; a++) begin
       last_progress[a] = env.now;
       done_count[a] = 0;
+      wait_since[a] = env.now;
+      grants_seen[a] = env.ag[a].n_grant;
     end
     worst_gap = 0;
+    worst_wait = 0;
     worst_agent = 0;
     retries0 = 0;
     grants0 = 0;
@@ -655,11 +669,15 @@ class hn_test_directed extends hn_test_perf;
       end
       for (int a = 0; a < cfg.agents; a++) begin
         if (now_done[a] > done_count[a] || open_by[a] == 0) last_progress[a] = env.now;
-        else if (env.now - last_progress[a] > worst_gap) begin
-          worst_gap = env.now - last_progress[a];
+        else if (env.now - last_progress[a] > worst_gap) worst_gap = env.now - last_progress[a];
+        done_count[a] = now_done[a];
+        if (env.ag[a].retried.size() == 0 || env.ag[a].n_grant != grants_seen[a]) begin
+          wait_since[a] = env.now;
+          grants_seen[a] = env.ag[a].n_grant;
+        end else if (env.now - wait_since[a] > worst_wait) begin
+          worst_wait  = env.now - wait_since[a];
           worst_agent = a;
         end
-        done_count[a] = now_done[a];
       end
     end while (open > 0 && env.now - t0 < 1_000_000);
     expect_that(open == 0, $sformatf("%0d requests still open", open));
@@ -684,13 +702,14 @@ class hn_test_directed extends hn_test_perf;
     $display("METRIC saturation_req_handshakes_per_cycle=%0.3f",
              real'(env.meas_req_hs) / real'(env.meas_cycles));
     $display("METRIC saturation_retried_requests=%0d", retried_ops);
-    $display("METRIC saturation_longest_wait=%0d", worst_gap);
+    $display("METRIC saturation_longest_grant_wait=%0d", worst_wait);
+    $display("METRIC saturation_longest_completion_gap=%0d", worst_gap);
     expect_that(env.meas_retries > 0, "requests were retried in the measurement window");
     expect_that(env.total_grants() == env.total_retries(), $sformatf(
                 "%0d grants for %0d retries", env.total_grants(), env.total_retries()));
-    expect_that(worst_gap <= STARVE_BOUND, $sformatf(
-                "agent %0d completed nothing for %0d cycles with requests open, bound %0d",
-                worst_agent, worst_gap, STARVE_BOUND));
+    expect_that(worst_wait <= GRANT_WAIT_BOUND, $sformatf(
+                "agent %0d waited %0d cycles for a grant with a request retried, bound %0d",
+                worst_agent, worst_wait, GRANT_WAIT_BOUND));
     finish_test();
   endtask
 
@@ -698,14 +717,15 @@ class hn_test_directed extends hn_test_perf;
   // Read bandwidth with evictions
   // ---------------------------------------------------------------------
 
-  // The warm read-bandwidth traffic with agent caches of a few lines, so
-  // that every miss evicts a line: clean lines (EJECT) after loads, dirty
-  // lines (PUTX) after stores. Reported beside the read-bandwidth figure,
-  // with no target.
+  // The warm read-bandwidth traffic with agent caches of EVICT_CACHE_LINES
+  // lines, each miss evicting the agent's oldest line: clean lines (EJECT)
+  // after loads, dirty lines (PUTX) after stores. Reported beside the
+  // read-bandwidth figure, with no target.
   task test_read_bw_evict(bit dirty);
     hn_op ops[$];
     hn_rng r;
     int next[$];
+    line_addr_t held[AGENTS_MAX][$];
     int usable_blocks;
     int evictions0;
     string name;
@@ -737,15 +757,24 @@ class hn_test_directed extends hn_test_perf;
     wait_idle();
     ops.delete();
 
-    cfg.cache_cap = 4;
     for (int j = 1; j < 16; j++) for (int b = 0; b < usable_blocks; b++) next.push_back(b * 16 + j);
     foreach (next[i]) begin
       hn_op op;
-      op = mk(dirty ? AOP_STORE : AOP_LOAD, i % cfg.agents, ln(next[i]));
+      int a;
+      a  = i % cfg.agents;
+      op = mk(dirty ? AOP_STORE : AOP_LOAD, a, ln(next[i]));
       op.qos = qos_t'(r.below(QOS_CLASSES));
       op.dword = dword_idx_t'(r.below(8));
       env.push(op);
       ops.push_back(op);
+      held[a].push_back(op.line);
+      if (held[a].size() > EVICT_CACHE_LINES) begin
+        hn_op ev;
+        ev = mk(AOP_EVICT, a, held[a].pop_front());
+        ev.qos = op.qos;
+        env.push(ev);
+        ops.push_back(ev);
+      end
     end
     wait_cycles(1500);
     evictions0 = count_evictions();
