@@ -76,6 +76,9 @@ Tests
    * - test_saturation
      - every agent without a limit on requests in flight, RETRY and
        CRD_GRANT rates, and the longest time a source completes nothing
+   * - test_fill_behind_writeback
+     - a lookup that misses a block whose write-back is still queued while
+       AWREADY is low
    * - test_read_bw_evict_clean
      - the warm read-bandwidth traffic with every miss evicting a clean line
        (EJECT), reported beside the read-bandwidth figure
@@ -166,7 +169,8 @@ test_eject_then_remote_write
    A holds a line in E and sends EJECT. The agent model delays WB_ACK. B
    sends GETX, gets DATA_E and stores. A's model must make no load from the
    line while its EJECT is outstanding, and the data checker sees B's value
-   on every later load.
+   on every later load. Every other round B runs an ATOMIC instead, as in
+   the model's counterexample.
 
 test_park_on_installed_fill
    Two trackers look up two lines of one uncached directory block, the second
@@ -175,10 +179,10 @@ test_park_on_installed_fill
    Repeat with the install one and two cycles later. The install is not
    seen at the ports, so the memory model holds the block fill while the
    first request parks, and each round moves the second REQ handshake by one
-   cycle against the fill's last R beat, from 16 cycles before it to 8
-   after. With D0 two cycles after the handshake, that puts D0 zero, one and
-   two cycles before the install for any delay from the last beat to the
-   install of up to 11 cycles. Both requests must complete within 440
+   cycle against the fill's last R beat, from 17 cycles before it to 11
+   after. With D0 two cycles after the handshake, that puts D0 zero, one,
+   two and three cycles before the install for any delay from the last beat
+   to the install of up to 13 cycles. Both requests must complete within 440
    cycles of the last fill beat (two memory reads of 120 cycles and 200
    cycles of slack).
 
@@ -194,7 +198,10 @@ test_posted_write_stall
    low, four more blocks per set add dirty victims and the owners reply.
    After 4,000 cycles AWREADY returns, and every PS line is read again by an
    agent that does not hold it. It must get DATA_S, because a lost entry
-   write would bring back the stale PS entry.
+   write would bring back the stale PS entry. The memory model also counts
+   writes per block, so the test checks that every block holding a PS line
+   was written back before its owner replied and got a strobed entry write
+   afterwards. The parking itself cannot be seen at the ports.
 
 test_atomic_retry
    Eight atomics hold the operand store while the memory keeps their reads
@@ -204,8 +211,25 @@ test_atomic_retry
 
 test_saturation
    Every agent sends 160 misses at once with no limit on requests in flight,
-   with a 120-cycle memory. RETRY and CRD_GRANT are counted over 4,000
-   cycles while the trackers are full and reported as rates. Every request
-   completes, every RETRY gets one grant, and every agent completes a
-   request at least once every 2,048 cycles (eight times AGE_LIMIT) while
-   it has one open.
+   with a 120-cycle memory, and resends a retried request ahead of its new
+   ones. RETRY and CRD_GRANT are counted over 4,000 cycles while the
+   trackers are full and reported as rates. Every request completes, every
+   RETRY gets one grant, and no agent that has a retried request waits more
+   than 1,024 cycles (four times the default AGE_LIMIT) for a grant. The
+   longest time an agent completes nothing is reported as well.
+
+test_fill_behind_writeback
+   The model run with the fill ordering removed gave this counterexample.
+   Agent 0 holds a line, so its directory block is dirty. With AWREADY and
+   WREADY low, a stride of ten blocks through its set evicts the block, and
+   its write-back waits in the home. Agent 1's GETS of the line misses the
+   block and must not complete while AWREADY stays low for 1,000 cycles.
+   Once AWREADY returns it must get owner data, because a fill read ahead of
+   the write would bring back the entry in I. Four rounds, on four sets.
+
+test_read_bw_evict_clean, test_read_bw_evict_dirty
+   The warm read-bandwidth traffic, with at most 4 requests per agent, and
+   an agent cache of four lines. After each miss the agent evicts its
+   oldest line, clean (EJECT) after loads and dirty (PUTX) after stores, so
+   every read is paired with an eviction. The read-beat utilisation is
+   reported beside the read-bandwidth figure, with no target.

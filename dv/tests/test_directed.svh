@@ -26,6 +26,11 @@ class hn_test_directed extends hn_test_perf;
   localparam int STRIDE_EXTRA = 4;
   localparam int AW_HOLD = 4000;
 
+  // Fill behind a queued write-back
+  localparam int FILL_ROUNDS = 4;
+  localparam int FILL_STRIDE = 10;
+  localparam int FILL_HOLD = 1000;
+
   // Read bandwidth with evictions
   localparam int EVICT_CACHE_LINES = 4;
 
@@ -43,7 +48,7 @@ class hn_test_directed extends hn_test_perf;
   function bit knows(string name);
     return name inside {"grant_before_retry", "atomic_retry", "eject_then_remote_write",
                         "park_on_installed_fill", "posted_write_stall", "saturation",
-                        "read_bw_evict_clean", "read_bw_evict_dirty"};
+                        "read_bw_evict_clean", "read_bw_evict_dirty", "fill_behind_writeback"};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -158,9 +163,9 @@ class hn_test_directed extends hn_test_perf;
       // fill every class-0 tracker
       for (int k = 0; k < fill; k++) begin
         hn_op f;
-        int who;
+        int   who;
         who = (a + 1 + k % (cfg.agents - 1)) % cfg.agents;
-        f = mk(AOP_LOAD, who, ln(nth_line(base, k)));
+        f   = mk(AOP_LOAD, who, ln(nth_line(base, k)));
         env.push(f);
         fillers.push_back(f);
       end
@@ -173,15 +178,14 @@ class hn_test_directed extends hn_test_perf;
       env.push(op);
       t0 = env.now;
       while (env.ag[a].held_rsp.size() == 0 && env.now - t0 < SETUP_BOUND) @(negedge vif.clk);
-      expect_that(env.ag[a].held_rsp.size() == 1, $sformatf(
-                  "round %0d: agent %0d's GETS was retried with every class-0 tracker busy", round, a
-                  ));
+      expect_that(
+          env.ag[a].held_rsp.size() == 1, $sformatf(
+          "round %0d: agent %0d's GETS was retried with every class-0 tracker busy", round, a));
 
       // a tracker frees and its grant overtakes the RETRY
       void'(release_oldest_read());
       t0 = env.now;
-      while (env.ag[a].early_grant.size() == 0 && env.now - t0 < SETUP_BOUND)
-        @(negedge vif.clk);
+      while (env.ag[a].early_grant.size() == 0 && env.now - t0 < SETUP_BOUND) @(negedge vif.clk);
       expect_that(env.ag[a].early_grant.size() == 1, $sformatf(
                   "round %0d: agent %0d holds the CRD_GRANT before its RETRY", round, a));
       expect_that(!op.done, "the retried GETS waits for its RETRY");
@@ -231,7 +235,7 @@ class hn_test_directed extends hn_test_perf;
 
       for (int k = 0; k < extra; k++) begin
         hn_op op;
-        int who;
+        int   who;
         who = (k + 1) % cfg.agents;
         grants[who] = env.ag[who].n_grant_amo;
         op = mk(AOP_ATOMIC, who, ln(nth_line(base, int'(AMO_CAP) + k)));
@@ -242,11 +246,13 @@ class hn_test_directed extends hn_test_perf;
       end
       t0 = env.now;
       while (env.now - t0 < SETUP_BOUND && (late[extra-1].retries == 0 || late[0].retries == 0))
-        @(negedge vif.clk);
+      @(negedge vif.clk);
       foreach (late[k]) begin
         expect_that(late[k].retries == 1, $sformatf(
-                    "atomic %0d beyond a full operand store retried %0d times, want once", k,
-                    late[k].retries));
+                    "atomic %0d beyond a full operand store retried %0d times, want once",
+                    k,
+                    late[k].retries
+                    ));
       end
       wait_cycles(100);
       foreach (late[k]) expect_that(!late[k].done, "a retried atomic waits for its grant");
@@ -277,8 +283,10 @@ class hn_test_directed extends hn_test_perf;
         int who;
         who = late[k].agent;
         expect_that(env.ag[who].n_grant_amo == grants[who] + 1, $sformatf(
-                    "agent %0d got %0d atomic-only grants, want 1", who,
-                    env.ag[who].n_grant_amo - grants[who]));
+                    "agent %0d got %0d atomic-only grants, want 1",
+                    who,
+                    env.ag[who].n_grant_amo - grants[who]
+                    ));
         expect_that(late[k].done && !late[k].error && late[k].how == "ATOMIC_RESULT", $sformatf(
                     "retried atomic %0d completed with %s", k, late[k].how));
       end
@@ -383,11 +391,11 @@ class hn_test_directed extends hn_test_perf;
       longint t_last;
       bit pushed;
       bit released;
-      blk = 300 + longint'(d - PARK_OFFSET_FIRST);
+      blk  = 300 + longint'(d - PARK_OFFSET_FIRST);
 
-      o1 = start(AOP_LOAD, 0, ln(blk * 16 + 1));
+      o1   = start(AOP_LOAD, 0, ln(blk * 16 + 1));
       fill = null;
-      t0 = env.now;
+      t0   = env.now;
       while (fill == null && env.now - t0 < SETUP_BOUND) begin
         @(negedge vif.clk);
         fill = find_read(block_addr(blk * 16));
@@ -422,13 +430,19 @@ class hn_test_directed extends hn_test_perf;
       expect_that(t_hs >= 0 && t_last >= 0, $sformatf(
                   "block %0d: second GETS and fill both seen (%0d, %0d)", blk, t_hs, t_last));
       seen[int'(t_hs-t_last)] = 1;
-      $display("park on installed fill: block %0d, REQ handshake %0d cycles after the last fill beat",
-               blk, t_hs - t_last);
+      $display(
+          "park on installed fill: block %0d, REQ handshake %0d cycles after the last fill beat",
+          blk, t_hs - t_last);
 
       while ((!o1.done || !o2.done) && env.now - t_last < PARK_BOUND) @(negedge vif.clk);
       expect_that(o1.done && o2.done, $sformatf(
                   "block %0d, offset %0d: both GETS complete within %0d cycles of the fill (%0d %0d)",
-                  blk, t_hs - t_last, PARK_BOUND, o1.done, o2.done));
+                  blk,
+                  t_hs - t_last,
+                  PARK_BOUND,
+                  o1.done,
+                  o2.done
+                  ));
       wait_op(o1);
       wait_op(o2);
       expect_op(o1, "DATA_E", CS_E, "GETS that missed the block");
@@ -466,7 +480,7 @@ class hn_test_directed extends hn_test_perf;
     int posted;
     cfg.place_carveout(4096);
     bring_up();
-    owners  = cfg.agents / 2;
+    owners = cfg.agents / 2;
     readers = cfg.agents - owners;
     nps = cfg.trackers / 2;
 
@@ -501,7 +515,7 @@ class hn_test_directed extends hn_test_perf;
     env.mem.stall_len = 1500;
     for (int k = 1; k <= STRIDE_BLOCKS; k++) begin
       for (int i = 0; i < nps; i++) begin
-        hn_op op;
+        hn_op   op;
         longint blk;
         blk = 64 + longint'(i) + longint'(k) * cfg.sets;
         op = mk(k % 2 == 0 ? AOP_STORE : AOP_LOAD, owners + (i + k) % readers, ln(blk * 16 + k));
@@ -519,10 +533,10 @@ class hn_test_directed extends hn_test_perf;
     n_aw = env.mem.n_aw;
     for (int k = STRIDE_BLOCKS + 1; k <= STRIDE_BLOCKS + STRIDE_EXTRA; k++) begin
       for (int i = 0; i < nps; i++) begin
-        hn_op op;
+        hn_op   op;
         longint blk;
         blk = 64 + longint'(i) + longint'(k) * cfg.sets;
-        op = mk(AOP_LOAD, owners + (i + k) % readers, ln(blk * 16 + k));
+        op  = mk(AOP_LOAD, owners + (i + k) % readers, ln(blk * 16 + k));
         env.push(op);
         ops.push_back(op);
       end
@@ -540,20 +554,20 @@ class hn_test_directed extends hn_test_perf;
     wait_cycles(AW_HOLD);
     expect_that(env.mem.n_aw == n_aw, "no memory write while AWREADY is low");
     env.mem.aw_ready_pct = 100;
-    env.mem.w_ready_pct = 100;
+    env.mem.w_ready_pct  = 100;
     wait_all(ops, 1_000_000);
     wait_idle();
     ops.delete();
     evicted = 0;
-    posted = 0;
+    posted  = 0;
     foreach (xs[i]) begin
       if (writes_mid[i] > writes_before[i]) evicted++;
       if (strobed_to(block_addr(line_index(xs[i]))) > strobed_mid[i]) posted++;
     end
     $display("posted write stall: %0d of %0d PS blocks written back before the owners replied",
              evicted, nps);
-    $display("posted write stall: %0d of %0d PS blocks got a strobed entry write after it",
-             posted, nps);
+    $display("posted write stall: %0d of %0d PS blocks got a strobed entry write after it", posted,
+             nps);
     expect_that(evicted == nps, "the stride evicted every block that holds a PS line");
     expect_that(posted == nps, "every RESOLVE that missed posted a strobed entry write");
 
@@ -566,22 +580,67 @@ class hn_test_directed extends hn_test_perf;
     end
     wait_all(ops, 100000);
     foreach (ops[i]) begin
-      if (readers > 1) expect_op(ops[i], "DATA_S", CS_S, "GETS to a line resolved by a posted write");
+      if (readers > 1)
+        expect_op(ops[i], "DATA_S", CS_S, "GETS to a line resolved by a posted write");
     end
     ops.delete();
 
     // the stride lines too, each read by an agent that does not hold it
     for (int k = 1; k <= STRIDE_BLOCKS + STRIDE_EXTRA; k++) begin
       for (int i = 0; i < nps; i++) begin
-        hn_op op;
+        hn_op   op;
         longint blk;
         blk = 64 + longint'(i) + longint'(k) * cfg.sets;
-        op = mk(AOP_LOAD, owners + (i + k + 1) % readers, ln(blk * 16 + k));
+        op  = mk(AOP_LOAD, owners + (i + k + 1) % readers, ln(blk * 16 + k));
         env.push(op);
         ops.push_back(op);
       end
     end
     wait_all(ops, 1_000_000);
+    finish_test();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Fill behind a queued write-back
+  // ---------------------------------------------------------------------
+
+  // Agent 0 takes a line, so its directory block is dirty. With AWREADY low,
+  // a stride through the set evicts the block, whose write-back then waits
+  // in the home. Agent 1's GETS of the line misses the block, and its fill
+  // must wait for that write: a fill from memory would bring back the entry
+  // in I, and agent 1 would get DATA_E instead of agent 0's data.
+  task test_fill_behind_writeback();
+    bring_up();
+    for (int round = 0; round < FILL_ROUNDS; round++) begin
+      hn_op op;
+      hn_op ops[$];
+      line_addr_t x;
+      longint blk;
+      blk = 80 + longint'(round);
+      x   = ln(blk * 16 + 5);
+      load(0, x, op);
+      expect_op(op, "DATA_E", CS_E, "owner's GETS");
+
+      env.mem.aw_ready_pct = 0;
+      env.mem.w_ready_pct  = 0;
+      for (int k = 1; k <= FILL_STRIDE; k++) begin
+        op = mk(AOP_LOAD, 2, ln((blk + longint'(k) * cfg.sets) * 16 + 1));
+        env.push(op);
+        ops.push_back(op);
+      end
+      wait_all(ops, 100000);
+
+      op = start(AOP_LOAD, 1, x);
+      wait_cycles(FILL_HOLD);
+      expect_that(!op.done, $sformatf(
+                  "block %0d was evicted, so the GETS waits for its write-back", blk));
+      env.mem.aw_ready_pct = 100;
+      env.mem.w_ready_pct  = 100;
+      wait_op(op);
+      expect_op(op, "OWNER", CS_S, "GETS whose block fill waited for the write-back");
+      wait_idle();
+    end
+    check_no_error_logged("fills behind write-backs");
     finish_test();
   endtask
 
@@ -643,7 +702,7 @@ class hn_test_directed extends hn_test_perf;
     grants1 = 0;
     do begin
       int now_done[AGENTS_MAX];
-      int open_by[AGENTS_MAX];
+      int open_by [AGENTS_MAX];
       wait_cycles(16);
       if (env.now - t0 >= SAT_WARM && !env.meas_on && env.meas_cycles == 0) begin
         env.start_window();
@@ -672,7 +731,7 @@ class hn_test_directed extends hn_test_perf;
         else if (env.now - last_progress[a] > worst_gap) worst_gap = env.now - last_progress[a];
         done_count[a] = now_done[a];
         if (env.ag[a].retried.size() == 0 || env.ag[a].n_grant != grants_seen[a]) begin
-          wait_since[a] = env.now;
+          wait_since[a]  = env.now;
           grants_seen[a] = env.ag[a].n_grant;
         end else if (env.now - wait_since[a] > worst_wait) begin
           worst_wait  = env.now - wait_since[a];
@@ -709,7 +768,10 @@ class hn_test_directed extends hn_test_perf;
                 "%0d grants for %0d retries", env.total_grants(), env.total_retries()));
     expect_that(worst_wait <= GRANT_WAIT_BOUND, $sformatf(
                 "agent %0d waited %0d cycles for a grant with a request retried, bound %0d",
-                worst_agent, worst_wait, GRANT_WAIT_BOUND));
+                worst_agent,
+                worst_wait,
+                GRANT_WAIT_BOUND
+                ));
     finish_test();
   endtask
 
@@ -760,8 +822,8 @@ class hn_test_directed extends hn_test_perf;
     for (int j = 1; j < 16; j++) for (int b = 0; b < usable_blocks; b++) next.push_back(b * 16 + j);
     foreach (next[i]) begin
       hn_op op;
-      int a;
-      a  = i % cfg.agents;
+      int   a;
+      a = i % cfg.agents;
       op = mk(dirty ? AOP_STORE : AOP_LOAD, a, ln(next[i]));
       op.qos = qos_t'(r.below(QOS_CLASSES));
       op.dword = dword_idx_t'(r.below(8));
@@ -811,6 +873,7 @@ class hn_test_directed extends hn_test_perf;
       "saturation": test_saturation();
       "read_bw_evict_clean": test_read_bw_evict(0);
       "read_bw_evict_dirty": test_read_bw_evict(1);
+      "fill_behind_writeback": test_fill_behind_writeback();
       default: ;
     endcase
   endtask
