@@ -610,6 +610,7 @@ class hn_test_directed extends hn_test_perf;
   // must wait for that write: a fill from memory would bring back the entry
   // in I, and agent 1 would get DATA_E instead of agent 0's data.
   task test_fill_behind_writeback();
+    cfg.place_carveout(4096);
     bring_up();
     for (int round = 0; round < FILL_ROUNDS; round++) begin
       hn_op op;
@@ -629,6 +630,7 @@ class hn_test_directed extends hn_test_perf;
         ops.push_back(op);
       end
       wait_all(ops, 100000);
+      foreach (ops[i]) expect_op(ops[i], "DATA_E", CS_E, "GETS of the stride");
 
       op = start(AOP_LOAD, 1, x);
       wait_cycles(FILL_HOLD);
