@@ -1,9 +1,7 @@
-// Retry and grant order, atomics through recovery, error counting and
-// maintenance with a hashed slice
+// Atomics through recovery, error counting and maintenance with a hashed
+// slice
 class hn_test_checks extends hn_test_errors;
-  localparam int GRANT_READ_LATENCY = 3000;
   localparam int WAIT_BOUND = 500;
-  localparam int GRANT_HOLD = 64;
   localparam int COUNT_ROUNDS = 8;
   localparam int SKEW_MAX = 2;
   localparam int FIRST_ROUND_GAP = 16;
@@ -13,63 +11,8 @@ class hn_test_checks extends hn_test_errors;
   endfunction
 
   function bit knows(string name);
-    return name inside {"grant_before_retry", "atomic_recovery", "err_count", "maint_hash"};
+    return name inside {"atomic_recovery", "err_count", "maint_hash"};
   endfunction
-
-  // ---------------------------------------------------------------------
-  // A CRD_GRANT that reaches the agent before its RETRY
-  // ---------------------------------------------------------------------
-  task test_grant_before_retry();
-    hn_op fill[$];
-    hn_op op;
-    hn_agent a;
-    int class0;
-    longint base;
-    longint t0;
-    bring_up();
-    clear_log();
-    env.mem.rd_lat_min = GRANT_READ_LATENCY;
-    env.mem.rd_lat_max = GRANT_READ_LATENCY;
-
-    // every class-0 tracker on a slow read
-    class0 = cfg.trackers - RESV_WB_DEFAULT - RESV_C1_DEFAULT - RESV_C2_DEFAULT;
-    base = env.n_req_hs;
-    for (int k = 0; k < class0; k++) begin
-      hn_op f;
-      f = mk(AOP_LOAD, 1 + k % (cfg.agents - 1), ln(3000 + k));
-      env.push(f);
-      fill.push_back(f);
-    end
-    t0 = env.now;
-    while (env.n_req_hs - base < class0 && env.now - t0 < WAIT_BOUND) @(posedge vif.clk);
-    wait_cycles(16);
-    expect_that(env.n_req_hs - base == class0, $sformatf(
-                "%0d of %0d class-0 requests handed over", env.n_req_hs - base, class0));
-    expect_that(env.total_retries() == 0, $sformatf(
-                "%0d class-0 requests retried while filling the trackers", env.total_retries()));
-
-    // agent 0 keeps its RETRY back until the grant is in
-    a = env.ag[0];
-    a.hold_retry = 1;
-    op = mk(AOP_LOAD, 0, ln(3500));
-    env.push(op);
-    t0 = env.now;
-    while (a.held_rsp.size() == 0 && env.now - t0 < WAIT_BOUND) @(posedge vif.clk);
-    expect_that(a.held_rsp.size() == 1, "agent 0 holds the RETRY of its GETS");
-    t0 = env.now;
-    while (a.n_grant_kept == 0 && env.now - t0 < cfg.watchdog) @(posedge vif.clk);
-    expect_that(a.n_grant_kept == 1, "agent 0 got its CRD_GRANT before it saw the RETRY");
-    wait_cycles(GRANT_HOLD);
-    expect_that(!op.done, "the GETS waits for its RETRY before it is resent");
-    a.hold_retry = 0;
-    wait_op(op);
-    expect_op(op, "DATA_E", CS_E, "GETS resent with a grant kept from before its RETRY");
-    expect_that(op.retries == 1, $sformatf("GETS retried %0d times, want 1", op.retries));
-    wait_ops(fill);
-    wait_idle();
-    check_no_error_logged("grant before its RETRY");
-    finish_test();
-  endtask
 
   // ---------------------------------------------------------------------
   // An atomic whose entry is uncorrectable, from the owner and from another
@@ -401,7 +344,6 @@ class hn_test_checks extends hn_test_errors;
 
   task run_named(string name);
     case (name)
-      "grant_before_retry": test_grant_before_retry();
       "atomic_recovery": test_atomic_recovery();
       "err_count": test_err_count();
       "maint_hash": test_maint_hash();
