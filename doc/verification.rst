@@ -90,7 +90,8 @@ Tests
        value and the result checked
    * - test_err_count
      - uncorrectable errors in a tag copy, an entry word, the data buffer
-       and a directory block from memory at once, counted once each
+       and a directory block from memory at once, counted once each, with
+       ERR_LOST plus the event in ERR_FIRST equal to the count
    * - test_maint_hash
      - a range flush and scrub recoveries with nonzero SLICE and HASH
        masks, every forward naming the full line address

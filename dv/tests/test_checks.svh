@@ -5,6 +5,7 @@ class hn_test_checks extends hn_test_errors;
   localparam int COUNT_ROUNDS = 8;
   localparam int SKEW_MAX = 2;
   localparam int FIRST_ROUND_GAP = 16;
+  localparam logic [APB_ADDR_W-1:0] ERR_LOST_ADDR = 'h058;
 
   function new(hn_cfg c, hn_env e, virtual hn_tb_if v, string name, longint unsigned s);
     super.new(c, e, v, name, s);
@@ -167,6 +168,7 @@ class hn_test_checks extends hn_test_errors;
     if (!(entry_ok && tag_ok && mem_ok)) return;
 
     // the flips
+    clear_lost(round);
     mark_counts();
     site_block = cfg.dir_base + axi_addr_t'(mem_block) * 64;
     site_read.delete();
@@ -240,6 +242,41 @@ class hn_test_checks extends hn_test_errors;
       if (t != int'(ERR_UNCORR))
         expect_count(t, 0, 0, $sformatf("round %0d: four uncorrectable errors", round));
     end
+    expect_lost($sformatf("round %0d", round));
+  endtask
+
+  // ERR_FIRST and ERR_LOST cleared with nothing in flight
+  task clear_lost(int round);
+    logic [31:0] v;
+    apb_write(REG_ERR_FIRST, ERR_FIRST_VALID);
+    apb_write(ERR_LOST_ADDR, 32'h0);
+    apb_read(ERR_LOST_ADDR, v);
+    expect_that(v == 0, $sformatf("round %0d: ERR_LOST %0d after a write", round, v));
+    apb_read(REG_ERR_FIRST, v);
+    expect_that((v & (ERR_FIRST_VALID | ERR_FIRST_OVERFLOW)) == 0, $sformatf(
+                "round %0d: ERR_FIRST %h after clearing", round, v));
+  endtask
+
+  // ERR_FIRST records at most one event after its clear, so with no details
+  // in flight the counts since the clear add up to ERR_LOST plus VALID. OVF
+  // means an event went unrecorded, which ERR_LOST must show.
+  task expect_lost(string what);
+    logic [31:0] lost;
+    logic [31:0] first;
+    int total;
+    int d;
+    total = 0;
+    for (int t = 0; t < ERR_TYPES; t++) begin
+      count_since(t, d);
+      total += d;
+    end
+    apb_read(ERR_LOST_ADDR, lost);
+    apb_read(REG_ERR_FIRST, first);
+    expect_that(
+        longint'(lost) + longint'((first & ERR_FIRST_VALID) != 0) == longint'(total), $sformatf(
+        "%s: ERR_LOST %0d and ERR_FIRST %h for %0d counted errors", what, lost, first, total));
+    expect_that((first & ERR_FIRST_OVERFLOW) == 0 || lost != 0, $sformatf(
+                "%s: ERR_FIRST %h shows an overflow with ERR_LOST at zero", what, first));
   endtask
 
   task test_err_count();
