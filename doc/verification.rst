@@ -59,15 +59,39 @@ Tests
    * - test_flush, test_irq, test_timeout
      - maintenance by address and range, the interrupt, the tracker timeout
    * - test_grant_before_retry
-     - a CRD_GRANT that reaches the agent before its RETRY is kept, and the
-       request is resent once the RETRY arrives
+     - a CRD_GRANT that reaches the agent before its RETRY, with every
+       class-0 tracker busy, is kept and used once the RETRY arrives
+   * - test_atomic_retry
+     - one and then two atomics beyond a full operand store, retried and
+       resent with atomic-only grants
+   * - test_eject_then_remote_write
+     - a store or an atomic from another agent while an EJECT's WB_ACK is
+       still on its way
+   * - test_park_on_installed_fill
+     - a lookup of another entry of a block being filled, moved cycle by
+       cycle across the install
+   * - test_posted_write_stall
+     - RESOLVE passes that miss their evicted blocks and post entry writes
+       while AWREADY is low
+   * - test_saturation
+     - every agent without a limit on requests in flight, RETRY and
+       CRD_GRANT rates, and the longest time a source completes nothing
+   * - test_fill_behind_writeback
+     - a lookup that misses a block whose write-back is still queued while
+       AWREADY is low
+   * - test_read_bw_evict_clean
+     - the warm read-bandwidth traffic with every miss evicting a clean line
+       (EJECT), reported beside the read-bandwidth figure
+   * - test_read_bw_evict_dirty
+     - the same with every miss evicting a dirty line (PUTX)
    * - test_atomic_recovery
      - an ATOMIC whose entry is uncorrectable, from the owner and from
        another agent, gets one DBID and sends one operand, with the old
        value and the result checked
    * - test_err_count
      - uncorrectable errors in a tag copy, an entry word, the data buffer
-       and a directory block from memory at once, counted once each
+       and a directory block from memory at once, counted once each, with
+       ERR_LOST plus the event in ERR_FIRST equal to the count
    * - test_maint_hash
      - a range flush and scrub recoveries with nonzero SLICE and HASH
        masks, every forward naming the full line address
@@ -176,33 +200,87 @@ Status
 
 These documents were written against the models and the package. The model
 runs listed in the design document were run and passed. The top-level and
-unit tests were not run while writing them. Of the four directed tests
-below, test_grant_before_retry is written and the other three are planned.
+unit tests were not run while writing them. The directed tests below were
+written later, and the known-issues list names those that fail on the
+current design.
 
 Directed tests from the model findings
 --------------------------------------
 
 test_grant_before_retry
-   Fill every class-0 tracker with long reads. Agent A sends a class-0 GETS,
-   and the agent model holds the RETRY back on RSP out while a tracker frees
-   and the CRD_GRANT goes through. A must keep the grant, resend once the
-   RETRY arrives, and complete. No protocol error is logged.
+   Fill every class-0 tracker with reads that the memory model holds, with
+   no request retried. Agent A sends a class-0 GETS, and the agent model
+   holds the RETRY back on RSP out while one read returns, its tracker frees
+   and the CRD_GRANT goes through. A must keep the grant and not resend for
+   64 cycles, then resend once the RETRY arrives, retried exactly once, and
+   complete with DATA_E. The test runs twice, with agents 0 and 1. No
+   protocol error is logged, and a grant that is never used fails the test.
 
 test_eject_then_remote_write
    A holds a line in E and sends EJECT. The agent model delays WB_ACK. B
    sends GETX, gets DATA_E and stores. A's model must make no load from the
    line while its EJECT is outstanding, and the data checker sees B's value
-   on every later load.
+   on every later load. Every other round B runs an ATOMIC instead, as in
+   the model's counterexample.
 
 test_park_on_installed_fill
    Two trackers look up two lines of one uncached directory block, the second
    issued into D0 one cycle before the fill installs. The second pass must
    replay rather than park, and both requests complete within the bound.
-   Repeat with the install one and two cycles later.
+   Repeat with the install one and two cycles later. The install is not
+   seen at the ports, so the memory model holds the block fill while the
+   first request parks, and each round moves the second REQ handshake by one
+   cycle against the fill's last R beat, from 17 cycles before it to 11
+   after. With D0 two cycles after the handshake, that puts D0 zero, one,
+   two and three cycles before the install for any delay from the last beat
+   to the install of up to 13 cycles. Both requests must complete within 440
+   cycles of the last fill beat (two memory reads of 120 cycles and 200
+   cycles of slack).
 
 test_posted_write_stall
    Keep trackers holding lines in many directory blocks while a stride of
    other lines evicts those blocks, and hold AWREADY low so pvh_dmem fills.
    Then let the owners reply so every RESOLVE misses. Passes must park on
    PARK_VCRD and replay, no entry write is lost (the model and the coverage
-   checker agree after AWREADY returns), and nothing hangs.
+   checker agree after AWREADY returns), and nothing hangs. Half the trackers
+   hold a line in PS, one line in each of as many blocks, with the owners'
+   replies held back. Twelve further blocks per set evict them while AWREADY
+   and WREADY are low for 1,500 of every 2,000 cycles. With both then held
+   low, four more blocks per set add dirty victims and the owners reply.
+   After 4,000 cycles AWREADY returns, and every PS line is read again by an
+   agent that does not hold it. It must get DATA_S, because a lost entry
+   write would bring back the stale PS entry. The memory model also counts
+   writes per block, so the test checks that every block holding a PS line
+   was written back before its owner replied and got a strobed entry write
+   afterwards. The parking itself cannot be seen at the ports.
+
+test_atomic_retry
+   Eight atomics hold the operand store while the memory keeps their reads
+   back, and trackers are free. A further ATOMIC is retried, and once one
+   atomic completes its source gets an atomic-only grant (amo 1), resends
+   and completes. The test is repeated with two atomics waiting.
+
+test_saturation
+   Every agent sends 160 misses at once with no limit on requests in flight,
+   with a 120-cycle memory, and resends a retried request ahead of its new
+   ones. RETRY and CRD_GRANT are counted over 4,000 cycles while the
+   trackers are full and reported as rates. Every request completes, every
+   RETRY gets one grant, and no agent that has a retried request waits more
+   than 1,024 cycles (four times the default AGE_LIMIT) for a grant. The
+   longest time an agent completes nothing is reported as well.
+
+test_fill_behind_writeback
+   The model run with the fill ordering removed gave this counterexample.
+   Agent 0 holds a line, so its directory block is dirty. With AWREADY and
+   WREADY low, a stride of ten blocks through its set evicts the block, and
+   its write-back waits in the home. Agent 1's GETS of the line misses the
+   block and must not complete while AWREADY stays low for 1,000 cycles.
+   Once AWREADY returns it must get owner data, because a fill read ahead of
+   the write would bring back the entry in I. Four rounds, on four sets.
+
+test_read_bw_evict_clean, test_read_bw_evict_dirty
+   The warm read-bandwidth traffic, with at most 4 requests per agent, and
+   an agent cache of four lines. After each miss the agent evicts its
+   oldest line, clean (EJECT) after loads and dirty (PUTX) after stores, so
+   every read is paired with an eviction. The read-beat utilisation is
+   reported beside the read-bandwidth figure, with no target.

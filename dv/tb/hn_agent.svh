@@ -70,6 +70,7 @@ class hn_agent;
   hn_req by_txn[int];
   hn_req retried[$];
   rsp_msg_t kept_grants[$];  // CRD_GRANTs that came before their RETRY
+  longint kept_grants_t[$];
   hn_op ops[$];
   int txn_next;
   int outstanding;
@@ -114,8 +115,14 @@ class hn_agent;
   int n_retry;
   int n_grant;
   int n_grant_kept;
+  int n_grant_amo;
+  int n_evict;  // PUTX and EJECT sent
   bit hold_req;  // tests may keep requests from leaving for a while
-  bit hold_retry;  // tests may keep RETRY back while later responses go ahead
+  bit resend_first;  // a resend overtakes requests not yet sent
+
+  // Tests may hold one kind of RSP back until a cycle while others pass
+  rsp_op_e hold_rsp_op = RSP_RETRY;
+  longint hold_rsp_until;
   rsp_msg_t held_rsp[$];
 
   function new(int i, hn_cfg c, hn_checker k, longint unsigned seed);
@@ -133,8 +140,7 @@ class hn_agent;
     by_txn.delete();
     retried.delete();
     kept_grants.delete();
-    held_rsp.delete();
-    hold_retry = 0;
+    kept_grants_t.delete();
     foreach (ops[i]) begin
       ops[i].done  = 1;
       ops[i].error = 1;
@@ -159,9 +165,9 @@ class hn_agent;
     a2a_rsp_in_t.delete();
     a2a_dat_in.delete();
     a2a_dat_in_t.delete();
-    crd_req  = 0;
-    crd_rsp  = 0;
-    crd_dat  = 0;
+    crd_req = 0;
+    crd_rsp = 0;
+    crd_dat = 0;
     give_fwd = 0;
     give_rsp = 0;
     give_dat = 0;
@@ -169,6 +175,8 @@ class hn_agent;
     room_rsp = 0;
     room_dat = 0;
     hold_req = 0;
+    hold_rsp_until = 0;
+    held_rsp.delete();
   endfunction
 
   // Outbound credits granted to the home once reset has ended
@@ -430,6 +438,7 @@ class hn_agent;
           if (new_req(op, REQ_EJECT) == null) return 0;
           set_st(op.line, CS_EVICT_E);
         end
+        n_evict++;
         return 1;
       end
       AOP_ATOMIC: begin
@@ -763,12 +772,19 @@ class hn_agent;
     r.waiting_grant = 0;
     r.resent = 1;
     send_req(r, 1'b1);
+    // the head may be on the channel already, so the resend goes second
+    if (resend_first && req_q.size() > 2) begin
+      req_msg_t m;
+      m = req_q.pop_back();
+      req_q.insert(1, m);
+    end
   endfunction
 
   // A grant may overtake its RETRY, so one that fits no retried request is
   // kept for the next RETRY of its kind
   function void on_grant(rsp_msg_t m);
     n_grant++;
+    if (m.amo) n_grant_amo++;
     foreach (retried[i]) begin
       if (grant_fits(m, retried[i])) begin
         resend(i);
@@ -778,6 +794,7 @@ class hn_agent;
     chk.note($sformatf("%s keeps CRD_GRANT class %0d amo %0d until its RETRY", name(), m.qos, m.amo
              ));
     kept_grants.push_back(m);
+    kept_grants_t.push_back(now);
     n_grant_kept++;
   endfunction
 
@@ -787,6 +804,7 @@ class hn_agent;
     foreach (kept_grants[g]) begin
       if (grant_fits(kept_grants[g], r)) begin
         kept_grants.delete(g);
+        kept_grants_t.delete(g);
         resend(retried.size() - 1);
         return;
       end
@@ -796,8 +814,12 @@ class hn_agent;
   // A kept grant that no RETRY ever claimed was sent for nothing
   function void check_grants_used();
     foreach (kept_grants[g]) begin
-      chk.error($sformatf("%s: CRD_GRANT class %0d amo %0d with no retried request of that kind",
-                          name(), kept_grants[g].qos, kept_grants[g].amo));
+      chk.error($sformatf(
+                "%s: CRD_GRANT class %0d amo %0d with no retried request of that kind",
+                name(),
+                kept_grants[g].qos,
+                kept_grants[g].amo
+                ));
     end
   endfunction
 
@@ -916,15 +938,15 @@ class hn_agent;
     end
     n = 0;
     while (rsp_in.size() > 0 && rsp_in_t[0] <= now && n < 4) begin
-      rsp_msg_t m;
       void'(rsp_in_t.pop_front());
       give_rsp++;
-      m = rsp_in.pop_front();
-      if (hold_retry && m.op == RSP_RETRY) held_rsp.push_back(m);
-      else on_rsp(m);
+      on_rsp(rsp_in.pop_front());
       n++;
     end
-    while (!hold_retry && held_rsp.size() > 0) on_rsp(held_rsp.pop_front());
+    while (held_rsp.size() > 0 && now >= hold_rsp_until) begin
+      give_rsp++;
+      on_rsp(held_rsp.pop_front());
+    end
     n = 0;
     while (a2a_rsp_in.size() > 0 && a2a_rsp_in_t[0] <= now && n < 4) begin
       void'(a2a_rsp_in_t.pop_front());
@@ -943,6 +965,18 @@ class hn_agent;
   endfunction
 
   function void watchdog();
+    // a grant that no RETRY claims is reported once and dropped
+    while (kept_grants.size() > 0 && now - kept_grants_t[0] > longint'(cfg.watchdog)) begin
+      chk.error($sformatf(
+                "%s: CRD_GRANT class %0d amo %0d kept for %0d cycles with no RETRY",
+                name(),
+                kept_grants[0].qos,
+                kept_grants[0].amo,
+                cfg.watchdog
+                ));
+      void'(kept_grants.pop_front());
+      void'(kept_grants_t.pop_front());
+    end
     foreach (by_txn[t]) begin
       hn_req r;
       r = by_txn[t];
@@ -975,6 +1009,10 @@ class hn_agent;
   function void recv_rsp(rsp_msg_t m);
     if (room_rsp <= 0) chk.error($sformatf("%s: RSP without a credit", name()));
     room_rsp--;
+    if (m.op == hold_rsp_op && now < hold_rsp_until) begin
+      held_rsp.push_back(m);
+      return;
+    end
     rsp_in.push_back(m);
     rsp_in_t.push_back(take_time());
   endfunction

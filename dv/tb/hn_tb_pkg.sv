@@ -18,6 +18,7 @@ package hn_tb_pkg;
   `include "test_perf.svh"
   `include "test_io.svh"
   `include "test_errors.svh"
+  `include "test_directed.svh"
   `include "test_checks.svh"
   `include "hn_tests.svh"
 endpackage

@@ -1,75 +1,19 @@
-// Retry and grant order, atomics through recovery, error counting and
-// maintenance with a hashed slice
+// Atomics through recovery, error counting and maintenance with a hashed
+// slice
 class hn_test_checks extends hn_test_errors;
-  localparam int GRANT_READ_LATENCY = 3000;
   localparam int WAIT_BOUND = 500;
-  localparam int GRANT_HOLD = 64;
   localparam int COUNT_ROUNDS = 8;
   localparam int SKEW_MAX = 2;
   localparam int FIRST_ROUND_GAP = 16;
+  localparam logic [APB_ADDR_W-1:0] ERR_LOST_ADDR = 'h058;
 
   function new(hn_cfg c, hn_env e, virtual hn_tb_if v, string name, longint unsigned s);
     super.new(c, e, v, name, s);
   endfunction
 
   function bit knows(string name);
-    return name inside {"grant_before_retry", "atomic_recovery", "err_count", "maint_hash"};
+    return name inside {"atomic_recovery", "err_count", "maint_hash"};
   endfunction
-
-  // ---------------------------------------------------------------------
-  // A CRD_GRANT that reaches the agent before its RETRY
-  // ---------------------------------------------------------------------
-  task test_grant_before_retry();
-    hn_op fill[$];
-    hn_op op;
-    hn_agent a;
-    int class0;
-    longint base;
-    longint t0;
-    bring_up();
-    clear_log();
-    env.mem.rd_lat_min = GRANT_READ_LATENCY;
-    env.mem.rd_lat_max = GRANT_READ_LATENCY;
-
-    // every class-0 tracker on a slow read
-    class0 = cfg.trackers - RESV_WB_DEFAULT - RESV_C1_DEFAULT - RESV_C2_DEFAULT;
-    base = env.n_req_hs;
-    for (int k = 0; k < class0; k++) begin
-      hn_op f;
-      f = mk(AOP_LOAD, 1 + k % (cfg.agents - 1), ln(3000 + k));
-      env.push(f);
-      fill.push_back(f);
-    end
-    t0 = env.now;
-    while (env.n_req_hs - base < class0 && env.now - t0 < WAIT_BOUND) @(posedge vif.clk);
-    wait_cycles(16);
-    expect_that(env.n_req_hs - base == class0, $sformatf(
-                "%0d of %0d class-0 requests handed over", env.n_req_hs - base, class0));
-    expect_that(env.total_retries() == 0, $sformatf(
-                "%0d class-0 requests retried while filling the trackers", env.total_retries()));
-
-    // agent 0 keeps its RETRY back until the grant is in
-    a = env.ag[0];
-    a.hold_retry = 1;
-    op = mk(AOP_LOAD, 0, ln(3500));
-    env.push(op);
-    t0 = env.now;
-    while (a.held_rsp.size() == 0 && env.now - t0 < WAIT_BOUND) @(posedge vif.clk);
-    expect_that(a.held_rsp.size() == 1, "agent 0 holds the RETRY of its GETS");
-    t0 = env.now;
-    while (a.n_grant_kept == 0 && env.now - t0 < cfg.watchdog) @(posedge vif.clk);
-    expect_that(a.n_grant_kept == 1, "agent 0 got its CRD_GRANT before it saw the RETRY");
-    wait_cycles(GRANT_HOLD);
-    expect_that(!op.done, "the GETS waits for its RETRY before it is resent");
-    a.hold_retry = 0;
-    wait_op(op);
-    expect_op(op, "DATA_E", CS_E, "GETS resent with a grant kept from before its RETRY");
-    expect_that(op.retries == 1, $sformatf("GETS retried %0d times, want 1", op.retries));
-    wait_ops(fill);
-    wait_idle();
-    check_no_error_logged("grant before its RETRY");
-    finish_test();
-  endtask
 
   // ---------------------------------------------------------------------
   // An atomic whose entry is uncorrectable, from the owner and from another
@@ -224,6 +168,7 @@ class hn_test_checks extends hn_test_errors;
     if (!(entry_ok && tag_ok && mem_ok)) return;
 
     // the flips
+    clear_lost(round);
     mark_counts();
     site_block = cfg.dir_base + axi_addr_t'(mem_block) * 64;
     site_read.delete();
@@ -297,6 +242,41 @@ class hn_test_checks extends hn_test_errors;
       if (t != int'(ERR_UNCORR))
         expect_count(t, 0, 0, $sformatf("round %0d: four uncorrectable errors", round));
     end
+    expect_lost($sformatf("round %0d", round));
+  endtask
+
+  // ERR_FIRST and ERR_LOST cleared with nothing in flight
+  task clear_lost(int round);
+    logic [31:0] v;
+    apb_write(REG_ERR_FIRST, ERR_FIRST_VALID);
+    apb_write(ERR_LOST_ADDR, 32'h0);
+    apb_read(ERR_LOST_ADDR, v);
+    expect_that(v == 0, $sformatf("round %0d: ERR_LOST %0d after a write", round, v));
+    apb_read(REG_ERR_FIRST, v);
+    expect_that((v & (ERR_FIRST_VALID | ERR_FIRST_OVERFLOW)) == 0, $sformatf(
+                "round %0d: ERR_FIRST %h after clearing", round, v));
+  endtask
+
+  // ERR_FIRST records at most one event after its clear, so with no details
+  // in flight the counts since the clear add up to ERR_LOST plus VALID. OVF
+  // means an event went unrecorded, which ERR_LOST must show.
+  task expect_lost(string what);
+    logic [31:0] lost;
+    logic [31:0] first;
+    int total;
+    int d;
+    total = 0;
+    for (int t = 0; t < ERR_TYPES; t++) begin
+      count_since(t, d);
+      total += d;
+    end
+    apb_read(ERR_LOST_ADDR, lost);
+    apb_read(REG_ERR_FIRST, first);
+    expect_that(
+        longint'(lost) + longint'((first & ERR_FIRST_VALID) != 0) == longint'(total), $sformatf(
+        "%s: ERR_LOST %0d and ERR_FIRST %h for %0d counted errors", what, lost, first, total));
+    expect_that((first & ERR_FIRST_OVERFLOW) == 0 || lost != 0, $sformatf(
+                "%s: ERR_FIRST %h shows an overflow with ERR_LOST at zero", what, first));
   endtask
 
   task test_err_count();
@@ -401,7 +381,6 @@ class hn_test_checks extends hn_test_errors;
 
   task run_named(string name);
     case (name)
-      "grant_before_retry": test_grant_before_retry();
       "atomic_recovery": test_atomic_recovery();
       "err_count": test_err_count();
       "maint_hash": test_maint_hash();
