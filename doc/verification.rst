@@ -59,15 +59,39 @@ Tests
    * - test_flush, test_irq, test_timeout
      - maintenance by address and range, the interrupt, the tracker timeout
    * - test_grant_before_retry
-     - a CRD_GRANT that reaches the agent before its RETRY is kept, and the
-       request is resent once the RETRY arrives
+     - a CRD_GRANT that reaches the agent before its RETRY, with every
+       class-0 tracker busy, is kept and used once the RETRY arrives
+   * - test_atomic_retry
+     - one and then two atomics beyond a full operand store, retried and
+       resent with atomic-only grants
+   * - test_eject_then_remote_write
+     - a store or an atomic from another agent while an EJECT's WB_ACK is
+       still on its way
+   * - test_park_on_installed_fill
+     - a lookup of another entry of a block being filled, moved cycle by
+       cycle across the install
+   * - test_posted_write_stall
+     - RESOLVE passes that miss their evicted blocks and post entry writes
+       while AWREADY is low
+   * - test_saturation
+     - every agent without a limit on requests in flight, RETRY and
+       CRD_GRANT rates, and the longest time a source completes nothing
+   * - test_fill_behind_writeback
+     - a lookup that misses a block whose write-back is still queued while
+       AWREADY is low
+   * - test_read_bw_evict_clean
+     - the warm read-bandwidth traffic with every miss evicting a clean line
+       (EJECT), reported beside the read-bandwidth figure
+   * - test_read_bw_evict_dirty
+     - the same with every miss evicting a dirty line (PUTX)
    * - test_atomic_recovery
      - an ATOMIC whose entry is uncorrectable, from the owner and from
        another agent, gets one DBID and sends one operand, with the old
        value and the result checked
    * - test_err_count
      - uncorrectable errors in a tag copy, an entry word, the data buffer
-       and a directory block from memory at once, counted once each
+       and a directory block from memory at once, counted once each, with
+       ERR_LOST plus the event in ERR_FIRST equal to the count
    * - test_maint_hash
      - a range flush and scrub recoveries with nonzero SLICE and HASH
        masks, every forward naming the full line address
@@ -75,59 +99,95 @@ Tests
 Cover points
 ------------
 
-Each cover point is a counter in the testbench or an SVA cover property, and
-coverage closure needs every one hit at least once in the test list.
+The cover points are covergroups and SVA cover properties in
+``dv/tb/hn_cover.sv``. They are bound into pvh_top and read its ports and
+the wires between its units, mostly the D3 decision and the pass and entry
+that pvh_proto sees. The few that only a unit can see are bound into that
+unit by its own signal names. Covergroup bins are plain, with explicit bins
+and plain crosses, because Verilator ignores ``binsof`` and its
+``get_coverage()`` returns 0. Hits are read from Verilator's coverage data,
+and ``make coverage`` fails while any bin or cover property has none.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 34 66
 
    * - Cover point
      - Hit when
-   * - every (state, event) row
-     - each row of the agent-request, RESOLVE and home-operation tables
-       fires, including ERROR rows
-   * - owner reply kinds
-     - ACCEPTS, PUTS, EJECT and PUTX each resolve a PS, and each arrives
-       both before and after the requester's COMP_ACK
-   * - early owner data
+   * - ``cg_lookup``
+     - a LOOKUP decision leaves D3 for each row of the agent-request table
+       against I, S and P (an UPGRADE from a sharer and one whose requester
+       was invalidated are separate bins, as are the ERROR rows of a
+       request from the owner), each home operation against I, S and P,
+       the four causes of a recovery and a bad address
+   * - ``cg_resolve_owner``
+     - a RESOLVE of GETS, GET_INSTR and an I/O read with each owner reply
+       (ACCEPTS, PUTS, EJECT, PUTX)
+   * - ``cg_resolve_home``
+     - a RESOLVE of each home operation after a recall with and without
+       dirty data or after invalidation acks, both RECOVER outcomes, and a
+       RESOLVE that ends in a protocol error
+   * - ``cg_owner_reply``
+     - each owner reply kind arrives for FWD_GETS and FWD_GET_INSTR, both
+       before and after the requester's COMP_ACK
+   * - ``c_early_owner_data``
      - WB_DATA of an owner reply arrives before its RSP
-   * - eviction crossing
-     - PUTX and EJECT each cross FWD_GETS and FWD_GETX
-   * - lost upgrade
-     - an UPGRADE is served with DATA_E and with OWNER_DATA
-   * - dirty owner data
-     - OWNER_DATA with dirty 1 is later evicted by the requester
-   * - acks before data
-     - a requester collects INV_ACKs before its DATA_E or UPG_ACK
-   * - chain depth
-     - chains of 1, 2, 3 and 8 or more trackers on one line
-   * - tail completes at match
-     - a tail completes in the cycle a new tracker matches it
-   * - retry and grant
-     - RETRY in each class, atomic-only grant, a grant before its RETRY, a
-       grant won by the age limit
-   * - write-back waits
-     - a PUTX waits at its queue head with the pool and shared trackers busy
-   * - park reasons
-     - PARK_FILL, PARK_WAY and PARK_VCRD, each also replayed by the re-check
-   * - protected way
-     - a victim choice skips a protected way
-   * - posted write
-     - a RESOLVE misses and posts, merged into a victim and on its own
-   * - write buffer hold
-     - D3 writes a full buffer while D1 reads the same way
-   * - fill behind write-back
-     - a fill waits for a queued write of its block
-   * - multicast split
+   * - ``cg_crossing``
+     - PUTX and EJECT each cross FWD_GETS and FWD_GETX, in either order at
+       the ports
+   * - ``c_fwd_getx_owner_evicts_with_putx``
+     - the new owner of a line taken by FWD_GETX later writes it back with
+       PUTX (the dirty flag itself goes from agent to agent and is not
+       seen by the home)
+   * - ``cg_chain``
+     - a tracker is allocated as the 1st, 2nd, 3rd, 4th to 7th, and 8th or
+       later on one line
+   * - ``c_tail_completes_at_match``
+     - a tail completes in the cycle a new tracker matches it (pvh_tt)
+   * - ``cg_credit``
+     - RETRY and CRD_GRANT each go out in classes 0, 1 and 2 and for atomics
+   * - ``c_grant_by_age_limit``, ``c_writeback_waits_at_head``
+     - a grant is chosen by the age limit, and a PUTX or EJECT waits at its
+       queue head for a tracker (pvh_req_in)
+   * - ``c_park_fill``, ``c_park_way``, ``c_park_vcrd``, ``c_replay``
+     - a pass parks for each reason, and a pass replays
+   * - ``c_replay_on_fill``, ``c_replay_on_way``
+     - the re-check before a park finds the fill installed or a victim
+       candidate and replays (pvh_dcache)
+   * - ``c_vcrd_wakes_parked_pass``
+     - a victim-buffer credit frees while a pass is parked on PARK_VCRD
+   * - ``c_victim_skips_protected_way``, ``c_write_buffer_hold``
+     - a victim choice passes over a freshly filled, protected way, and D1
+       holds because D3 writes a full write buffer (pvh_dcache)
+   * - ``c_post_entry_write``, ``c_resolve_posts``
+     - an entry write is posted, and a RESOLVE posts because its block was
+       evicted while the tracker held the line
+   * - ``c_post_merged_into_victim``, ``c_post_on_its_own``,
+       ``c_fill_waits_for_write``
+     - a post merges into a victim or takes a buffer of its own, and a fill
+       waits for a queued write of its block (pvh_dmem)
+   * - ``c_inv_multicast_split``
      - an INV goes out in two or more parts for lack of credits
-   * - I/O per-ID order
-     - two writes and a read with one ID to one line, and with different IDs
-   * - errors
-     - every err_type_e logged, ERR_FIRST overflow, counter saturation,
-       ERR_LOST with counts that come without details or before them
-   * - reset
-     - reset while each channel has a transfer in flight
+   * - ``c_atomic_to_ps_line``
+     - an atomic request arrives for a line in PS
+   * - ``c_stall_*``
+     - FWD, RSP out, DATA out, AXI AW, W and AR of the memory master and R
+       and B of the I/O slave each hold valid for a cycle with ready low
+   * - ``c_io_two_writes_read_one_id``, ``c_io_two_writes_read_mixed_ids``
+     - two writes and a read are open on one line with one ID, and with
+       more than one ID
+   * - ``cg_error``, ``c_err_first_overflow_read``,
+       ``c_err_count_saturated_read``
+     - every err_type_e is counted, and software reads ERR_FIRST with its
+       overflow flag and an error count at its saturated value
+   * - ``c_reset_*``
+     - reset is asserted while each agent channel, each AXI channel of the
+       memory master and each AXI channel of the I/O slave has valid high
+
+Two cases happen inside the agents: a requester that collects its INV_ACKs
+before its data, and a CRD_GRANT that overtakes its RETRY on the way to the
+agent. The home sees neither at its ports, so they have no cover point
+here; test_grant_before_retry checks the second.
 
 Model runs
 ----------
@@ -140,33 +200,87 @@ Status
 
 These documents were written against the models and the package. The model
 runs listed in the design document were run and passed. The top-level and
-unit tests were not run while writing them. Of the four directed tests
-below, test_grant_before_retry is written and the other three are planned.
+unit tests were not run while writing them. The directed tests below were
+written later, and the known-issues list names those that fail on the
+current design.
 
 Directed tests from the model findings
 --------------------------------------
 
 test_grant_before_retry
-   Fill every class-0 tracker with long reads. Agent A sends a class-0 GETS,
-   and the agent model holds the RETRY back on RSP out while a tracker frees
-   and the CRD_GRANT goes through. A must keep the grant, resend once the
-   RETRY arrives, and complete. No protocol error is logged.
+   Fill every class-0 tracker with reads that the memory model holds, with
+   no request retried. Agent A sends a class-0 GETS, and the agent model
+   holds the RETRY back on RSP out while one read returns, its tracker frees
+   and the CRD_GRANT goes through. A must keep the grant and not resend for
+   64 cycles, then resend once the RETRY arrives, retried exactly once, and
+   complete with DATA_E. The test runs twice, with agents 0 and 1. No
+   protocol error is logged, and a grant that is never used fails the test.
 
 test_eject_then_remote_write
    A holds a line in E and sends EJECT. The agent model delays WB_ACK. B
    sends GETX, gets DATA_E and stores. A's model must make no load from the
    line while its EJECT is outstanding, and the data checker sees B's value
-   on every later load.
+   on every later load. Every other round B runs an ATOMIC instead, as in
+   the model's counterexample.
 
 test_park_on_installed_fill
    Two trackers look up two lines of one uncached directory block, the second
    issued into D0 one cycle before the fill installs. The second pass must
    replay rather than park, and both requests complete within the bound.
-   Repeat with the install one and two cycles later.
+   Repeat with the install one and two cycles later. The install is not
+   seen at the ports, so the memory model holds the block fill while the
+   first request parks, and each round moves the second REQ handshake by one
+   cycle against the fill's last R beat, from 17 cycles before it to 11
+   after. With D0 two cycles after the handshake, that puts D0 zero, one,
+   two and three cycles before the install for any delay from the last beat
+   to the install of up to 13 cycles. Both requests must complete within 440
+   cycles of the last fill beat (two memory reads of 120 cycles and 200
+   cycles of slack).
 
 test_posted_write_stall
    Keep trackers holding lines in many directory blocks while a stride of
    other lines evicts those blocks, and hold AWREADY low so pvh_dmem fills.
    Then let the owners reply so every RESOLVE misses. Passes must park on
    PARK_VCRD and replay, no entry write is lost (the model and the coverage
-   checker agree after AWREADY returns), and nothing hangs.
+   checker agree after AWREADY returns), and nothing hangs. Half the trackers
+   hold a line in PS, one line in each of as many blocks, with the owners'
+   replies held back. Twelve further blocks per set evict them while AWREADY
+   and WREADY are low for 1,500 of every 2,000 cycles. With both then held
+   low, four more blocks per set add dirty victims and the owners reply.
+   After 4,000 cycles AWREADY returns, and every PS line is read again by an
+   agent that does not hold it. It must get DATA_S, because a lost entry
+   write would bring back the stale PS entry. The memory model also counts
+   writes per block, so the test checks that every block holding a PS line
+   was written back before its owner replied and got a strobed entry write
+   afterwards. The parking itself cannot be seen at the ports.
+
+test_atomic_retry
+   Eight atomics hold the operand store while the memory keeps their reads
+   back, and trackers are free. A further ATOMIC is retried, and once one
+   atomic completes its source gets an atomic-only grant (amo 1), resends
+   and completes. The test is repeated with two atomics waiting.
+
+test_saturation
+   Every agent sends 160 misses at once with no limit on requests in flight,
+   with a 120-cycle memory, and resends a retried request ahead of its new
+   ones. RETRY and CRD_GRANT are counted over 4,000 cycles while the
+   trackers are full and reported as rates. Every request completes, every
+   RETRY gets one grant, and no agent that has a retried request waits more
+   than 1,024 cycles (four times the default AGE_LIMIT) for a grant. The
+   longest time an agent completes nothing is reported as well.
+
+test_fill_behind_writeback
+   The model run with the fill ordering removed gave this counterexample.
+   Agent 0 holds a line, so its directory block is dirty. With AWREADY and
+   WREADY low, a stride of ten blocks through its set evicts the block, and
+   its write-back waits in the home. Agent 1's GETS of the line misses the
+   block and must not complete while AWREADY stays low for 1,000 cycles.
+   Once AWREADY returns it must get owner data, because a fill read ahead of
+   the write would bring back the entry in I. Four rounds, on four sets.
+
+test_read_bw_evict_clean, test_read_bw_evict_dirty
+   The warm read-bandwidth traffic, with at most 4 requests per agent, and
+   an agent cache of four lines. After each miss the agent evicts its
+   oldest line, clean (EJECT) after loads and dirty (PUTX) after stores, so
+   every read is paired with an eviction. The read-beat utilisation is
+   reported beside the read-bandwidth figure, with no target.
