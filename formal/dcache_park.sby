@@ -1,4 +1,4 @@
-# pvh_dcache_state at 4 trackers and 16 sets: a pass parks only on a fill
+# pvh_dcache_state at 2 trackers and 16 sets: a pass parks only on a fill
 # not yet announced, every install is announced, the way a tracker is
 # parked on stays pending or protected, and a way that stops being busy
 # marks its set for a way-free wake-up that only the wake-up clears

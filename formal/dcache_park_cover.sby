@@ -1,4 +1,4 @@
-# pvh_dcache_state at 4 trackers and 16 sets: an install that wakes a
+# pvh_dcache_state at 2 trackers and 16 sets: an install that wakes a
 # parked tracker, a protection release and a way-free wake-up are reached
 [options]
 mode cover

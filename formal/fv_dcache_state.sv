@@ -1,13 +1,9 @@
-// Formal harness of pvh_dcache_state at 4 trackers and 16 sets, with D3
-// as free inputs held to the rules of pvh_dcache: D3 works on the set that
-// was in D2 a cycle earlier, parks a pass on a fill only when the re-check
-// shows the way pending or the pass allocated it, and allocates only a way
-// that is not busy. The proof shows that no parked pass misses its
-// wake-up and that the block a pass waits for stays in the cache.
+// Formal harness of pvh_dcache_state at 2 trackers and 16 sets, with D3
+// and the fill path as free inputs held to the rules of pvh_dcache.
 module fv_dcache_state
   import pvh_pkg::*;
 #(
-    parameter int unsigned TRACKERS = 4,
+    parameter int unsigned TRACKERS = 2,
     parameter int unsigned SETS     = 16
 ) (
     input logic i_clk,

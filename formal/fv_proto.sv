@@ -1,7 +1,5 @@
-// Formal harness of pvh_proto at 4 agents. The table is combinational, so
-// one step covers every pass and every current entry: each entry it writes
-// keeps one writer, and no copy the old entry records is dropped unless
-// the decision reaches its holder.
+// Formal harness of pvh_proto at 4 agents. The table holds no state, so
+// one step covers every pass and every current entry.
 module fv_proto
   import pvh_pkg::*;
 #(
