@@ -128,7 +128,7 @@ module fv_dcache_state
 
   always_comb begin
     if (i_rst_n) begin
-      assume (i_d3_set == cur_set_r);
+      assume (!i_park_upd || (i_d3_set == cur_set_r));
       assume (!i_alloc || i_park_upd);
       assume (!i_park_on_pending || cur_pending[i_park_way]);
       assume (int'(i_park_trk) < TRACKERS);
