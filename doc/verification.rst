@@ -195,6 +195,156 @@ Model runs
 ``make model`` runs the two Murphi models with rumur. They are not part of
 CI. Their configuration, cuts and results are in the design document.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at small
+sizes and prints one line a run and a count. Each harness drives its unit
+from free inputs held to the rules of the neighbouring units, and a model in
+the harness follows the unit and states the property. In the k-induction
+proofs, invariants named ``h_*`` tie the unit's registers to the model so
+that the induction closes; the PDR runs find their own. A bounded check
+covers every trace of its stated depth from reset. A run that ends
+undecided, times out or errors counts as failed. The cover runs show that
+the scenarios the proofs rely on are reached, so no proof passes vacuously.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 44 14 12
+
+   * - Run
+     - Unit and size
+     - Property
+     - Kind
+     - Result
+   * - fifo
+     - pvh_fifo, depths 1, 3 and 4
+     - count and flags, order, nothing lost or duplicated
+     - unbounded (PDR)
+     - pass, 5 s
+   * - axim_order
+     - pvh_axim, 2 trackers, 2 reads, 2 writes
+     - read-after-write and write-after-read order to one line, AW order
+     - bounded, depth 15
+     - pass, 210 s
+   * - axim_flow
+     - pvh_axim, 4 trackers, 4 reads, 4 writes
+     - AXI IDs, reads and writes in flight, data routed to its tracker
+     - bounded, depth 13
+     - pass, 116 s
+   * - axim_cover
+     - as axim_flow
+     - the scenarios both bounded checks rely on
+     - cover, depth 13
+     - pass, 10 s
+   * - req_in
+     - pvh_req_in, 2 agents, 4 trackers
+     - credits, one decision per request in order, granted resends never
+       retried, grants only where owed, reservations and caps
+     - unbounded (k-induction)
+     - pass, 39 s
+   * - req_in_cover
+     - as req_in
+     - retries, grants, granted resends, full reservations
+     - cover, depth 14
+     - pass, 18 s
+   * - tt
+     - pvh_tt, 4 trackers, 2 agents, 2 lines
+     - allocation and completion once each; nothing from the pipeline for a
+       freed tracker; per-line order: a tracker is served only after every
+       older tracker on its line completed, and one tracker a line at a
+       time; a parked tracker has no pass anywhere, and the first matching
+       wake-up makes it ask for exactly one replay; the last expected reply
+       turns into a RESOLVE or RECOVER request in the next cycle
+     - unbounded (k-induction)
+     - pass, 21 s
+   * - tt_offer
+     - as tt
+     - a tracker at the head of its line is offered to D0 within
+       TRACKERS + 2 cycles in which D0 is ready
+     - bounded, depth 22
+     - pass, 198 s
+   * - tt_done
+     - as tt
+     - any pass request is offered to D0 within TRACKERS + 2 cycles in which
+       D0 is ready; a tracker whose needs are all met is granted completion
+       within TRACKERS cycles and freed in the next
+     - bounded, depth 22
+     - pass, 116 s
+   * - tt_cover
+     - as tt
+     - a chained tracker served, a killed pass, a reused tracker, a woken
+       tracker's replay let through D1, a last reply
+     - cover, depth 16
+     - pass, 10 s
+   * - proto
+     - pvh_proto, 4 agents
+     - every entry written: P has one owner inside the build and no sharer,
+       PS the owner and at most one waiting sharer that is not the owner,
+       S no owner and at least one sharer, I nobody; P is written only by a
+       look-up that grants the requester the line exclusive (DATA_E,
+       UPG_ACK or FWD_GETX); such a grant records the requester as the one
+       owner and reaches every other holder with FWD_INV or FWD_GETX; a
+       look-up drops no holder that its forward does not reach
+     - unbounded (combinational, every pass and entry)
+     - pass, 1 s
+   * - proto_cover
+     - as proto
+     - an upgrade with invalidations, an owner forwarded to, a PS waiter, a
+       RESOLVE to two sharers, a recovery
+     - cover
+     - pass, 2 s
+   * - dcache_park
+     - pvh_dcache_state, 2 trackers, 16 sets
+     - a pass parks on a fill only while its install is still to be
+       announced; every install is announced in the next cycle; the way a
+       tracker is parked on stays pending, or protected from victim choice,
+       until the tracker's next pass leaves D3; a way that stops being busy
+       marks its set for a way-free wake-up, and only that wake-up clears
+       the mark
+     - unbounded (PDR)
+     - pass, 148 s
+   * - dcache_park_cover
+     - as dcache_park
+     - an install that wakes a parked tracker, a protection release, a
+       way-free wake-up
+     - cover, depth 12
+     - pass, 8 s
+
+The times come from one ``make formal`` with three runs at a time, which
+took 399 s in all.
+
+The proofs rest on these rules of the neighbouring units, each of which is
+checked by an assertion in simulation, in the unit or in its simulation
+form. A directory entry that pvh_proto
+reads in P, without an uncorrectable error or the recovery mark, names an
+owner inside the build. pvh_tt gets a decision only for a pass in flight,
+no RESOLVE or RECOVER decision waits for replies, a park names one of the
+three wake-ups, an atomic executes only after the trackers started it, and
+the I/O port releases a slot only after its operation ended. In
+dcache_park, D3 works on the set that was in D2 a cycle earlier, parks a
+pass on a pending way only when the re-check shows it pending, allocates
+only a way that is neither pending, evicting nor protected, and the fill
+path installs only a pending way. The decision logic of pvh_dcache itself
+is left to the simulation.
+
+The bound on a request is composed of the steps above. Once the last
+expected reply is in, the tracker asks for its RESOLVE pass in the next
+cycle, reaches D0 within TRACKERS + 2 cycles in which D0 is ready, and,
+once the jobs that the decision armed are done, completes within TRACKERS
+cycles. How long the memory, the forwards and the agents take is not
+bounded by the proofs. The way-free wake-up picks the lowest marked set
+first, so the proofs show that a wake-up is never lost but give no bound on
+when it goes out.
+
+Each property is also written as concurrent SVA in ``dv/formal_sva/``, one
+module a unit, bound into the unit and listed in ``dv/tb/tb.f``. Every
+top-level build therefore carries them, in Verilator and in the simulator.
+Where the proof counts cycles with helper state, the simulation form uses
+an implication with a delay range or the same counter. dv-smoke-s1,
+dv-random-s1 and dv-table_p-s1 passed with them in Verilator and in the
+simulator.
+
 Status
 ------
 
