@@ -71,6 +71,10 @@ Tests
    * - test_maint_hash
      - a range flush and scrub recoveries with nonzero SLICE and HASH
        masks, every forward naming the full line address
+   * - test_timeout_phase
+     - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
+       for COMP_ACK, an owner reply, its chain predecessor and its data
+       (memory read data of an I/O read, PUTX write-back data)
 
 Cover points
 ------------

@@ -20,6 +20,7 @@ class hn_op;
   bit poison;  // the data came marked as poisoned
   logic [63:0] result = '0;  // loaded or old value
   string how = "";  // hit, DATA_S, DATA_E, OWNER, OWNER_DIRTY, UPG_ACK, DBID, WB_ACK, SILENT
+  int trk = -1;  // home tracker named by the fill or the DBID
   int acks;
   int retries;
   int dbids;
@@ -523,6 +524,7 @@ class hn_agent;
     set_st(line, ns);
     op.how  = how;
     op.acks = r.acks_exp;
+    op.trk  = int'(r.trk);
     if (op.kind != AOP_RAW) perform(op);
     send_rsp(RSP_COMP_ACK, r.txn, r.trk);
     chk.note(
@@ -685,6 +687,7 @@ class hn_agent;
       RSP_DBID: begin
         r.op_h.dbids++;
         if (r.op == REQ_PUTX) begin
+          r.op_h.trk = int'(m.trk);
           if (state(r.line) != CS_EVICT_M) begin
             chk.error(
                 $sformatf(
