@@ -865,7 +865,8 @@ ERR_INFO of a TIMEOUT record holds the tracker's operation in [15:12]
 7, I/O full-line write 8, I/O partial write 9, flush 10, invalidate 11,
 recovery 12), the phase in [11:8], zero in [7:6] and the tracker id in
 [5:0]. The phase is the first of the following that the tracker still
-waits for when its timeout expires.
+waits for when its timeout expires. For example, a GETS whose memory read
+has not returned reports phase 6, because COMP_ACK comes first in the list.
 
 .. list-table::
    :header-rows: 1
@@ -888,13 +889,15 @@ waits for when its timeout expires.
    * - 6
      - COMP_ACK from the requester
    * - 7
-     - the line's data in its slot (memory read or owner data)
+     - the line's data in its slot, for an operation that reads the line
+       (memory read or owner data)
    * - 8
      - the atomic operand
    * - 9
      - the atomic result
    * - 10
-     - its memory write to be handed to the memory master
+     - its memory write, including the data beats of a PUTX or PUTS, to be
+       handed to the memory master
    * - 11
      - a forward or response that has not been sent
    * - 12
