@@ -71,6 +71,22 @@ Tests
    * - test_maint_hash
      - a range flush and scrub recoveries with nonzero SLICE and HASH
        masks, every forward naming the full line address
+   * - test_cover_io
+     - partial I/O writes to a line in S and to a clean owner, an owner
+       that answers an I/O read's FWD_GETS with its queued EJECT or PUTX,
+       and two writes and a read of three IDs held open on one line while
+       RREADY and BREADY are low
+   * - test_cover_split
+     - an agent keeps its FWD credits back, so the INV of a GETX goes out
+       in two parts and the requester completes once the rest arrives
+   * - test_cover_recovery
+     - a PS entry written back into the directory cache with no tracker on
+       its line is recovered, and both tag copies of a clean way made
+       uncorrectable log FATAL and the block is read again from memory
+   * - test_cover_reset
+     - resets with REQ, FWD, RSP out, memory W, I/O W, I/O AR and an I/O
+       write in flight, each followed by an access in the first cycle
+       after reset and a new bring-up
 
 Cover points
 ------------

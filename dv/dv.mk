@@ -30,7 +30,8 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   retry:1 reset_mid:1 \
   throughput:1 throughput_large:1 read_bw_warm:1 read_bw_cold:1 \
   ecc_single:1 ecc_double:1 ecc_neighbour:1 poison:1 scrub:1 flush:1 irq:1 timeout:1 \
-  grant_before_retry:1 atomic_recovery:1 err_count:1 maint_hash:1
+  grant_before_retry:1 atomic_recovery:1 err_count:1 maint_hash:1 \
+  cover_io:1 cover_split:1 cover_recovery:1 cover_reset:1
 # test:seed, reduced build
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
   reset_mid:1 ecc_single:1 ecc_double:1 ecc_neighbour:1 grant_before_retry:1

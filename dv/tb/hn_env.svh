@@ -63,6 +63,7 @@ class hn_env;
   int dat_rr;
 
   hn_drive_t d;
+  hn_sample_t seen;  // what the home showed in the cycle that just ended
   logic prev_rst_n;
   bit enable_written;  // the enable write has started since the last reset
   bit test_over;
@@ -213,6 +214,7 @@ class hn_env;
     mem.now = t;
 
     port_checks(s);
+    seen = s;
     prev_rst_n = s.rst_n;
     if (!s.rst_n) enable_written = 0;
 

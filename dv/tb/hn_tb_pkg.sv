@@ -19,5 +19,6 @@ package hn_tb_pkg;
   `include "test_io.svh"
   `include "test_errors.svh"
   `include "test_checks.svh"
+  `include "test_cover.svh"
   `include "hn_tests.svh"
 endpackage

@@ -9,6 +9,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_io t_io;
   hn_test_errors t_errors;
   hn_test_checks t_checks;
+  hn_test_cover t_cover;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
   t_table = new(c, e, v, name, s);
@@ -25,6 +26,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_errors.knows(name)) return t_errors;
   t_checks = new(c, e, v, name, s);
   if (t_checks.knows(name)) return t_checks;
+  t_cover = new(c, e, v, name, s);
+  if (t_cover.knows(name)) return t_cover;
   // nobody knows it, so the base reports it and fails
   return t_basic;
 endfunction
