@@ -21,5 +21,6 @@ package hn_tb_pkg;
   `include "test_directed.svh"
   `include "test_checks.svh"
   `include "test_phase.svh"
+  `include "test_cover.svh"
   `include "hn_tests.svh"
 endpackage
