@@ -82,7 +82,6 @@ module pvh_dcache
   localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
   localparam int unsigned ROW_OFS_W = $clog2(ROW_W);
-  localparam int unsigned WORD_OFS_W = $clog2(DWORD_W);
 
   // The way-free pick works on groups of eight sets
   if (SETS < 16 || SETS > FULL_SETS || (SETS & (SETS - 1)) != 0) begin : g_sets_check
@@ -543,9 +542,6 @@ module pvh_dcache
         word_out[entry*ENTRY_CW_W+:ENTRY_CW_W] = rebuilt_cw;
       end
     end
-    if (trk_serve_hit && i_proto_we) begin
-      word_out[WORD_OFS_W'(d3_index)*WORD_OFS_W'(ENTRY_CW_W)+:ENTRY_CW_W] = new_cw;
-    end
   end
 
   // Tags: repair the row or install the new block's tag
@@ -680,6 +676,9 @@ module pvh_dcache
       .i_wr_way   (d3_way_r),
       .i_wr_addr  ({d3_set_r, d3_word_r}),
       .i_wr_data  (word_out),
+      .i_wr_insert(trk_serve_hit && i_proto_we),
+      .i_wr_index (d3_index),
+      .i_wr_entry (i_proto_entry),
       .o_wb_full  (wb_full),
       .o_wb_addr  (wb_addr),
       .i_vrd_valid(vrd_valid),

@@ -6,9 +6,11 @@
 module pvh_dcache_data
   import pvh_pkg::*;
 #(
-    parameter  int unsigned SETS   = FULL_SETS,
-    localparam int unsigned SET_W  = $clog2(SETS),
-    localparam int unsigned ADDR_W = SET_W + 1
+    parameter int unsigned SETS = FULL_SETS,
+    localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned ADDR_W = SET_W + 1,
+    localparam int unsigned ENT_W = $clog2(ENTRIES_PER_WORD),
+    localparam int unsigned WORD_OFS_W = $clog2(DWORD_W)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,13 +22,16 @@ module pvh_dcache_data
 
     // D3 write into the way's buffer: the word loads whenever D3 may write,
     // the buffer fills only when it does
-    input  logic                               i_wr_load,
-    input  logic                               i_wr_valid,
-    input  way_t                               i_wr_way,
-    input  logic      [ADDR_W-1:0]             i_wr_addr,
-    input  dir_word_t                          i_wr_data,
-    output logic      [  WAYS-1:0]             o_wb_full,
-    output logic      [  WAYS-1:0][ADDR_W-1:0] o_wb_addr,
+    input  logic                                i_wr_load,
+    input  logic                                i_wr_valid,
+    input  way_t                                i_wr_way,
+    input  logic       [ADDR_W-1:0]             i_wr_addr,
+    input  dir_word_t                           i_wr_data,
+    input  logic                                i_wr_insert,
+    input  logic       [ ENT_W-1:0]             i_wr_index,
+    input  dir_entry_t                          i_wr_entry,
+    output logic       [  WAYS-1:0]             o_wb_full,
+    output logic       [  WAYS-1:0][ADDR_W-1:0] o_wb_addr,
 
     // Victim reads, word out one cycle after the grant
     input  logic                   i_vrd_valid,
@@ -53,6 +58,10 @@ module pvh_dcache_data
   logic [WAYS-1:0] wb_full_r;
   logic [WAYS-1:0][ADDR_W-1:0] wb_addr_r;
   dir_word_t [WAYS-1:0] wb_data_r;
+  logic [WAYS-1:0] wb_insert_r;
+  logic [WAYS-1:0][ENT_W-1:0] wb_index_r;
+  dir_entry_t [WAYS-1:0] wb_entry_r;
+  dir_word_t [WAYS-1:0] wb_word;
   logic [WAYS-1:0] wb_denied_r;
 
   // Port use per macro
@@ -100,7 +109,28 @@ module pvh_dcache_data
       end
     end
 
-    assign wdata[way] = drain[way] ? wb_data_r[way] : i_fwr_data;
+    // The new entry of a D3 write is encoded on the way out, which keeps
+    // the encoder off the path from the protocol engine
+    logic [ENTRY_CHK_W-1:0] insert_check;
+
+    pvh_secded_enc #(
+        .DATA_W(ENTRY_W),
+        .CHK_W (ENTRY_CHK_W)
+    ) u_enc (
+        .i_data (wb_entry_r[way]),
+        .o_check(insert_check)
+    );
+
+    always_comb begin
+      wb_word[way] = wb_data_r[way];
+      if (wb_insert_r[way]) begin
+        wb_word[way][WORD_OFS_W'(wb_index_r[way])*WORD_OFS_W'(ENTRY_CW_W)+:ENTRY_CW_W] = {
+          ~insert_check, wb_entry_r[way]
+        };
+      end
+    end
+
+    assign wdata[way] = drain[way] ? wb_word[way] : i_fwr_data;
 
     pvh_ram_sp #(
         .DEPTH(2 * SETS),
@@ -138,8 +168,11 @@ module pvh_dcache_data
   always_ff @(posedge i_clk) begin
     for (int unsigned way = 0; way < WAYS; way++) begin
       if (i_wr_load && (i_wr_way == WAY_W'(way))) begin
-        wb_addr_r[way] <= i_wr_addr;
-        wb_data_r[way] <= i_wr_data;
+        wb_addr_r[way]   <= i_wr_addr;
+        wb_data_r[way]   <= i_wr_data;
+        wb_insert_r[way] <= i_wr_insert;
+        wb_index_r[way]  <= i_wr_index;
+        wb_entry_r[way]  <= i_wr_entry;
       end
     end
   end

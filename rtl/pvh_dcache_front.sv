@@ -239,7 +239,7 @@ module pvh_dcache_front
     end
   end
 
-  // Loaded in every cycle without a hold; only d1_valid_r says whether a
+  // Loaded in every cycle without a hold. Only d1_valid_r says whether a
   // pass came with it
   always_ff @(posedge i_clk) begin
     if (!hold) begin

@@ -187,22 +187,40 @@ module pvh_dmem_fill
   assign ar_free   = !s1_valid_r || s1_move;
   assign chk_go    = chk_valid_r && !chk_hold && ar_free;
   assign chk_park  = chk_valid_r && chk_hold;
-  assign pick      = arb_valid && (!chk_valid_r || chk_go || chk_park);
+
+  // The pick is registered before its block is read for the check
+  logic pk_valid_r;
+  fill_idx_t pk_slot_r;
+  logic pk_move;
+
+  assign pk_move = pk_valid_r && (!chk_valid_r || chk_go || chk_park);
+  assign pick    = arb_valid && (!pk_valid_r || pk_move);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pk_valid_r  <= 1'b0;
       chk_valid_r <= 1'b0;
-    end else if (pick) begin
-      chk_valid_r <= 1'b1;
-    end else if (chk_go || chk_park) begin
-      chk_valid_r <= 1'b0;
+    end else begin
+      if (pick) begin
+        pk_valid_r <= 1'b1;
+      end else if (pk_move) begin
+        pk_valid_r <= 1'b0;
+      end
+      if (pk_move) begin
+        chk_valid_r <= 1'b1;
+      end else if (chk_go || chk_park) begin
+        chk_valid_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (pick) begin
-      chk_slot_r <= arb_index;
-      chk_blk_r  <= fill_blk_r[arb_index];
+      pk_slot_r <= arb_index;
+    end
+    if (pk_move) begin
+      chk_slot_r <= pk_slot_r;
+      chk_blk_r  <= fill_blk_r[pk_slot_r];
     end
   end
 
@@ -261,6 +279,16 @@ module pvh_dmem_fill
   logic [ENTRIES_PER_WORD-1:0][ENTRY_CHK_W-1:0] rb_syndrome;
   logic rb_error;
   logic rb_last;
+  logic cb_valid_r;
+  fill_idx_t cb_slot_r;
+  logic cb_beat_r;
+  logic cb_poison_r;
+  logic cb_error_r;
+  logic cb_last_r;
+  dir_word_t cb_word_r;
+  logic [ENTRIES_PER_WORD-1:0] cb_corr_r;
+  logic [ENTRIES_PER_WORD-1:0] cb_ue_r;
+  logic [ENTRIES_PER_WORD-1:0][ENTRY_CHK_W-1:0] cb_syndrome_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -318,7 +346,35 @@ module pvh_dmem_fill
   end
 
   assign rb_error = (rb_corr != '0) || (rb_ue != '0);
-  assign rb_last  = rb_valid_r && fill_got_r[rb_slot][~rb_r.beat];
+
+  // The other beat is in, or is one stage ahead and not yet counted
+  assign rb_last = rb_valid_r && (fill_got_r[rb_slot][~rb_r.beat] ||
+      (cb_valid_r && (cb_slot_r == rb_slot) && (cb_beat_r != rb_r.beat)));
+
+  // Checked beat, registered before it is stored and logged
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cb_valid_r <= 1'b0;
+      cb_last_r  <= 1'b0;
+    end else begin
+      cb_valid_r <= rb_valid_r;
+      cb_last_r  <= rb_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rb_valid_r) begin
+      cb_slot_r     <= rb_slot;
+      cb_beat_r     <= rb_r.beat;
+      cb_poison_r   <= rb_r.poison;
+      cb_error_r    <= rb_error;
+      cb_word_r     <= rb_word;
+      cb_corr_r     <= rb_corr;
+      cb_ue_r       <= rb_ue;
+      cb_syndrome_r <= rb_syndrome;
+    end
+  end
 
   // Block storage, one bank per beat
   dir_word_t bank_rdata[BEATS];
@@ -334,9 +390,9 @@ module pvh_dmem_fill
         .i_re   (out_read),
         .i_raddr(out_head),
         .o_rdata(bank_rdata[b]),
-        .i_we   (rb_valid_r && (rb_r.beat == (b != 0))),
-        .i_waddr(rb_slot),
-        .i_wdata(rb_word)
+        .i_we   (cb_valid_r && (cb_beat_r == (b != 0))),
+        .i_waddr(cb_slot_r),
+        .i_wdata(cb_word_r)
     );
   end
 
@@ -347,6 +403,18 @@ module pvh_dmem_fill
   logic out_valid_r;
   fill_idx_t out_slot_r;
   logic out_fire;
+
+  // A write accepted in the memory master releases held fills one cycle
+  // later, which keeps AWREADY out of the slot table
+  logic release_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r <= 1'b0;
+    end else begin
+      release_r <= i_release;
+    end
+  end
 
   // Requests come from the D3 decision and are registered on entry
   logic req_valid_r;
@@ -389,22 +457,22 @@ module pvh_dmem_fill
             end
           end
           FILL_CHECK: begin
-            if (chk_go) begin
+            if (chk_go && (chk_slot_r == fill_idx_t'(f))) begin
               fill_state_r[f] <= FILL_READ;
-            end else if (chk_park) begin
-              fill_state_r[f] <= i_release ? FILL_QUEUED : FILL_HELD;
+            end else if (chk_park && (chk_slot_r == fill_idx_t'(f))) begin
+              fill_state_r[f] <= release_r ? FILL_QUEUED : FILL_HELD;
             end
           end
           FILL_HELD: begin
-            if (i_release) begin
+            if (release_r) begin
               fill_state_r[f] <= FILL_QUEUED;
             end
           end
           FILL_READ: begin
-            if (rb_valid_r && (rb_slot == fill_idx_t'(f))) begin
-              fill_got_r[f][rb_r.beat] <= 1'b1;
-              fill_dirty_r[f] <= fill_dirty_r[f] || rb_error;
-              if (rb_last) begin
+            if (cb_valid_r && (cb_slot_r == fill_idx_t'(f))) begin
+              fill_got_r[f][cb_beat_r] <= 1'b1;
+              fill_dirty_r[f] <= fill_dirty_r[f] || cb_error_r;
+              if (cb_last_r) begin
                 fill_state_r[f] <= FILL_DONE;
               end
             end
@@ -449,8 +517,8 @@ module pvh_dmem_fill
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rb_last),
-      .i_data (rb_slot),
+      .i_push (cb_last_r),
+      .i_data (cb_slot_r),
       .o_full (out_full),
       .i_pop  (out_read),
       .o_data (out_head),
@@ -509,14 +577,14 @@ module pvh_dmem_fill
   err_evt_t err_nxt;
 
   assign rec_in = '{
-          blk: fill_blk_r[rb_slot],
-          beat: rb_r.beat,
-          poison: rb_r.poison,
-          corr: rb_corr,
-          ue: rb_ue,
-          syndrome: rb_syndrome
+          blk: fill_blk_r[cb_slot_r],
+          beat: cb_beat_r,
+          poison: cb_poison_r,
+          corr: cb_corr_r,
+          ue: cb_ue_r,
+          syndrome: cb_syndrome_r
       };
-  assign rec_push = rb_valid_r && rb_error && !rec_full;
+  assign rec_push = cb_valid_r && cb_error_r && !rec_full;
 
   pvh_fifo #(
       .WIDTH(ERR_REC_W),
@@ -579,7 +647,7 @@ module pvh_dmem_fill
       end
       // A beat that finds the record queue full sets the lost flag, which
       // the next event carries.
-      if (rb_valid_r && rb_error && rec_full) begin
+      if (cb_valid_r && cb_error_r && rec_full) begin
         lost_r <= 1'b1;
       end else if (!rec_empty) begin
         lost_r <= 1'b0;
@@ -594,12 +662,12 @@ module pvh_dmem_fill
 
   always_comb begin
     err_cnt_nxt = '0;
-    if (rb_valid_r) begin
-      if (rb_r.poison) begin
+    if (cb_valid_r) begin
+      if (cb_poison_r) begin
         err_cnt_nxt[ERR_POISON] = ERR_CNT_W'(1);
       end else begin
-        err_cnt_nxt[ERR_CORRECTED] = ERR_CNT_W'(unsigned'($countones(rb_corr)));
-        err_cnt_nxt[ERR_UNCORR] = ERR_CNT_W'(unsigned'($countones(rb_ue)));
+        err_cnt_nxt[ERR_CORRECTED] = ERR_CNT_W'(unsigned'($countones(cb_corr_r)));
+        err_cnt_nxt[ERR_UNCORR] = ERR_CNT_W'(unsigned'($countones(cb_ue_r)));
       end
     end
   end
@@ -639,7 +707,7 @@ module pvh_dmem_fill
     rb_valid_r |-> (32'(rb_r.idx) < FILLS) && (fill_state_r[rb_slot] == FILL_READ) &&
                    !fill_got_r[rb_slot][rb_r.beat]);
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_last |-> !out_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cb_last_r |-> !out_full);
   a_out_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_read |-> (fill_state_r[out_head] == FILL_DONE));

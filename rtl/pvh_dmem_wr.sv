@@ -341,46 +341,52 @@ module pvh_dmem_wr
   // Boot sweep
   // ---------------------------------------------------------------------
   logic sweep_busy_r;
+  logic sweep_first_r;
   logic [31:0] sweep_left_r;
   blk_t sweep_blk_r;
-  axi_addr_t sweep_addr_r;
+  axi_addr_t sweep_addr;
   logic sweep_want;
   logic sweep_load;
   logic sweep_done_r;
   logic [WR_IDS-1:0] wr_busy_r;
 
-  assign sweep_want = sweep_busy_r && (sweep_left_r != '0);
+  // The address of sweep_blk_r is ready one cycle after it changes. Writes
+  // leave at most every other cycle, and the first waits one cycle.
+  assign sweep_want = sweep_busy_r && !sweep_first_r && (sweep_left_r != '0);
+
+  pvh_dmem_addr u_sweep_addr (
+      .i_clk (i_clk),
+      .i_base(i_cfg.dir_base),
+      .i_load(1'b1),
+      .i_blk (sweep_blk_r),
+      .o_addr(sweep_addr)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_busy_r <= 1'b0;
-      sweep_left_r <= '0;
-      sweep_blk_r  <= '0;
-      sweep_done_r <= 1'b0;
+      sweep_busy_r  <= 1'b0;
+      sweep_first_r <= 1'b0;
+      sweep_left_r  <= '0;
+      sweep_blk_r   <= '0;
+      sweep_done_r  <= 1'b0;
     end else begin
-      sweep_done_r <= 1'b0;
+      sweep_done_r  <= 1'b0;
+      sweep_first_r <= 1'b0;
       if (!sweep_busy_r) begin
         if (i_sweep_start) begin
-          sweep_busy_r <= 1'b1;
-          sweep_left_r <= i_cfg.dir_blocks;
-          sweep_blk_r  <= '0;
+          sweep_busy_r  <= 1'b1;
+          sweep_first_r <= 1'b1;
+          sweep_left_r  <= i_cfg.dir_blocks;
+          sweep_blk_r   <= '0;
         end
       end else if (sweep_load) begin
         sweep_left_r <= sweep_left_r - 1'b1;
         sweep_blk_r  <= sweep_blk_r + 1'b1;
-      end else if (!sweep_want && (wr_busy_r == '0) && !wr_valid_r) begin
+      end else if (!sweep_first_r && !sweep_want && (wr_busy_r == '0) && !wr_valid_r) begin
         // Every block written and acknowledged
         sweep_busy_r <= 1'b0;
         sweep_done_r <= 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!sweep_busy_r && i_sweep_start) begin
-      sweep_addr_r <= i_cfg.dir_base;
-    end else if (sweep_load) begin
-      sweep_addr_r <= sweep_addr_r + axi_addr_t'(LINE_BYTES);
     end
   end
 
@@ -440,7 +446,7 @@ module pvh_dmem_wr
     if (sweep_load) begin
       wr_src_r  <= SRC_SWEEP;
       wr_blk_r  <= sweep_blk_r;
-      wr_addr_r <= sweep_addr_r;
+      wr_addr_r <= sweep_addr;
       wr_strb_r <= '1;
       wr_data_r <= idle_block;
     end else if (buf_load) begin
@@ -508,6 +514,11 @@ module pvh_dmem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     addr_load_r |-> (new_addr == dir_block_addr(
       i_cfg, $past(new_blk_r)
+  )));
+  a_sweep_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sweep_load |-> (sweep_addr == dir_block_addr(
+      i_cfg, sweep_blk_r
   )));
   a_wr_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
