@@ -366,9 +366,10 @@ few client classes.
      - Check and correct all 8 entries of the word, register the requested
        entry, flag uncorrectable entries.
    * - D3
-     - pvh_proto decides, the new entry is encoded and the whole corrected
-       word goes to the way's write buffer with its uncorrectable entries
-       rebuilt, tags are written through the tag RAMs' write port, actions
+     - pvh_proto decides, and the whole corrected word goes to the way's
+       write buffer with its uncorrectable entries rebuilt and the new
+       entry beside it, which is encoded and put in place when the buffer
+       drains. Tags are written through the tag RAMs' write port, actions
        go out.
 
 D0 and D1 are in ``pvh_dcache_front``, D2 in ``pvh_dcache_check``, and D3
@@ -438,12 +439,14 @@ fill waits only for a write of its own block.
 
 pvh_dmem registers fill requests as they come from D3, picks one queued fill
 a cycle in two round-robin levels (groups of 8 trackers, then within the
-group), and adds DIR_BASE to the block address in two halves over two
-cycles. Its read request and write registers load only when empty, so
-neither ARREADY nor AWREADY reaches a decision inside the unit, and each
-issues at most one request every two cycles. That is more than twice what
-the cold-miss budget below needs. A directory miss pays about four cycles
-for these registers.
+group), registers the pick before it reads the block for the check, and
+adds DIR_BASE to the block address in two halves over two cycles. Read
+beats are checked in one cycle and stored and logged in the next. The read
+request and write registers load only when empty, and an accepted write
+releases held fills one cycle later, so neither ARREADY nor AWREADY reaches
+a decision inside the unit. Each register issues at most one request every
+two cycles, which is more than twice what the cold-miss budget below needs.
+A directory miss pays about five cycles for these registers.
 
 The state a fill brings in is installed as it is. An entry in PS is legal
 only while a tracker holds its line. A correctable error in any of the 8

@@ -114,7 +114,9 @@ module pvh_dcache
   logic [ADDR_W-1:0] rd_addr;
   way_vec_t hit_vec;
   logic tag_err;
-  tag_vec_t tag_fixed;
+  tag_vec_t tag_fixed_a;
+  tag_vec_t tag_fixed_b;
+  way_vec_t tag_use_b;
   way_vec_t tag_a_corr;
   way_vec_t tag_b_corr;
   way_vec_t tag_a_ue;
@@ -356,7 +358,9 @@ module pvh_dcache
       .i_d1_vic_evict  (d1_vic_evict),
       .i_d1_tag        (d1_tag),
       .i_tag_err       (tag_err),
-      .i_tag_fixed     (tag_fixed),
+      .i_tag_fixed_a   (tag_fixed_a),
+      .i_tag_fixed_b   (tag_fixed_b),
+      .i_tag_use_b     (tag_use_b),
       .i_tag_a_corr    (tag_a_corr),
       .i_tag_b_corr    (tag_b_corr),
       .i_tag_a_ue      (tag_a_ue),
@@ -598,22 +602,24 @@ module pvh_dcache
   pvh_dcache_tags #(
       .SETS(SETS)
   ) u_tags (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_re    (tag_re),
-      .i_raddr (tag_raddr),
-      .i_we    (tag_we),
-      .i_waddr (d3_set_r),
-      .i_wrow  (tag_wrow),
-      .i_valid (tag_valid),
-      .i_tag   (tag_cmp),
-      .o_hit   (hit_vec),
-      .o_err   (tag_err),
-      .o_fixed (tag_fixed),
-      .o_a_corr(tag_a_corr),
-      .o_b_corr(tag_b_corr),
-      .o_a_ue  (tag_a_ue),
-      .o_b_ue  (tag_b_ue)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_re     (tag_re),
+      .i_raddr  (tag_raddr),
+      .i_we     (tag_we),
+      .i_waddr  (d3_set_r),
+      .i_wrow   (tag_wrow),
+      .i_valid  (tag_valid),
+      .i_tag    (tag_cmp),
+      .o_hit    (hit_vec),
+      .o_err    (tag_err),
+      .o_fixed_a(tag_fixed_a),
+      .o_fixed_b(tag_fixed_b),
+      .o_use_b  (tag_use_b),
+      .o_a_corr (tag_a_corr),
+      .o_b_corr (tag_b_corr),
+      .o_a_ue   (tag_a_ue),
+      .o_b_ue   (tag_b_ue)
   );
 
   pvh_dcache_state #(

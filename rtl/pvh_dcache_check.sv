@@ -29,7 +29,9 @@ module pvh_dcache_check
     input logic                         i_d1_vic_evict,
     input logic  [TAG_W-1:0]            i_d1_tag,
     input logic                         i_tag_err,
-    input logic  [ WAYS-1:0][TAG_W-1:0] i_tag_fixed,
+    input logic  [ WAYS-1:0][TAG_W-1:0] i_tag_fixed_a,
+    input logic  [ WAYS-1:0][TAG_W-1:0] i_tag_fixed_b,
+    input logic  [ WAYS-1:0]            i_tag_use_b,
     input logic  [ WAYS-1:0]            i_tag_a_corr,
     input logic  [ WAYS-1:0]            i_tag_b_corr,
     input logic  [ WAYS-1:0]            i_tag_a_ue,
@@ -81,7 +83,9 @@ module pvh_dcache_check
   logic d2_hit_pending_r;
   logic d2_rd_r;
   logic d2_tag_err_r;
-  tag_vec_t d2_tag_fixed_r;
+  tag_vec_t d2_tag_fixed_a_r;
+  tag_vec_t d2_tag_fixed_b_r;
+  way_vec_t d2_tag_use_b_r;
   way_vec_t d2_a_corr_r;
   way_vec_t d2_b_corr_r;
   way_vec_t d2_a_ue_r;
@@ -113,7 +117,9 @@ module pvh_dcache_check
       d2_hit_pending_r <= i_d1_hit_pending;
       d2_rd_r          <= i_d1_rd;
       d2_tag_err_r     <= i_tag_err;
-      d2_tag_fixed_r   <= i_tag_fixed;
+      d2_tag_fixed_a_r <= i_tag_fixed_a;
+      d2_tag_fixed_b_r <= i_tag_fixed_b;
+      d2_tag_use_b_r   <= i_tag_use_b;
       d2_a_corr_r      <= i_tag_a_corr;
       d2_b_corr_r      <= i_tag_b_corr;
       d2_a_ue_r        <= i_tag_a_ue;
@@ -162,17 +168,21 @@ module pvh_dcache_check
 
   // Tags
   for (genvar way = 0; way < WAYS; way++) begin : g_tag_enc
+    logic [TAG_W-1:0] fixed;
     logic [TAG_CHK_W-1:0] check;
+
+    // Copy A unless it is beyond repair
+    assign fixed = d2_tag_use_b_r[way] ? d2_tag_fixed_b_r[way] : d2_tag_fixed_a_r[way];
 
     pvh_secded_enc #(
         .DATA_W(TAG_W),
         .CHK_W (TAG_CHK_W)
     ) u_enc (
-        .i_data (d2_tag_fixed_r[way]),
+        .i_data (fixed),
         .o_check(check)
     );
 
-    assign o_row_fixed[way*TAG_CW_W+:TAG_CW_W] = {check, d2_tag_fixed_r[way]};
+    assign o_row_fixed[way*TAG_CW_W+:TAG_CW_W] = {check, fixed};
   end
 
   pvh_secded_enc #(

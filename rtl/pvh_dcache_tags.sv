@@ -24,7 +24,9 @@ module pvh_dcache_tags
     input  logic [TAG_W-1:0]            i_tag,
     output logic [ WAYS-1:0]            o_hit,
     output logic                        o_err,
-    output logic [ WAYS-1:0][TAG_W-1:0] o_fixed,
+    output logic [ WAYS-1:0][TAG_W-1:0] o_fixed_a,
+    output logic [ WAYS-1:0][TAG_W-1:0] o_fixed_b,
+    output logic [ WAYS-1:0]            o_use_b,
     output logic [ WAYS-1:0]            o_a_corr,
     output logic [ WAYS-1:0]            o_b_corr,
     output logic [ WAYS-1:0]            o_a_ue,
@@ -117,8 +119,11 @@ module pvh_dcache_tags
     assign o_a_ue[way] = i_valid[way] && ue_a[way];
     assign o_b_ue[way] = i_valid[way] && ue_b[way];
 
-    // Copy A unless it is beyond repair
-    assign o_fixed[way] = ue_a[way] ? fix_b[way] : fix_a[way];
+    // Copy A unless it is beyond repair. The choice is made in D2, one mux
+    // level that D1 has no room for.
+    assign o_fixed_a[way] = fix_a[way];
+    assign o_fixed_b[way] = fix_b[way];
+    assign o_use_b[way] = ue_a[way];
   end
 
   assign o_err = |(bad_a | bad_b);
