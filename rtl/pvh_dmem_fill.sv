@@ -226,11 +226,12 @@ module pvh_dmem_fill
 
   // Read request in two steps: the block address is added in halves, and the
   // request register loads only when empty, so ARREADY reaches no decision
-  // here. One read every two cycles is more than the misses need.
+  // here. One read every two cycles is more than the misses need. The low
+  // half is taken whenever the first step is free, not only on a go.
   pvh_dmem_addr u_addr (
       .i_clk (i_clk),
       .i_base(i_cfg.dir_base),
-      .i_load(chk_go),
+      .i_load(ar_free),
       .i_blk (chk_blk_r),
       .o_addr(s1_addr)
   );

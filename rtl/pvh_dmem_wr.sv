@@ -107,6 +107,8 @@ module pvh_dmem_wr
   vic_idx_t wr_slot_r;
   blk_t wr_blk_r;
   logic wr_fire;
+  logic wr_done_r;
+  vic_idx_t wr_done_slot_r;
   logic buf_load;
   vic_vec_t load_grant;
   vic_idx_t load_sel;
@@ -130,7 +132,7 @@ module pvh_dmem_wr
   assign o_chk_busy = (chk_hit != '0) || (wr_valid_r && (wr_blk_r == i_chk_blk));
 
   // A held fill may go once a write has been accepted
-  assign o_release  = wr_fire;
+  assign o_release  = wr_done_r;
 
   // ---------------------------------------------------------------------
   // Credits and victims
@@ -172,6 +174,10 @@ module pvh_dmem_wr
   vic_vec_t probe_match;
   vic_vec_t probe_hit_r;
   vic_vec_t load_block;
+  logic pd_valid_r;
+  vic_vec_t pd_target_r;
+  logic [ENT_IDX_W-1:0] pd_index_r;
+  dir_cw_t pd_cw_r;
   logic post_merge;
   logic post_new;
   ent_vec_t post_bit;
@@ -187,12 +193,12 @@ module pvh_dmem_wr
     if (!i_rst_n) begin
       probe_hit_r <= '0;
     end else begin
-      probe_hit_r <= probe_match;
+      probe_hit_r <= probe_match & ~(load_grant &{VICTIMS{buf_load}});
     end
   end
 
   assign o_probe_hit = (probe_hit_r != '0);
-  assign load_block  = probe_match | probe_hit_r;
+  assign load_block  = probe_hit_r | (pd_target_r & {VICTIMS{pd_valid_r}});
   assign post_merge  = i_post_valid && (probe_hit_r != '0);
   assign post_new    = i_post_valid && (probe_hit_r == '0);
   assign post_bit    = ent_vec_t'(1) << i_post.index;
@@ -239,7 +245,7 @@ module pvh_dmem_wr
             end
           end
           BUF_ISSUE: begin
-            if (wr_fire && (wr_src_r == SRC_BUFFER) && (wr_slot_r == vic_idx_t'(v))) begin
+            if (wr_done_r && (wr_done_slot_r == vic_idx_t'(v))) begin
               buf_state_r[v] <= BUF_FREE;
             end
           end
@@ -249,14 +255,29 @@ module pvh_dmem_wr
     end
   end
 
-  // Merged entries override the victim's readout, also when both arrive in
-  // the same cycle
+  // The posted entry lands one cycle after its decision, which keeps the
+  // entry encoder and the protocol engine off the buffer's write enables.
+  // Its mask bit is set at once, so a victim arriving later skips it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pd_valid_r <= 1'b0;
+    end else begin
+      pd_valid_r <= i_post_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pd_target_r <= (probe_hit_r != '0) ? probe_hit_r : vic_vec_t'(1) << free_slot;
+    pd_index_r  <= i_post.index;
+    pd_cw_r     <= i_post.cw;
+  end
+
+  // Merged entries override the victim's readout
   always_ff @(posedge i_clk) begin
     for (int unsigned v = 0; v < VICTIMS; v++) begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (i_post_valid && post_bit[e] &&
-            ((post_merge && probe_hit_r[v]) || (post_new && (free_slot == vic_idx_t'(v))))) begin
-          buf_data_r[v][e] <= i_post.cw;
+        if (pd_valid_r && pd_target_r[v] && (pd_index_r == ENT_IDX_W'(e))) begin
+          buf_data_r[v][e] <= pd_cw_r;
         end else if (victim_fire && (transit_head == vic_idx_t'(v)) && !buf_mask_r[v][e]) begin
           buf_data_r[v][e] <= i_victim.data[e*ENTRY_CW_W+:ENTRY_CW_W];
         end
@@ -312,11 +333,19 @@ module pvh_dmem_wr
     addr_slot_r <= new_slot_r;
   end
 
+  // An accepted write frees its entry one cycle later, which keeps AWREADY
+  // out of the entry state
+  always_ff @(posedge i_clk) begin
+    wr_done_slot_r <= wr_slot_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wr_done_r   <= 1'b0;
       vcrd_free_r <= 1'b0;
     end else begin
-      vcrd_free_r <= wr_fire && (wr_src_r == SRC_BUFFER);
+      wr_done_r   <= wr_fire && (wr_src_r == SRC_BUFFER);
+      vcrd_free_r <= wr_done_r;
     end
   end
 
