@@ -422,15 +422,17 @@ taken. Merged entries override the victim's readout.
 
 The merge is found one stage early. While the blind pass is in D2, its
 block is compared with the blocks of the buffer entries that are still open
-(not yet copied to the write register), and the registered answer reaches
-D3 with the pass. An entry that matched is kept out of the write register in
-that cycle and the next, so the entry is still open when the post arrives.
-A pass in D2 and the pass in D3 never share a set, so the entry that D3
-opens in the same cycle can never hold the block being probed. In D3 a blind
-pass is served when the probe hit or a credit is available, and otherwise it
-parks on PARK_VCRD exactly like a dirty victim without a credit. Every entry
-that leaves the buffer returns a credit and wakes the passes parked on
-PARK_VCRD.
+(not yet copied to the write register, and not being copied in that cycle),
+and the registered answer reaches D3 with the pass. An entry that matched is
+kept out of the write register while the pass is in D3, and for one more
+cycle while the posted entry itself is written, so the entry is still open
+when the post arrives. Its mask bit is set in D3, so victim data that comes
+later does not overwrite it. A pass in D2 and the pass in D3 never share a
+set, so the entry that D3 opens in the same cycle can never hold the block
+being probed. In D3 a blind pass is served when the probe hit or a credit is
+available, and otherwise it parks on PARK_VCRD exactly like a dirty victim
+without a credit. An entry is freed one cycle after its write is accepted,
+and then returns its credit and wakes the passes parked on PARK_VCRD.
 
 A fill of a block waits while pvh_dmem still holds a write to that block, in
 an entry or in the write register, and pvh_axim then orders the read behind
