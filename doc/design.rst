@@ -423,9 +423,10 @@ few client classes.
      - Check and correct all 8 entries of the word, register the requested
        entry, flag uncorrectable entries.
    * - D3
-     - pvh_proto decides, the new entry is encoded and the whole corrected
-       word goes to the way's write buffer with its uncorrectable entries
-       rebuilt, tags are written through the tag RAMs' write port, actions
+     - pvh_proto decides, and the whole corrected word goes to the way's
+       write buffer with its uncorrectable entries rebuilt and the new
+       entry beside it, which is encoded and put in place when the buffer
+       drains. Tags are written through the tag RAMs' write port, actions
        go out.
 
 D0 and D1 are in ``pvh_dcache_front``, D2 in ``pvh_dcache_check``, and D3
@@ -478,15 +479,17 @@ taken. Merged entries override the victim's readout.
 
 The merge is found one stage early. While the blind pass is in D2, its
 block is compared with the blocks of the buffer entries that are still open
-(not yet copied to the write register), and the registered answer reaches
-D3 with the pass. An entry that matched is kept out of the write register in
-that cycle and the next, so the entry is still open when the post arrives.
-A pass in D2 and the pass in D3 never share a set, so the entry that D3
-opens in the same cycle can never hold the block being probed. In D3 a blind
-pass is served when the probe hit or a credit is available, and otherwise it
-parks on PARK_VCRD exactly like a dirty victim without a credit. Every entry
-that leaves the buffer returns a credit and wakes the passes parked on
-PARK_VCRD.
+(not yet copied to the write register, and not being copied in that cycle),
+and the registered answer reaches D3 with the pass. An entry that matched is
+kept out of the write register while the pass is in D3, and for one more
+cycle while the posted entry itself is written, so the entry is still open
+when the post arrives. Its mask bit is set in D3, so victim data that comes
+later does not overwrite it. A pass in D2 and the pass in D3 never share a
+set, so the entry that D3 opens in the same cycle can never hold the block
+being probed. In D3 a blind pass is served when the probe hit or a credit is
+available, and otherwise it parks on PARK_VCRD exactly like a dirty victim
+without a credit. An entry is freed one cycle after its write is accepted,
+and then returns its credit and wakes the passes parked on PARK_VCRD.
 
 A fill of a block waits while pvh_dmem still holds a write to that block, in
 an entry or in the write register, and pvh_axim then orders the read behind
@@ -495,12 +498,14 @@ fill waits only for a write of its own block.
 
 pvh_dmem registers fill requests as they come from D3, picks one queued fill
 a cycle in two round-robin levels (groups of 8 trackers, then within the
-group), and adds DIR_BASE to the block address in two halves over two
-cycles. Its read request and write registers load only when empty, so
-neither ARREADY nor AWREADY reaches a decision inside the unit, and each
-issues at most one request every two cycles. That is more than twice what
-the cold-miss budget below needs. A directory miss pays about four cycles
-for these registers.
+group), registers the pick before it reads the block for the check, and
+adds DIR_BASE to the block address in two halves over two cycles. Read
+beats are checked in one cycle and stored and logged in the next. The read
+request and write registers load only when empty, and an accepted write
+releases held fills one cycle later, so neither ARREADY nor AWREADY reaches
+a decision inside the unit. Each register issues at most one request every
+two cycles, which is more than twice what the cold-miss budget below needs.
+A directory miss pays about five cycles for these registers.
 
 The state a fill brings in is installed as it is. An entry in PS is legal
 only while a tracker holds its line. A correctable error in any of the 8

@@ -82,7 +82,6 @@ module pvh_dcache
   localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
   localparam int unsigned ROW_OFS_W = $clog2(ROW_W);
-  localparam int unsigned WORD_OFS_W = $clog2(DWORD_W);
 
   // The way-free pick works on groups of eight sets
   if (SETS < 16 || SETS > FULL_SETS || (SETS & (SETS - 1)) != 0) begin : g_sets_check
@@ -115,7 +114,9 @@ module pvh_dcache
   logic [ADDR_W-1:0] rd_addr;
   way_vec_t hit_vec;
   logic tag_err;
-  tag_vec_t tag_fixed;
+  tag_vec_t tag_fixed_a;
+  tag_vec_t tag_fixed_b;
+  way_vec_t tag_use_b;
   way_vec_t tag_a_corr;
   way_vec_t tag_b_corr;
   way_vec_t tag_a_ue;
@@ -357,7 +358,9 @@ module pvh_dcache
       .i_d1_vic_evict  (d1_vic_evict),
       .i_d1_tag        (d1_tag),
       .i_tag_err       (tag_err),
-      .i_tag_fixed     (tag_fixed),
+      .i_tag_fixed_a   (tag_fixed_a),
+      .i_tag_fixed_b   (tag_fixed_b),
+      .i_tag_use_b     (tag_use_b),
       .i_tag_a_corr    (tag_a_corr),
       .i_tag_b_corr    (tag_b_corr),
       .i_tag_a_ue      (tag_a_ue),
@@ -543,9 +546,6 @@ module pvh_dcache
         word_out[entry*ENTRY_CW_W+:ENTRY_CW_W] = rebuilt_cw;
       end
     end
-    if (trk_serve_hit && i_proto_we) begin
-      word_out[WORD_OFS_W'(d3_index)*WORD_OFS_W'(ENTRY_CW_W)+:ENTRY_CW_W] = new_cw;
-    end
   end
 
   // Tags: repair the row or install the new block's tag
@@ -602,22 +602,24 @@ module pvh_dcache
   pvh_dcache_tags #(
       .SETS(SETS)
   ) u_tags (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_re    (tag_re),
-      .i_raddr (tag_raddr),
-      .i_we    (tag_we),
-      .i_waddr (d3_set_r),
-      .i_wrow  (tag_wrow),
-      .i_valid (tag_valid),
-      .i_tag   (tag_cmp),
-      .o_hit   (hit_vec),
-      .o_err   (tag_err),
-      .o_fixed (tag_fixed),
-      .o_a_corr(tag_a_corr),
-      .o_b_corr(tag_b_corr),
-      .o_a_ue  (tag_a_ue),
-      .o_b_ue  (tag_b_ue)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_re     (tag_re),
+      .i_raddr  (tag_raddr),
+      .i_we     (tag_we),
+      .i_waddr  (d3_set_r),
+      .i_wrow   (tag_wrow),
+      .i_valid  (tag_valid),
+      .i_tag    (tag_cmp),
+      .o_hit    (hit_vec),
+      .o_err    (tag_err),
+      .o_fixed_a(tag_fixed_a),
+      .o_fixed_b(tag_fixed_b),
+      .o_use_b  (tag_use_b),
+      .o_a_corr (tag_a_corr),
+      .o_b_corr (tag_b_corr),
+      .o_a_ue   (tag_a_ue),
+      .o_b_ue   (tag_b_ue)
   );
 
   pvh_dcache_state #(
@@ -680,6 +682,9 @@ module pvh_dcache
       .i_wr_way   (d3_way_r),
       .i_wr_addr  ({d3_set_r, d3_word_r}),
       .i_wr_data  (word_out),
+      .i_wr_insert(trk_serve_hit && i_proto_we),
+      .i_wr_index (d3_index),
+      .i_wr_entry (i_proto_entry),
       .o_wb_full  (wb_full),
       .o_wb_addr  (wb_addr),
       .i_vrd_valid(vrd_valid),
