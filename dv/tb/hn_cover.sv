@@ -954,16 +954,23 @@ module hn_cover_req_in #(
     input logic i_rst_n,
     input logic [AGENTS-1:0] hd_valid,
     input logic [AGENTS-1:0] hd_wb,
-    input logic [AGENTS-1:0] wb_elig,
-    input logic grant_now,
-    input logic [3:0] gold
+    input logic [AGENTS-1:0] wb_elig
 );
 
   c_writeback_waits_at_head :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (hd_valid & hd_wb & ~wb_elig) != '0);
 
+endmodule
+
+module hn_cover_req_in_wait (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_grant_now,
+    input logic [3:0] gold
+);
+
   c_grant_by_age_limit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) grant_now && (gold != '0));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_now && (gold != '0));
 
 endmodule
 
@@ -982,19 +989,35 @@ module hn_cover_tt #(
 
 endmodule
 
-// Directory cache: replays by the re-check, protected ways, buffer hold
-module hn_cover_dcache
-  import pvh_pkg::*;
-(
+// Directory cache: replays by the re-check
+module hn_cover_dcache (
     input logic i_clk,
     input logic i_rst_n,
     input logic replay,
     input logic trk_on_pending,
-    input logic trk_lookup_miss,
+    input logic trk_lookup_miss
+);
+
+  // The fill re-check found the pending way installed
+  c_replay_on_fill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) replay && trk_on_pending);
+
+  // The way re-check found a new victim candidate
+  c_replay_on_way :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) replay && trk_lookup_miss);
+
+endmodule
+
+// Directory-cache front end: protected ways, write buffer hold
+module hn_cover_dcache_front
+  import pvh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
     input logic d1_valid_r,
     input logic d1_scrub_r,
     input pass_t d1_pass_r,
-    input logic [WAYS-1:0] hit_vec,
+    input logic [WAYS-1:0] i_hit,
     input logic [WAYS-1:0] d1_valid_ways_r,
     input logic [WAYS-1:0] d1_pending_r,
     input logic [WAYS-1:0] d1_evicting_r,
@@ -1004,15 +1027,7 @@ module hn_cover_dcache
 
   logic lookup_miss_d1;
   assign lookup_miss_d1 = d1_valid_r && !d1_scrub_r && (d1_pass_r.kind == PASS_LOOKUP) &&
-      !d1_pass_r.bad_addr && (hit_vec == '0);
-
-  // The fill re-check found the pending way installed
-  c_replay_on_fill :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) replay && trk_on_pending);
-
-  // The way re-check found a new victim candidate
-  c_replay_on_way :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) replay && trk_lookup_miss);
+      !d1_pass_r.bad_addr && (i_hit == '0);
 
   c_victim_skips_protected_way :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1024,19 +1039,25 @@ module hn_cover_dcache
 
 endmodule
 
-// Directory memory: posted writes merged or alone, fills behind writes
-module hn_cover_dmem_wr (
+// Directory memory: posted writes merged into a victim or alone
+module hn_cover_dmem_wr #(
+    parameter int unsigned VICTIMS = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic post_to_vic,
-    input logic ps_start
+    input logic post_merge,
+    input logic post_new,
+    input logic [VICTIMS-1:0] probe_hit_r,
+    input logic [VICTIMS-1:0] buf_resv
 );
 
+  // A victim entry whose readout has not arrived yet
   c_post_merged_into_victim :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) post_to_vic);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  post_merge && ((probe_hit_r & buf_resv) != '0));
 
   c_post_on_its_own :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) ps_start);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) post_new);
 
 endmodule
 
