@@ -483,13 +483,18 @@ Tracker allocation is also registered, so a slot is cleared in the cycle
 after allocation, and writes that arrive in that cycle already carry the new
 generation.
 
-A send job waits until its slot is full and its agent holds a credit. The
-send pick registers one candidate, which reads its two beats in the
-following cycles and is dropped if it loses its credit in between. Memory
-data for an armed send cuts through in the write stage when its beat is the
-next to send and the beat was empty, so at zero load a memory beat is valid
-on DATA out two cycles after it left the memory master. Atomic results are
-taken into a one-entry buffer and share the credits and the output queue
+A send job waits until its slot is full and its agent holds a credit. Ready
+jobs are registered, and the pick takes one of them into the candidate
+register, or into a next register while a candidate is still reading. The
+candidate reads its two beats in the following cycles and is dropped, to be
+picked again later, if it lost its credit or its slot in between. At zero
+load the first beat is valid on DATA out five cycles after the write stage
+takes the write that fills the slot.
+
+Memory data for an armed send cuts through in the write stage when its beat
+is the next to send and the beat was empty, so at zero load a memory beat is
+valid on DATA out two cycles after it left the memory master. Atomic results
+are taken into a one-entry buffer and share the credits and the output queue
 with the sends.
 
 Every error is counted by type in the cycle it is detected: each

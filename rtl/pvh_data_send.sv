@@ -103,8 +103,14 @@ module pvh_data_send
       crd_r     <= '0;
     end else begin
       crd_ret_r <= i_dat_out_crd;
+      // The take decides late, so it only selects between counts that are
+      // ready early
       for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-        crd_r[agent] <= crd_r[agent] + crd_t'(crd_ret_r[agent]) - crd_t'(crd_take[agent]);
+        if (crd_ret_r[agent] && !crd_take[agent]) begin
+          crd_r[agent] <= crd_r[agent] + 1'b1;
+        end else if (!crd_ret_r[agent] && crd_take[agent]) begin
+          crd_r[agent] <= crd_r[agent] - 1'b1;
+        end
       end
     end
   end
@@ -117,11 +123,14 @@ module pvh_data_send
   send_t    [ TRACKERS-1:0] send_r;
 
   // Next job and the current candidate
+  logic     [ TRACKERS-1:0] send_ready_r;
   logic     [ TRACKERS-1:0] send_ready;
   logic     [ TRACKERS-1:0] send_grant;
   slot_t                    send_pick;
   logic                     send_any;
   agent_t                   pick_dst;
+  logic                     pick_take;
+  logic                     pick_direct;
   logic                     next_load;
   logic                     next_valid_r;
   slot_t                    next_slot_r;
@@ -159,11 +168,24 @@ module pvh_data_send
   dat_msg_t                 out_msg;
   dat_msg_t                 out_head;
 
-  // The jobs already taken stay out of the pick
+  // Ready jobs are registered before the pick, so the pick does not wait
+  // for the credit look-up. A job that lost its credit or its slot since
+  // then is dropped as a candidate. The jobs already taken stay out, and
+  // the candidate's slot also in the cycle after it leaves.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_ready_r <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+        send_ready_r[slot] <= send_pend_r[slot] && i_full[slot] &&
+            has_crd_all[send_r[slot].dst] && !(cand_valid_r && (cand_slot_r == slot_t'(slot)));
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      send_ready[slot] = send_pend_r[slot] && i_full[slot] && has_crd_all[send_r[slot].dst] &&
-          !(cand_valid_r && (cand_slot_r == slot_t'(slot))) &&
+      send_ready[slot] = send_ready_r[slot] && !(cand_valid_r && (cand_slot_r == slot_t'(slot))) &&
           !(next_valid_r && (next_slot_r == slot_t'(slot)));
     end
   end
@@ -174,7 +196,7 @@ module pvh_data_send
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (send_ready),
-      .i_advance(next_load),
+      .i_advance(pick_take),
       .o_grant  (send_grant),
       .o_index  (send_pick),
       .o_valid  (send_any)
@@ -187,9 +209,11 @@ module pvh_data_send
     end
   end
 
-  // The pick fills an empty next register, so its advance waits for no
-  // issue decision
-  assign next_load = i_rst_n && send_any && !next_valid_r;
+  // The pick fills an empty next register, or the candidate register when
+  // both are empty, so its advance waits for no issue decision
+  assign pick_take = i_rst_n && send_any && !next_valid_r;
+  assign pick_direct = pick_take && !cand_valid_r;
+  assign next_load = pick_take && cand_valid_r;
 
   // The candidate stays for both beats. It is dropped when it lost its
   // credit or its slot since the pick, and picked again later.
@@ -209,7 +233,7 @@ module pvh_data_send
       end else if (cand_load) begin
         next_valid_r <= 1'b0;
       end
-      if (cand_load) begin
+      if (cand_load || pick_direct) begin
         cand_valid_r <= 1'b1;
       end else if (cand_leave) begin
         cand_valid_r <= 1'b0;
@@ -222,7 +246,10 @@ module pvh_data_send
       next_slot_r <= send_pick;
       next_dst_r  <= pick_dst;
     end
-    if (cand_load) begin
+    if (pick_direct) begin
+      cand_slot_r <= send_pick;
+      cand_dst_r  <= pick_dst;
+    end else if (cand_load) begin
       cand_slot_r <= next_slot_r;
       cand_dst_r  <= next_dst_r;
     end
