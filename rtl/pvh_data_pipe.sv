@@ -125,6 +125,8 @@ module pvh_data_pipe
   logic                x_valid_r;
   logic                x_from_memory_r;
   wr_t                 x_r;
+  strb_t               sel_old;
+  strb_t               x_old_r;
   strb_t               x_old;
   strb_t               x_eff;
   logic                x_stale;
@@ -202,9 +204,23 @@ module pvh_data_pipe
     end
   end
 
+  // The slot's valid bytes are looked up at the select, with this cycle's
+  // claim and clear applied, so the write stage starts from a register.
+  // Only this stage claims the bank's bytes, so they hold while it waits.
+  always_comb begin
+    sel_old = i_valid[sel_wr.slot];
+    if (x_go && !x_nop && (x_r.slot == sel_wr.slot)) begin
+      sel_old = sel_old | x_eff;
+    end
+    if (i_clear_valid && (i_clear_slot == sel_wr.slot)) begin
+      sel_old = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (sel_load) begin
       x_r             <= sel_wr;
+      x_old_r         <= sel_old;
       x_from_memory_r <= (32'(sel_index) == SRC_LR);
     end
   end
@@ -213,7 +229,7 @@ module pvh_data_pipe
   // Write stage: an empty beat is written at once, a partly valid one is
   // read for a merge
   // ---------------------------------------------------------------------
-  assign x_old = i_valid[x_r.slot];
+  assign x_old = x_old_r;
   assign x_eff = x_r.amo ? x_r.strb : (x_r.strb & ~x_old);
 
   // A beat queued for a tracker that has since been freed is dropped, and
@@ -380,6 +396,9 @@ module pvh_data_pipe
   a_amo_overwrites_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       x_go && x_r.amo && x_r.en && !x_stale |-> x_old == '1);
+  a_old_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_valid_r && !x_stale |-> x_old_r == i_valid[x_r.slot]);
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_io_take && i_amo_take) && !(i_send_take && i_lw_take));

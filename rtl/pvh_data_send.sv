@@ -134,10 +134,12 @@ module pvh_data_send
   logic                     next_load;
   logic                     next_valid_r;
   slot_t                    next_slot_r;
+  logic     [ TRACKERS-1:0] next_mask_r;  // next job's slot, one-hot
   agent_t                   next_dst_r;
   logic                     cand_load;
   logic                     cand_valid_r;
   slot_t                    cand_slot_r;
+  logic     [ TRACKERS-1:0] cand_mask_r;  // candidate's slot, one-hot
   agent_t                   cand_dst_r;
   logic                     cand_ok;
   logic                     cand_beat;
@@ -178,15 +180,14 @@ module pvh_data_send
     end else begin
       for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
         send_ready_r[slot] <= send_pend_r[slot] && i_full[slot] &&
-            has_crd_all[send_r[slot].dst] && !(cand_valid_r && (cand_slot_r == slot_t'(slot)));
+            has_crd_all[send_r[slot].dst] && !cand_mask_r[slot];
       end
     end
   end
 
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      send_ready[slot] = send_ready_r[slot] && !(cand_valid_r && (cand_slot_r == slot_t'(slot))) &&
-          !(next_valid_r && (next_slot_r == slot_t'(slot)));
+      send_ready[slot] = send_ready_r[slot] && !cand_mask_r[slot] && !next_mask_r[slot];
     end
   end
 
@@ -226,17 +227,26 @@ module pvh_data_send
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_valid_r <= 1'b0;
+      next_mask_r  <= '0;
       cand_valid_r <= 1'b0;
+      cand_mask_r  <= '0;
     end else begin
       if (next_load) begin
         next_valid_r <= 1'b1;
+        next_mask_r  <= send_grant;
       end else if (cand_load) begin
         next_valid_r <= 1'b0;
+        next_mask_r  <= '0;
       end
-      if (cand_load || pick_direct) begin
+      if (pick_direct) begin
         cand_valid_r <= 1'b1;
+        cand_mask_r  <= send_grant;
+      end else if (cand_load) begin
+        cand_valid_r <= 1'b1;
+        cand_mask_r  <= next_mask_r;
       end else if (cand_leave) begin
         cand_valid_r <= 1'b0;
+        cand_mask_r  <= '0;
       end
     end
   end
@@ -470,6 +480,10 @@ module pvh_data_send
   a_next_not_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       next_valid_r && cand_valid_r |-> next_slot_r != cand_slot_r);
+  a_masks_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cand_mask_r == (cand_valid_r ? (TRACKERS'(1) << cand_slot_r) : '0)) &&
+      (next_mask_r == (next_valid_r ? (TRACKERS'(1) << next_slot_r) : '0)));
   a_cand_not_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send_issue |-> (cut_go == '0));
 
