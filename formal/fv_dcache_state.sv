@@ -9,10 +9,10 @@ module fv_dcache_state
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [1:0][$clog2(SETS)-1:0] i_rd_set,
-    input logic [$clog2(SETS)-1:0]      i_cur_set,
-    input logic [$clog2(SETS)-1:0]      i_fb_set,
-    input way_t                         i_fb_way,
+    input logic [             1:0][$clog2(SETS)-1:0] i_rd_set,
+    input logic [$clog2(SETS)-1:0]                   i_cur_set,
+    input logic [$clog2(SETS)-1:0]                   i_fb_set,
+    input way_t                                      i_fb_way,
 
     input logic [$clog2(SETS)-1:0] i_d3_set,
     input logic                    i_alloc,
@@ -22,7 +22,7 @@ module fv_dcache_state
     input way_t                    i_touch_way,
     input logic                    i_dirty,
     input way_t                    i_dirty_way,
-    input logic [WAYS-1:0]         i_drop,
+    input logic [        WAYS-1:0] i_drop,
 
     input logic i_park_upd,
     input trk_t i_park_trk,
@@ -58,14 +58,14 @@ module fv_dcache_state
   // ---------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------
-  logic   [WAYS-1:0] cur_pending;
-  logic   [WAYS-1:0] cur_cand;
-  logic              park_fill;
-  logic              install_valid;
-  set_t              install_set;
-  way_t              install_way;
-  logic              way_free_valid;
-  set_t              way_free_set;
+  logic [WAYS-1:0] cur_pending;
+  logic [WAYS-1:0] cur_cand;
+  logic            park_fill;
+  logic            install_valid;
+  set_t            install_set;
+  way_t            install_way;
+  logic            way_free_valid;
+  set_t            way_free_set;
 
   // A pass parks on a fill it allocated, or on a pending way it hit
   assign park_fill = i_park_upd && (i_alloc || i_park_on_pending);
@@ -149,17 +149,17 @@ module fv_dcache_state
   // Model: installs announced since each way was allocated, the trackers
   // parked on a fill, and the busy state of every way a cycle ago
   // ---------------------------------------------------------------------
-  logic   [SETS-1:0][WAYS-1:0] announced_r;
-  logic   [TRACKERS-1:0]       parked_r;
-  index_t [TRACKERS-1:0]       parked_set_r;
-  way_t   [TRACKERS-1:0]       parked_way_r;
-  logic                        inst_r;
-  index_t                      inst_set_r;
-  way_t                        inst_way_r;
-  logic   [SETS-1:0][WAYS-1:0] busy;
-  logic   [SETS-1:0][WAYS-1:0] busy_r;
-  logic   [SETS-1:0]           free_mark_r;
-  logic   [SETS-1:0]           free_pend_r;
+  logic   [    SETS-1:0][WAYS-1:0] announced_r;
+  logic   [TRACKERS-1:0]           parked_r;
+  index_t [TRACKERS-1:0]           parked_set_r;
+  way_t   [TRACKERS-1:0]           parked_way_r;
+  logic                            inst_r;
+  index_t                          inst_set_r;
+  way_t                            inst_way_r;
+  logic   [    SETS-1:0][WAYS-1:0] busy;
+  logic   [    SETS-1:0][WAYS-1:0] busy_r;
+  logic   [    SETS-1:0]           free_mark_r;
+  logic   [    SETS-1:0]           free_pend_r;
 
   assign busy = u_state.pending_r | u_state.evicting_r | u_state.protected_r;
 

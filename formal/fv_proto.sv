@@ -44,6 +44,7 @@ module fv_proto
   endfunction
 
   agent_vec_t req_bit;
+  logic       one_waiter;
   agent_vec_t giver;
   agent_vec_t old_holders;
   agent_vec_t new_holders;
@@ -53,6 +54,7 @@ module fv_proto
   logic       exclusive;
 
   assign req_bit = agent_vec_t'(1) << i_pass.src;
+  assign one_waiter = $onehot0(entry.sharers);
   assign old_holders = holders(i_entry);
   assign new_holders = holders(entry);
   assign lookup = (i_pass.kind == PASS_LOOKUP);
@@ -100,8 +102,7 @@ module fv_proto
       a_ps_waiter :
       assert (entry.state != DIR_PS ||
               ((int'(entry.owner) < AGENTS) && ((entry.sharers & ~ALL_AGENTS) == '0) &&
-               ($countones(entry.sharers) <= 1) &&
-               ((entry.sharers & (agent_vec_t'(1) << entry.owner)) == '0)));
+               one_waiter && ((entry.sharers & (agent_vec_t'(1) << entry.owner)) == '0)));
 
       // S: sharers and no owner; I: nobody
       a_s_no_owner :
@@ -118,12 +119,9 @@ module fv_proto
     // Never two writers: an exclusive grant records the requester as the
     // one owner, and every other holder is invalidated or forwarded to
     if (exclusive) begin
-      a_grant_owner :
-      assert (entry_we && (entry.state == DIR_P) && (entry.owner == i_pass.src));
-      a_grant_alone :
-      assert ((old_holders & ~req_bit & ~reached) == '0);
-      a_grant_kind :
-      assert (!act.fwd_valid || (act.fwd_op == FWD_INV) || (act.fwd_op == FWD_GETX));
+      a_grant_owner : assert (entry_we && (entry.state == DIR_P) && (entry.owner == i_pass.src));
+      a_grant_alone : assert ((old_holders & ~req_bit & ~reached) == '0);
+      a_grant_kind : assert (!act.fwd_valid || (act.fwd_op == FWD_INV) || (act.fwd_op == FWD_GETX));
     end
 
     // A look-up drops no copy silently: a holder missing from the new entry
@@ -135,10 +133,12 @@ module fv_proto
 
   // Decisions the proof covers
   always_comb begin
-    c_upgrade : cover (exclusive && act.rsp_valid && (i_entry.state == DIR_S) && ($countones(reached) == 2));
+    c_upgrade :
+    cover (exclusive && act.rsp_valid && (i_entry.state == DIR_S) && ($countones(reached) == 2));
     c_steal : cover (exclusive && act.fwd_valid && (act.fwd_op == FWD_GETX));
     c_waiter : cover (entry_we && (entry.state == DIR_PS) && (entry.sharers != '0));
-    c_resolve : cover (entry_we && !lookup && (entry.state == DIR_S) && ($countones(entry.sharers) == 2));
+    c_resolve :
+    cover (entry_we && !lookup && (entry.state == DIR_S) && ($countones(entry.sharers) == 2));
     c_recover : cover (entry_we && lookup && entry.recover);
   end
 

@@ -83,18 +83,18 @@ module fv_tt
   // ---------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------
-  trk_t  alloc_trk;
-  logic  alloc_avail;
-  logic  free_valid;
-  trk_t  free_trk;
+  trk_t alloc_trk;
+  logic alloc_avail;
+  logic free_valid;
+  trk_t free_trk;
   pool_e free_pool;
-  logic  free_amo;
-  logic  pass_valid;
+  logic free_amo;
+  logic pass_valid;
   pass_t pass;
-  logic  pass_kill;
-  logic  amo_go_valid;
-  logic  io_done_valid;
-  trk_t  io_done_trk;
+  logic pass_kill;
+  logic amo_go_valid;
+  logic io_done_valid;
+  trk_t io_done_trk;
   amo_go_t amo_go;
 
   pvh_tt #(
@@ -516,8 +516,7 @@ module fv_tt
       h_new : assert (h_new_ok);
       // Chain links name a tracker of the build, and the new-tracker mask
       // matches the new tracker
-      h_shape :
-      assert (h_shape_ok);
+      h_shape : assert (h_shape_ok);
       // Registered readiness is still current
       h_ready :
       assert (((u_tt.u_done.comp_ready_r & ~u_tt.u_done.comp_ready) == '0) &&
@@ -691,13 +690,13 @@ module fv_tt
 
   typedef logic [SET_W-1:0] park_set_t;
 
-  tvec_t                  parked_r;
+  tvec_t                    parked_r;
   park_e     [TRACKERS-1:0] park_on_r;
   park_set_t [TRACKERS-1:0] park_set_r;
   way_t      [TRACKERS-1:0] park_way_r;
-  tvec_t                  woken;
-  tvec_t                  woken_r;
-  logic                   act_wake;
+  tvec_t                    woken;
+  tvec_t                    woken_r;
+  logic                     act_wake;
 
   function automatic logic wakes(park_e on, park_set_t set, way_t way);
     unique case (on)

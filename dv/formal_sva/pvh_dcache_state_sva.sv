@@ -40,18 +40,18 @@ module pvh_dcache_state_sva
 
   // Installs announced since each way was allocated, trackers parked on a
   // fill, and last cycle's busy ways and marks
-  logic   [SETS-1:0][WAYS-1:0] announced_r;
-  logic   [TRACKERS-1:0]       parked_r;
-  index_t                      parked_set_r[TRACKERS];
-  way_t                        parked_way_r[TRACKERS];
-  index_t                      cur_set_r;
-  logic                        inst_r;
-  index_t                      inst_set_r;
-  way_t                        inst_way_r;
-  logic   [SETS-1:0][WAYS-1:0] busy;
-  logic   [SETS-1:0][WAYS-1:0] busy_r;
-  logic   [SETS-1:0]           free_set_r;
-  logic   [SETS-1:0]           free_pend_r;
+  logic   [    SETS-1:0][WAYS-1:0] announced_r;
+  logic   [TRACKERS-1:0]           parked_r;
+  index_t                          parked_set_r[TRACKERS];
+  way_t                            parked_way_r[TRACKERS];
+  index_t                          cur_set_r;
+  logic                            inst_r;
+  index_t                          inst_set_r;
+  way_t                            inst_way_r;
+  logic   [    SETS-1:0][WAYS-1:0] busy;
+  logic   [    SETS-1:0][WAYS-1:0] busy_r;
+  logic   [    SETS-1:0]           free_set_r;
+  logic   [    SETS-1:0]           free_pend_r;
 
   assign busy = i_pending | i_evicting | i_protected;
 
@@ -92,8 +92,7 @@ module pvh_dcache_state_sva
 
   // D3 as the proof assumes it
   a_d3_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_park_upd |-> i_d3_set == cur_set_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park_upd |-> i_d3_set == cur_set_r);
   a_park_rechecked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_park_upd && i_park_fill && !i_alloc |-> o_cur_pending[i_park_way]);

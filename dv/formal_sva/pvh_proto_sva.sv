@@ -31,6 +31,7 @@ module pvh_proto_sva
   endfunction
 
   agent_vec_t req_bit;
+  logic       one_waiter;
   agent_vec_t giver;
   agent_vec_t old_holders;
   agent_vec_t new_holders;
@@ -40,6 +41,7 @@ module pvh_proto_sva
   logic       exclusive;
 
   assign req_bit = agent_vec_t'(1) << i_pass.src;
+  assign one_waiter = $onehot0(o_entry.sharers);
   assign lookup = (i_pass.kind == PASS_LOOKUP);
   assign agent_op = (i_pass.op <= OP_ATOMIC);
   assign giver = agent_op ? req_bit : '0;
@@ -71,8 +73,7 @@ module pvh_proto_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_entry_we && (o_entry.state == DIR_PS)
       |-> (int'(o_entry.owner) < AGENTS) && ((o_entry.sharers & ~ALL_AGENTS) == '0) &&
-          ($countones(o_entry.sharers) <= 1) &&
-          ((o_entry.sharers & (agent_vec_t'(1) << o_entry.owner)) == '0));
+          one_waiter && ((o_entry.sharers & (agent_vec_t'(1) << o_entry.owner)) == '0));
   a_s_no_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_entry_we && (o_entry.state == DIR_S)

@@ -30,12 +30,12 @@ module pvh_tt_sva
     input set_t     i_way_free_set,
     input logic     i_vcrd_free,
 
-    input logic [TRACKERS-1:0] i_evt_alu,
-    input logic [TRACKERS-1:0] i_evt_io,
-    input logic                o_amo_go_valid,
-    input amo_go_t             o_amo_go,
-    input logic                o_io_done_valid,
-    input trk_t                o_io_done_trk,
+    input logic    [TRACKERS-1:0] i_evt_alu,
+    input logic    [TRACKERS-1:0] i_evt_io,
+    input logic                   o_amo_go_valid,
+    input amo_go_t                o_amo_go,
+    input logic                   o_io_done_valid,
+    input trk_t                   o_io_done_trk,
 
     // Tracker state for the progress and park checks
     input trk_ctl_t [TRACKERS-1:0] i_ctl,
@@ -279,11 +279,11 @@ module pvh_tt_sva
   // on the first matching install, way release or victim credit
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
 
-  tvec_t                parked_r;
-  park_e                park_on_r [TRACKERS];
-  logic     [SET_W-1:0] park_set_r[TRACKERS];
-  way_t                 park_way_r[TRACKERS];
-  tvec_t                woken;
+  tvec_t             parked_r;
+  park_e             park_on_r [TRACKERS];
+  logic  [SET_W-1:0] park_set_r[TRACKERS];
+  way_t              park_way_r[TRACKERS];
+  tvec_t             woken;
 
   function automatic logic wakes(park_e on, logic [SET_W-1:0] set, way_t way);
     unique case (on)
