@@ -54,7 +54,7 @@ module fv_proto
   logic       exclusive;
 
   assign req_bit = agent_vec_t'(1) << i_pass.src;
-  assign one_waiter = $onehot0(entry.sharers);
+  assign one_waiter = (entry.sharers & (entry.sharers - 1'b1)) == '0;
   assign old_holders = holders(i_entry);
   assign new_holders = holders(entry);
   assign lookup = (i_pass.kind == PASS_LOOKUP);

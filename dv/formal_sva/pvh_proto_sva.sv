@@ -41,7 +41,7 @@ module pvh_proto_sva
   logic       exclusive;
 
   assign req_bit = agent_vec_t'(1) << i_pass.src;
-  assign one_waiter = $onehot0(o_entry.sharers);
+  assign one_waiter = (o_entry.sharers & (o_entry.sharers - 1'b1)) == '0;
   assign lookup = (i_pass.kind == PASS_LOOKUP);
   assign agent_op = (i_pass.op <= OP_ATOMIC);
   assign giver = agent_op ? req_bit : '0;
