@@ -241,33 +241,33 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - pvh_fifo, depths 1, 3 and 4
      - count and flags, order, nothing lost or duplicated
      - unbounded (PDR)
-     - pass, 5 s
+     - pass, 3 s
    * - axim_order
      - pvh_axim, 2 trackers, 2 reads, 2 writes
      - read-after-write and write-after-read order to one line, AW order
      - bounded, depth 15
-     - pass, 210 s
+     - pass, 183 s
    * - axim_flow
      - pvh_axim, 4 trackers, 4 reads, 4 writes
      - AXI IDs, reads and writes in flight, data routed to its tracker
      - bounded, depth 13
-     - pass, 116 s
+     - pass, 91 s
    * - axim_cover
      - as axim_flow
      - the scenarios both bounded checks rely on
      - cover, depth 13
-     - pass, 10 s
+     - pass, 9 s
    * - req_in
      - pvh_req_in, 2 agents, 4 trackers
      - credits, one decision per request in order, granted resends never
        retried, grants only where owed, reservations and caps
      - unbounded (k-induction)
-     - pass, 39 s
+     - pass, 41 s
    * - req_in_cover
      - as req_in
      - retries, grants, granted resends, full reservations
      - cover, depth 14
-     - pass, 18 s
+     - pass, 14 s
    * - tt
      - pvh_tt, 4 trackers, 2 agents, 2 lines
      - allocation and completion once each; nothing from the pipeline for a
@@ -277,26 +277,26 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        wake-up makes it ask for exactly one replay; the last expected reply
        turns into a RESOLVE or RECOVER request in the next cycle
      - unbounded (k-induction)
-     - pass, 21 s
+     - pass, 14 s
    * - tt_offer
      - as tt
      - a tracker at the head of its line is offered to D0 within
        TRACKERS + 2 cycles in which D0 is ready
      - bounded, depth 22
-     - pass, 198 s
+     - pass, 188 s
    * - tt_done
      - as tt
      - any pass request is offered to D0 within TRACKERS + 2 cycles in which
        D0 is ready; a tracker whose needs are all met is granted completion
        within TRACKERS cycles and freed in the next
      - bounded, depth 22
-     - pass, 116 s
+     - pass, 93 s
    * - tt_cover
      - as tt
      - a chained tracker served, a killed pass, a reused tracker, a woken
        tracker's replay let through D1, a last reply
      - cover, depth 16
-     - pass, 10 s
+     - pass, 9 s
    * - proto
      - pvh_proto, 4 agents
      - every entry written: P has one owner inside the build and no sharer,
@@ -307,7 +307,7 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        owner and reaches every other holder with FWD_INV or FWD_GETX; a
        look-up drops no holder that its forward does not reach
      - unbounded (combinational, every pass and entry)
-     - pass, 1 s
+     - pass, 3 s
    * - proto_cover
      - as proto
      - an upgrade with invalidations, an owner forwarded to, a PS waiter, a
@@ -323,16 +323,16 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        marks its set for a way-free wake-up, and only that wake-up clears
        the mark
      - unbounded (PDR)
-     - pass, 148 s
+     - pass, 129 s
    * - dcache_park_cover
      - as dcache_park
      - an install that wakes a parked tracker, a protection release, a
        way-free wake-up
      - cover, depth 12
-     - pass, 8 s
+     - pass, 6 s
 
 The times come from one ``make formal`` with three runs at a time, which
-took 399 s in all.
+took 312 s in all.
 
 The proofs rest on these rules of the neighbouring units, each of which is
 checked by an assertion in simulation, in the unit or in its simulation
@@ -362,8 +362,9 @@ module a unit, bound into the unit and listed in ``dv/tb/tb.f``. Every
 top-level build therefore carries them, in Verilator and in the simulator.
 Where the proof counts cycles with helper state, the simulation form uses
 an implication with a delay range or the same counter. dv-smoke-s1,
-dv-random-s1 and dv-table_p-s1 passed with them in Verilator and in the
-simulator.
+dv-random-s1 and dv-table_p-s1 passed with them in Verilator, and
+sim-dv-smoke-s1, sim-dv-random-s1 and sim-dv-table_p-s1 in the simulator.
+The other top-level tests were not run with them while writing this.
 
 Status
 ------
