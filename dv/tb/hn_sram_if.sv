@@ -259,6 +259,19 @@ interface hn_sram_if (
     for (int k = 0; k < COLS; k++) r[k*COL_W+:COL_W] = c[k];
     return r;
   endfunction
+  // Preset of the protocol error counter, so a test reaches its saturation
+  // in a few events instead of 2^32. The force holds for one edge and the
+  // counter then goes on from the preset value.
+  logic [31:0] preset_value;
+
+  task automatic preset_protocol_count(logic [31:0] value);
+    preset_value = value;
+    force tb_top.u_dut.u_ras.err_count_r[ERR_PROTOCOL] = preset_value;
+    @(posedge clk);
+    #1;
+    release tb_top.u_dut.u_ras.err_count_r[ERR_PROTOCOL];
+  endtask
+
 endinterface
 
 `undef HN_DCD_MACRO

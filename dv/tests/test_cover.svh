@@ -23,7 +23,8 @@ class hn_test_cover extends hn_test_errors;
   endfunction
 
   function bit knows(string name);
-    return name inside {"cover_io", "cover_split", "cover_recovery", "cover_reset"};
+    return name inside {"cover_io", "cover_split", "cover_recovery", "cover_reset",
+                        "cover_saturation"};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -425,12 +426,43 @@ class hn_test_cover extends hn_test_errors;
     finish_test();
   endtask
 
+  // The protocol error counter preset three below the top, then five bad
+  // requests: the count stops at all ones and a write clears it
+  task test_cover_saturation();
+    line_addr_t bad;
+    logic [31:0] v;
+    bring_up();
+    bad = cfg.line_of(lidx_t'(cfg.dir_blocks) * 16 + 9);
+    hn_sram_inject::vif.preset_protocol_count(32'hFFFF_FFFC);
+    apb_read(count_reg(ERR_PROTOCOL), v);
+    expect_that(v == 32'hFFFF_FFFC, $sformatf("preset count reads %h", v));
+    for (int i = 0; i < 2; i++) bad_request(ag(i), bad);
+    wait_cycles(8);
+    apb_read(count_reg(ERR_PROTOCOL), v);
+    expect_that(v == 32'hFFFF_FFFE, $sformatf("count after two more errors reads %h", v));
+    for (int i = 2; i < 5; i++) bad_request(ag(i), bad);
+    wait_cycles(8);
+    apb_read(count_reg(ERR_PROTOCOL), v);
+    expect_that(v == 32'hFFFF_FFFF, $sformatf("count past the top reads %h, want all ones", v));
+    apb_read(count_reg(ERR_PROTOCOL), v);
+    expect_that(v == 32'hFFFF_FFFF, $sformatf("saturated count reads %h again", v));
+    apb_write(count_reg(ERR_PROTOCOL), 0);
+    apb_read(count_reg(ERR_PROTOCOL), v);
+    expect_that(v == 0, $sformatf("count after a write reads %h", v));
+    bad_request(ag(5), bad);
+    wait_cycles(8);
+    apb_read(count_reg(ERR_PROTOCOL), v);
+    expect_that(v == 1, $sformatf("count after one more error reads %h", v));
+    finish_test();
+  endtask
+
   task run_named(string name);
     case (name)
       "cover_io": test_cover_io();
       "cover_split": test_cover_split();
       "cover_recovery": test_cover_recovery();
       "cover_reset": test_cover_reset();
+      "cover_saturation": test_cover_saturation();
       default: ;
     endcase
   endtask
