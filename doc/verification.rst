@@ -115,6 +115,10 @@ Tests
      - resets with REQ, FWD, RSP out, memory W, I/O W, I/O AR and an I/O
        write in flight, each followed by an access in the first cycle
        after reset and a new bring-up
+   * - test_cover_saturation
+     - the protocol error counter, preset by the testbench three below its
+       top, stops at all ones after five bad requests and starts again from
+       zero after a write
 
 Cover points
 ------------
@@ -145,8 +149,7 @@ and ``make coverage`` fails while any bin or cover property has none.
        (ACCEPTS, PUTS, EJECT, PUTX)
    * - ``cg_resolve_home``
      - a RESOLVE of each home operation after a recall with and without
-       dirty data or after invalidation acks, both RECOVER outcomes, and a
-       RESOLVE that ends in a protocol error
+       dirty data or after invalidation acks, and both RECOVER outcomes
    * - ``cg_owner_reply``
      - each owner reply kind arrives for FWD_GETS and FWD_GET_INSTR, both
        before and after the requester's COMP_ACK

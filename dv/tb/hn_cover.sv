@@ -321,7 +321,10 @@ module hn_cover
       bins inval_acks = {RES_INVAL_ACKS};
       bins recover_dirty = {RES_RECOVER_DIRTY};
       bins recover_clean = {RES_RECOVER_CLEAN};
-      bins resolve_error = {RES_ERROR};
+      // A RESOLVE error needs an owner that breaks the agent rules (a clean
+      // reply after its data), and the specification gives no outcome for
+      // it, so it is not a goal here
+      ignore_bins resolve_error = {RES_ERROR};
     }
   endgroup
 
