@@ -724,6 +724,85 @@ The round-robin and free-slot picks over the 128-entry read table, the
 64-entry write slots and the forward and response job tables use a prefix
 OR of log depth rather than the carry chain of ``v & -v``.
 
+Timing at the slow corner
+-------------------------
+
+The table gives the worst setup slack of each unit's endpoints after
+full-size synthesis at the slow corner with the 1,739 ps clock, from
+``make synth`` (its ``units.rpt``), before and after the pipelining above.
+The first run had to raise the synthesis memory limit to 8,192 bits,
+because the tracker information array was then 4,352 bits of flops; the
+second ran at the 4,096-bit limit. The registers column is the second run's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 42
+
+   * - Unit
+     - Before (ps)
+     - After (ps)
+     - Registers
+     - Worst path after, start to end
+   * - pvh_req_in
+     - -818
+     - -639
+     - 6,685
+     - RSP credit counters in pvh_fwd, through the intake's ready, to the
+       wait-queue counters
+   * - pvh_tt
+     - -1,033
+     - -474
+     - 11,774
+     - the same credit counters, through allocation, to the new line
+   * - pvh_data
+     - -1,304
+     - -391
+     - 19,712
+     - the same credit counters to the slot clear; memory R ID to the merge
+       stage (-347)
+   * - pvh_ras
+     - -973
+     - -319
+     - 1,294
+     - per-type event sums to the 32-bit error counters
+   * - pvh_iocoh
+     - -701
+     - -267
+     - 3,961
+     - the same credit counters to the operation table
+   * - pvh_atomic
+     - -1,042
+     - -255
+     - 2,337
+     - operand to the low half of the 64-bit sum
+   * - pvh_fwd
+     - -1,130
+     - -244
+     - 6,641
+     - taken forward credits to the pending vector
+   * - pvh_axim
+     - -1,177
+     - -206
+     - 14,575
+     - waiting reads to the pick address
+   * - pvh_dcache
+     - -469
+     - -155
+     - 12,916
+     - fill install way to the free-pending flags
+   * - pvh_dmem
+     - -1,075
+     - -10
+     - 10,918
+     - fill output queue to the fill set register
+
+The design had 456,466 cells before and 448,877 after. The worst paths
+left cross unit boundaries: pvh_fwd's RSP-out ready comes from its credit
+counters and gates pvh_req_in's RETRY and grant decision, which feeds
+allocation in the same cycle. A two-entry response queue in pvh_req_in would
+cut it; that change needs the intake's proof invariants redone and is not
+made yet.
+
 RAMs
 ----
 
