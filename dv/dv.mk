@@ -4,7 +4,7 @@
 
 BUILD ?= build
 DV_TB_F := dv/tb/tb.f
-DV_TB_SRCS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh)
+DV_TB_SRCS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh dv/formal_sva/*.sv dv/formal_sva/*.f)
 DV_MODEL_SRCS := $(filter-out dv/model/test_%,$(wildcard dv/model/*.c))
 DV_MODEL_HDRS := $(wildcard dv/model/*.h)
 
@@ -35,7 +35,7 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   park_on_installed_fill:2 posted_write_stall:1 posted_write_stall:2 saturation:1 saturation:2 \
   fill_behind_writeback:1 fill_behind_writeback:2 read_bw_evict_clean:1 read_bw_evict_dirty:1 \
   atomic_recovery:1 err_count:1 maint_hash:1 timeout_phase:1 \
-  cover_io:1 cover_split:1 cover_recovery:1 cover_reset:1
+  cover_io:1 cover_split:1 cover_recovery:1 cover_reset:1 cover_saturation:1
 # test:seed, reduced build
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
   reset_mid:1 ecc_single:1 ecc_double:1 ecc_neighbour:1 \
