@@ -367,16 +367,18 @@ Where the proof counts cycles with helper state, the simulation form uses
 an implication with a delay range or the same counter. dv-smoke-s1,
 dv-random-s1 and dv-table_p-s1 passed with them in Verilator, and
 sim-dv-smoke-s1, sim-dv-random-s1 and sim-dv-table_p-s1 in the simulator.
-The other top-level tests were not run with them while writing this.
+Since then the whole test list has run with them, in ``make test`` and
+``make test-sim``, and passed.
 
 Status
 ------
 
-These documents were written against the models and the package. The model
-runs listed in the design document were run and passed. The top-level and
-unit tests were not run while writing them. The directed tests below were
-written later, and the known-issues list names those that fail on the
-current design.
+These documents were first written against the models and the package,
+before the RTL, and the model runs listed in the design document were run
+and passed. The directed tests below were written later. On the design as
+it ships every unit and top-level test passes in ``make test`` (Verilator)
+and every top-level test in ``make test-sim`` (the simulator), and
+``dv/known_failures.txt`` is empty.
 
 Directed tests from the model findings
 --------------------------------------
