@@ -78,8 +78,7 @@ cov_args_seed = +seed=$(1)
 
 COV_AIR_RUNS := full:1 full:2 full:3 small:11 small:12
 COV_RT_RUNS := $(foreach s,$(UNIT_RT_SEEDS_FULL),full:$(s)) $(foreach s,$(UNIT_RT_SEEDS_PNR),small:$(s))
-COV_DFA_DATA := $(UNIT_DFA_COMMON) $(UNIT_DFA_RAM) rtl/pvh_data_in.sv rtl/pvh_data_bank.sv \
-  rtl/pvh_data.sv dv/unit/data/tb_data.sv
+COV_DFA_DATA := $(UNIT_DATA_SRC)
 COV_DFA_FWD := $(UNIT_DFA_COMMON) rtl/pvh_fwd.sv dv/unit/fwd/tb_fwd.sv
 COV_DFA_ATOMIC := $(UNIT_DFA_COMMON) rtl/pvh_atomic.sv dv/unit/atomic/tb_atomic.sv
 COV_SMALL := -GAGENTS=4 -GTRACKERS=16 -GSETS=16

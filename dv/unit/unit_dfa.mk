@@ -14,8 +14,10 @@ UNIT_DFA_SMALL := -GAGENTS=4 -GTRACKERS=16
 UNIT_DFA_RUNS := full:1 full:2 full:3 small:4 small:5
 
 unit_data: TB_TOP := tb_data
-unit_data: TB_SRC := $(UNIT_DFA_COMMON) $(UNIT_DFA_RAM) rtl/pvh_data_in.sv rtl/pvh_data_bank.sv \
-  rtl/pvh_data_pipe.sv rtl/pvh_data_send.sv rtl/pvh_data_lw.sv rtl/pvh_data_err.sv rtl/pvh_data.sv dv/unit/data/tb_data.sv
+UNIT_DATA_SRC := $(UNIT_DFA_COMMON) $(UNIT_DFA_RAM) rtl/pvh_data_in.sv rtl/pvh_data_bank.sv \
+  rtl/pvh_data_pipe.sv rtl/pvh_data_send.sv rtl/pvh_data_lw.sv rtl/pvh_data_err.sv rtl/pvh_data.sv \
+  dv/unit/data/tb_data.sv
+unit_data: TB_SRC := $(UNIT_DATA_SRC)
 unit_fwd: TB_TOP := tb_fwd
 unit_fwd: TB_SRC := $(UNIT_DFA_COMMON) rtl/pvh_fwd.sv dv/unit/fwd/tb_fwd.sv
 unit_atomic: TB_TOP := tb_atomic
