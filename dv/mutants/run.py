@@ -73,7 +73,9 @@ def main():
             ident, reason = line.split("\t", 1)
             waivers[ident] = reason
     WORK.mkdir(parents=True, exist_ok=True)
-    jobs = max(1, os.cpu_count() or 1)
+    # Each test build already compiles on every core, so half as many
+    # mutants as cores run at once; more only thrash the machine
+    jobs = max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = sorted(pool.map(run_one, rows))
     killed = failed = 0
