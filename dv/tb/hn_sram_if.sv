@@ -60,6 +60,8 @@ interface hn_sram_if (
 
   logic irq;
 
+  // The netlist is flat, so the gate-level build has no macro paths
+`ifndef PVH_GLS
   for (genvar w = 0; w < WAYS; w++) begin : g_dcd
     assign dcd_rd[w]   = `HN_DCD_MACRO(w).ce_in && !`HN_DCD_MACRO(w).we_in;
     assign dcd_wr[w]   = `HN_DCD_MACRO(w).ce_in && `HN_DCD_MACRO(w).we_in;
@@ -81,6 +83,19 @@ interface hn_sram_if (
     assign dbuf_raddr[b] = int'(`HN_DBUF_MACRO(b, 0).raddr_in);
     assign dbuf_waddr[b] = int'(`HN_DBUF_MACRO(b, 0).waddr_in);
   end
+`else
+  assign dcd_rd = '0;
+  assign dcd_wr = '0;
+  assign dcd_addr = '{default: 0};
+  assign tag_rd = '0;
+  assign tag_wr = '0;
+  assign tag_raddr = '{default: 0};
+  assign tag_waddr = '{default: 0};
+  assign dbuf_rd = '0;
+  assign dbuf_wr = '0;
+  assign dbuf_raddr = '{default: 0};
+  assign dbuf_waddr = '{default: 0};
+`endif
 
   function automatic int unit_count(int kind);
     return (kind == KIND_DCD) ? WAYS : 2;
@@ -139,6 +154,9 @@ interface hn_sram_if (
   function automatic void flip(int kind, int unit, int addr, int bit_index);
     int col;
     int b;
+`ifdef PVH_GLS
+    $fatal(1, "hn_sram_if: no macro flips in the gate-level build");
+`else
     if (kind == KIND_DCD) begin
       case (unit)
         0: `HN_DCD_MACRO(0).flip_bit(addr, bit_index);
@@ -195,6 +213,7 @@ interface hn_sram_if (
         default: $fatal(1, "hn_sram_if: no data-buffer column %0d", col);
       endcase
     end
+`endif
   endfunction
 
   // A whole row as stored, columns concatenated in wrapper order
@@ -202,6 +221,9 @@ interface hn_sram_if (
     row_t r;
     logic [COL_W-1:0] c[COLS];
     r = '0;
+`ifdef PVH_GLS
+    $fatal(1, "hn_sram_if: no macro reads in the gate-level build");
+`else
     if (kind == KIND_DCD) begin
       case (unit)
         0: r[DCD_W-1:0] = `HN_DCD_MACRO(0).mem[addr];
@@ -257,6 +279,7 @@ interface hn_sram_if (
 `endif
     end
     for (int k = 0; k < COLS; k++) r[k*COL_W+:COL_W] = c[k];
+`endif
     return r;
   endfunction
   // Preset of the protocol error counter, so a test reaches its saturation
@@ -266,10 +289,14 @@ interface hn_sram_if (
 
   task automatic preset_protocol_count(logic [31:0] value);
     preset_value = value;
+`ifdef PVH_GLS
+    $fatal(1, "hn_sram_if: no counter preset in the gate-level build");
+`else
     force tb_top.u_dut.u_ras.err_count_r[ERR_PROTOCOL] = preset_value;
     @(posedge clk);
     #1;
     release tb_top.u_dut.u_ras.err_count_r[ERR_PROTOCOL];
+`endif
   endtask
 
 endinterface

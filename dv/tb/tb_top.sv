@@ -69,13 +69,18 @@ module tb_top
   hn_sram_if u_sram (.clk(clk));
   assign u_sram.irq = irq;
 
-  pvh_top #(
+  // The gate-level netlist is the reduced build and has no parameters
+  pvh_top
+`ifndef PVH_GLS
+  #(
       .AGENTS(AGENTS),
       .TRACKERS(TRACKERS),
       .SETS(SETS),
       .AXI_READS(AXI_READS),
       .AXI_WRITES(AXI_WRITES)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_req_valid(req_valid),
@@ -173,7 +178,8 @@ module tb_top
       .o_irq(irq)
   );
 
-  // Cover points
+  // Cover points, on the RTL only
+`ifndef PVH_GLS
   bind pvh_top hn_cover #(
       .AGENTS  (AGENTS),
       .TRACKERS(TRACKERS)
@@ -185,6 +191,7 @@ module tb_top
   bind pvh_dcache_front hn_cover_dcache_front u_cover (.*);
   bind pvh_dmem_wr hn_cover_dmem_wr #(.VICTIMS(VICTIMS)) u_cover (.*);
   bind pvh_dmem_fill hn_cover_dmem_fill u_cover (.*);
+`endif
 
   // ---------------------------------------------------------------------
   // Environment, stepped at every edge
