@@ -3,7 +3,7 @@
 # Included from tools.mk; TOP, RTL_F, PNR_PARAMS and BUILD come from the
 # Makefile.
 
-.PHONY: synth pnr pnr-synth layout eqcheck gls
+.PHONY: synth pnr pnr-synth layout eqcheck gls gls-reset gls-test
 
 NUM_CORES ?= $(shell nproc)
 comma := ,
@@ -188,14 +188,39 @@ pnr: $(PNR_FINAL) $(EQ_RESULT)
 	[ "$$(cat $(EQ_RESULT))" = 0 ] || { echo "  eqcheck exit $$(cat $(EQ_RESULT))"; fail=1; }; \
 	if [ $$fail -eq 0 ]; then echo "pnr: PASS"; else echo "pnr: FAIL"; exit 1; fi
 
-# Gate-level simulation of the reduced build's netlist from unknown state
+# Gate-level simulation of the reduced build's synthesized netlist from
+# unknown state: the reset check, then one top-level test
 GLS_DIR := $(PNR_DIR)/gls
 GLS_CELLS = $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(ASAP7)/verilog/stdcell/empty.v
+GLS_PKG = $(filter %/pvh_pkg.sv,$(shell cat $(PNR_SRC_F)))
 
-gls: $(PNR_NET) $(PNR_SRC_F)
+gls: gls-reset gls-test
+
+gls-reset: $(PNR_NET) $(PNR_SRC_F)
 	rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
 	$(POPPY) sim -nospecify --timescale 1ns/1ps $(PNR_NET) $(GLS_CELLS) \
-	  $(MACRO_MODELS) $(filter %/pvh_pkg.sv,$(shell cat $(PNR_SRC_F))) dv/gls/pvh_gls_tb.sv \
+	  $(MACRO_MODELS) $(GLS_PKG) dv/gls/pvh_gls_tb.sv \
 	  --top pvh_gls_tb --seed 1 \
 	  > $(GLS_DIR)/gls.log 2>&1; rc=$$?; tail -n 5 $(GLS_DIR)/gls.log; exit $$rc
+
+# The top-level testbench around the netlist, with the C reference model.
+# The SVA of the formal proofs binds into units that the flat netlist no
+# longer has, so its file list is left out; PVH_GLS turns off the cover
+# binds and the testbench's reach into the RAM macros.
+GLS_TEST ?= smoke
+GLS_SEED ?= 1
+GLS_TEST_DIR := $(PNR_DIR)/gls_test
+
+gls-test: $(PNR_NET) $(PNR_SRC_F)
+	rm -rf $(GLS_TEST_DIR) && mkdir -p $(GLS_TEST_DIR)
+	grep -v '^-f dv/formal_sva/' $(DV_TB_F) > $(GLS_TEST_DIR)/tb.f
+	@start=$$(date +%s); \
+	$(POPPY) sim -nospecify --timescale 1ns/1ps -DPVH_REDUCED -DPVH_GLS \
+	  $(PNR_NET) $(GLS_CELLS) $(MACRO_MODELS) $(GLS_PKG) -f $(GLS_TEST_DIR)/tb.f \
+	  $(abspath $(DV_MODEL_SRCS)) --top tb_top --seed $(GLS_SEED) \
+	  +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) > $(GLS_TEST_DIR)/sim.log 2>&1; rc=$$?; \
+	tail -n 5 $(GLS_TEST_DIR)/sim.log; \
+	echo "gate-level $(GLS_TEST) seed $(GLS_SEED): $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 0 ] && grep -q "^TEST $(GLS_TEST) PASS" $(GLS_TEST_DIR)/sim.log; then \
+	  echo "PASS gls-test"; else echo "FAIL gls-test (log: $(GLS_TEST_DIR)/sim.log)"; exit 1; fi
