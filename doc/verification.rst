@@ -370,6 +370,63 @@ sim-dv-smoke-s1, sim-dv-random-s1 and sim-dv-table_p-s1 in the simulator.
 Since then the whole test list has run with them, in ``make test`` and
 ``make test-sim``, and passed.
 
+Gate level
+----------
+
+``make gls`` runs the reduced build's synthesized netlist in the
+simulator's four-state mode, with the cell models of the kit (timing paths
+and checks off) and the RAM macro models. Every register starts unknown.
+It runs two benches, one after the other.
+
+The reset check (``dv/gls/pvh_gls_tb.sv``) holds reset with idle inputs,
+releases it and checks for 200 cycles that no handshake, credit or
+interrupt output is unknown.
+
+The top-level test (``make gls-test``, which needs the netlist but not the
+layout) builds the reduced top-level testbench around the netlist's
+pvh_top, with the agents, the memory model, the I/O master and the C model,
+and runs test_smoke with seed 1. The test brings the home out of reset,
+waits for the boot sweep (1,024 directory-block writes), reads the ID
+register and sends one GETS to a line in I. The GETS misses the directory
+cache, so the home fills the directory block from memory, then reads the
+line and answers DATA_E. The model checks every message and the directory
+entry, and the agents' checkers and the completion bound run as they do on
+the RTL. The test passes only with its own PASS line and a zero exit. It
+runs 3,506 cycles and takes about 15 seconds. ``GLS_TEST`` and
+``GLS_SEED`` name another test.
+
+Some checks cannot reach into a flat netlist and are left out of the
+gate-level build. The define ``PVH_GLS`` removes those in the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Left out
+     - Reason
+   * - Assertions inside the RTL modules
+     - Synthesis drops them.
+   * - SVA forms of the formal proofs (``dv/formal_sva/``)
+     - They bind into units that the netlist no longer has, so their file
+       list is not read.
+   * - Cover points (``hn_cover*`` binds in ``tb_top``)
+     - The same. Coverage is measured on the RTL.
+   * - SRAM bit flips, row reads and the error-counter preset
+       (``hn_sram_if``)
+     - They name macro instances and registers by their RTL paths. In the
+       netlist the macros keep their instance names only as flat escaped
+       identifiers. A test that calls them stops with a fatal error, so the
+       error-injection tests and the cover tests that use them run on the
+       RTL only.
+
+The testbench samples the ports at the rising clock edge. On the RTL the
+registers change through nonblocking assignments, after that sample. The
+netlist's flip-flop cells have no delay and change their outputs in the
+same time step, so the gate-level run depends on the simulator running the
+testbench's edge process before those changes reach the ports. We checked
+that it does with one flip-flop cell and an inverter; another simulator
+would need the same check.
+
 Status
 ------
 
