@@ -392,8 +392,10 @@ cache, so the home fills the directory block from memory, then reads the
 line and answers DATA_E. The model checks every message and the directory
 entry, and the agents' checkers and the completion bound run as they do on
 the RTL. The test passes only with its own PASS line and a zero exit. It
-runs 3,506 cycles and takes about 15 seconds. ``GLS_TEST`` and
-``GLS_SEED`` name another test.
+runs 3,506 cycles, and the build and run take about 20 seconds.
+``GLS_TEST`` and ``GLS_SEED`` name another test. test_table_p, test_random
+and test_reset_mid (seed 1) also passed on the netlist this way, in under a
+minute each.
 
 Some checks cannot reach into a flat netlist and are left out of the
 gate-level build. The define ``PVH_GLS`` removes those in the testbench.
