@@ -71,6 +71,8 @@ module pvh_req_in
   localparam int unsigned WQ_AMO = 3;
   localparam int unsigned ERR_KINDS = 4;
   localparam int unsigned ERR_PEND_W = 4;
+  localparam int unsigned RSP_Q_DEPTH = 2;
+  localparam int unsigned RSP_W = $bits(rsp_msg_t);
 
   typedef logic [SRC_W-1:0] src_t;
 
@@ -174,8 +176,7 @@ module pvh_req_in
   // ---------------------------------------------------------------------
   // Queue heads
   // ---------------------------------------------------------------------
-  logic rsp_valid_r;
-  rsp_msg_t rsp_r;
+  logic rsp_q_full;
   logic rsp_free;
   logic [AGENTS-1:0] hd_valid;
   logic [AGENTS-1:0] hd_wb;
@@ -191,7 +192,8 @@ module pvh_req_in
   logic io_elig;
   logic ras_elig;
 
-  assign rsp_free = !rsp_valid_r || i_rsp_ready;
+  // Decide only on the queue's registered room, never on RSP-out ready
+  assign rsp_free = !rsp_q_full;
 
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
@@ -396,20 +398,32 @@ module pvh_req_in
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-      rsp_r <= '0;
-    end else if (grant_now || win_retry) begin
-      rsp_valid_r <= 1'b1;
-      rsp_r <= rsp_nxt;
-    end else if (i_rsp_ready) begin
-      rsp_valid_r <= 1'b0;
-    end
-  end
+  logic rsp_push;
+  logic rsp_pop;
+  logic rsp_q_empty;
+  logic [$clog2(RSP_Q_DEPTH+1)-1:0] rsp_q_count;
+  rsp_msg_t rsp_q_out;
 
-  assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp = rsp_r;
+  assign rsp_push = grant_now || win_retry;
+  assign rsp_pop  = o_rsp_valid && i_rsp_ready;
+
+  pvh_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_Q_DEPTH)
+  ) u_rsp_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rsp_push),
+      .i_data (rsp_nxt),
+      .o_full (rsp_q_full),
+      .i_pop  (rsp_pop),
+      .o_data (rsp_q_out),
+      .o_empty(rsp_q_empty),
+      .o_count(rsp_q_count)
+  );
+
+  assign o_rsp_valid = !rsp_q_empty;
+  assign o_rsp = rsp_q_out;
 
   // ---------------------------------------------------------------------
   // Protocol errors. Every event is counted where it is found. Each kind
@@ -508,9 +522,10 @@ module pvh_req_in
 
   assign o_err = err_r;
 
-  // Register fields other units use, and arbiter bits this build leaves
+  // Register fields other units use, arbiter bits this build leaves, and
+  // the response queue's count
   logic unused_in;
-  assign unused_in = ^{i_cfg, can1[POOL_IO], can1[POOL_RAS], arb_index};
+  assign unused_in = ^{i_cfg, can1[POOL_IO], can1[POOL_RAS], arb_index, rsp_q_count};
 
   always_comb begin
     o_err_cnt = '0;
@@ -530,6 +545,8 @@ module pvh_req_in
   ));
   a_one_claim_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({win_retry, o_alloc_valid}));
+  a_rsp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_push |-> !rsp_q_full);
   a_rsp_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_now && win_retry));
   a_granted_never_retried :

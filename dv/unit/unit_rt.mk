@@ -8,7 +8,7 @@ UNIT_RT_PNR := -GAGENTS=4 -GTRACKERS=16
 UNIT_RT_SEEDS_FULL := 1 2 3
 UNIT_RT_SEEDS_PNR := 11 12 13
 
-UNIT_REQ_IN_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/pvh_req_in_src.sv \
+UNIT_REQ_IN_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/common/pvh_fifo.sv rtl/pvh_req_in_src.sv \
 	rtl/pvh_req_in_pool.sv rtl/pvh_req_in_wait.sv rtl/pvh_req_in.sv \
 	dv/unit/req_in/tb_req_in.sv
 UNIT_TT_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/pvh_tt_pkg.sv rtl/pvh_tt_alloc.sv \

@@ -153,6 +153,8 @@ module tb_req_in;
     bit rsp_valid;
     bit rsp_ready;
     rsp_msg_t rsp;
+    bit retry_taken;
+    agent_t retry_src;
     err_evt_t err;
     err_cnt_t err_cnt;
   } rec_t;
@@ -169,7 +171,10 @@ module tb_req_in;
     longint start;
   } waiter_t;
 
+  localparam int RSP_Q_DEPTH = 2;
+
   req_msg_t m_queue[AGENTS][$];
+  rsp_msg_t m_rsp_q[$];
   int m_used[6];
   int m_pend[3];
   int m_pend_amo;
@@ -227,6 +232,7 @@ module tb_req_in;
     for (int q = 0; q < 4; q++) begin
       m_wait[q].delete();
     end
+    m_rsp_q.delete();
   endfunction
 
   function automatic int pool_of_class(int cls);
@@ -284,9 +290,11 @@ module tb_req_in;
     end
   endfunction
 
-  // One cycle of the model. r holds cycle t, nx cycle t+1 (the response
-  // register shows what was decided in t).
-  function automatic void model_step(rec_t r, rec_t nx, longint t);
+  // One cycle of the model, on what the ports show in cycle t. Which of the
+  // eligible heads goes is free, so for a RETRY we take the source from the
+  // unit's arbiter, and the message itself must then leave the response
+  // queue as the model built it.
+  function automatic void model_step(rec_t r, longint t);
     int room[6];
     int short_of[6];
     int room_after[6];
@@ -308,8 +316,6 @@ module tb_req_in;
     bit io_ok;
     bit ras_ok;
     bit any_elig;
-    bit new_rsp;
-    bit obs_grant;
     bit obs_retry;
     int processed;
     int amo_claims;
@@ -340,6 +346,34 @@ module tb_req_in;
 
     if (r.req_ready != en || r.rsp_in_ready != en || r.dat_in_ready != en) begin
       fail($sformatf("inbound ready %0d, enable %0d", r.req_ready, en));
+    end
+
+    // Response queue: room before this cycle's send, then the port
+    rsp_free = m_rsp_q.size() < RSP_Q_DEPTH;
+    if (r.rsp_valid != (m_rsp_q.size() > 0)) begin
+      fail($sformatf("RSP out valid %0d with %0d responses due", r.rsp_valid, m_rsp_q.size()));
+    end else if (r.rsp_valid) begin
+      rsp_msg_t e;
+      e = m_rsp_q[0];
+      if (r.rsp.op != e.op || r.rsp.dst != e.dst || r.rsp.qos != e.qos || r.rsp.amo != e.amo ||
+          (e.op == RSP_RETRY && r.rsp.txn != e.txn)) begin
+        fail($sformatf(
+             "RSP out op %0d to %0d class %0d amo %0d txn %0d, expected op %0d to %0d class %0d amo %0d txn %0d",
+             r.rsp.op,
+             r.rsp.dst,
+             r.rsp.qos,
+             r.rsp.amo,
+             r.rsp.txn,
+             e.op,
+             e.dst,
+             e.qos,
+             e.amo,
+             e.txn
+             ));
+      end
+      if (r.rsp_ready) begin
+        void'(m_rsp_q.pop_front());
+      end
     end
 
     // Pool rooms and the grant the rules call for
@@ -399,7 +433,6 @@ module tb_req_in;
       end
       any_wb |= wb_elig[s];
     end
-    rsp_free  = !r.rsp_valid || r.rsp_ready;
     grant_exp = any_cand && !any_wb && rsp_free && en;
     if (any_cand && any_wb && rsp_free && en) begin
       n_wb_over_grant++;
@@ -437,38 +470,9 @@ module tb_req_in;
     end
 
     // What the design did
-    new_rsp   = nx.rsp_valid && (!r.rsp_valid || r.rsp_ready);
-    obs_grant = new_rsp && (nx.rsp.op == RSP_CRD_GRANT);
-    obs_retry = new_rsp && (nx.rsp.op == RSP_RETRY);
-    if (new_rsp && !obs_grant && !obs_retry) begin
-      fail("response of another kind");
-    end
-
-    if (obs_grant != grant_exp) begin
-      fail($sformatf(
-           "grant %0d, expected %0d (candidates %0d%0d%0d%0d, wb %0d)",
-           obs_grant,
-           grant_exp,
-           cand[0],
-           cand[1],
-           cand[2],
-           cand[3],
-           any_wb
-           ));
-    end else if (grant_exp) begin
-      int src;
-      src = m_wait[gsel][0].src;
-      if (int'(nx.rsp.dst) != src || nx.rsp.amo != (gsel == 3) ||
-          int'(nx.rsp.qos) != ((gsel == 3) ? 0 : gsel)) begin
-        fail($sformatf(
-             "grant to %0d class %0d amo %0d, expected %0d class %0d",
-             nx.rsp.dst,
-             nx.rsp.qos,
-             nx.rsp.amo,
-             src,
-             gsel
-             ));
-      end
+    obs_retry = r.retry_taken;
+    if (obs_retry && grant_exp) begin
+      fail("RETRY and CRD_GRANT in one cycle");
     end
 
     processed = int'(r.alloc_valid) + int'(obs_retry);
@@ -551,15 +555,20 @@ module tb_req_in;
     // Retry
     if (obs_retry) begin
       int s;
-      s = int'(nx.rsp.dst);
+      s = int'(r.retry_src);
       if (s >= AGENTS || !hd_retry_ok[s]) begin
         fail($sformatf("retry of source %0d against the rules", s));
       end else begin
         req_msg_t h;
         h = m_queue[s][0];
-        if (nx.rsp.txn != h.txn || nx.rsp.amo != hd_amo[s] || int'(nx.rsp.qos) != hd_cls[s]) begin
-          fail("retry fields");
-        end
+        m_rsp_q.push_back('{
+                          op: RSP_RETRY,
+                          dst: agent_t'(s),
+                          txn: h.txn,
+                          qos: qos_t'(hd_cls[s]),
+                          amo: hd_amo[s],
+                          default: '0
+                          });
         n_retry++;
         if (hd_amo[s]) begin
           n_retry_amo++;
@@ -583,9 +592,16 @@ module tb_req_in;
     end
 
     // Grant
-    if (obs_grant && grant_exp) begin
+    if (grant_exp) begin
       waiter_t w;
       w = m_wait[gsel].pop_front();
+      m_rsp_q.push_back('{
+                        op: RSP_CRD_GRANT,
+                        dst: agent_t'(w.src),
+                        qos: (gsel == 3) ? 2'd0 : qos_t'(gsel),
+                        amo: (gsel == 3),
+                        default: '0
+                        });
       n_grant[gsel]++;
       if (aged) n_grant_aged++;
       if (gsel == 3) begin
@@ -1045,6 +1061,8 @@ module tb_req_in;
     r.rsp_valid = rsp_valid;
     r.rsp_ready = rsp_ready;
     r.rsp = rsp;
+    r.retry_taken = dut.win_retry;
+    r.retry_src = agent_t'(dut.win_id);
     r.err = err;
     r.err_cnt = err_cnt;
     return r;
@@ -1060,7 +1078,7 @@ module tb_req_in;
     drive();
     #1;
     cur = sample ();
-    if (have_prev) model_step(prev, cur, cycle - 1);
+    if (have_prev) model_step(prev, cycle - 1);
     agents_observe();
     prev = cur;
     have_prev = 1;
