@@ -685,8 +685,8 @@ Registered paths
 A path from an input port has about 1.1 ns before its first register, and
 a wide pick followed by a wide select takes most of a cycle, so the memory
 master, the I/O port and the forward sender register their inputs and
-their picks as below. The direct D3 loads of the AR and FWD registers keep
-their one cycle.
+their picks as below, and the intake queues its responses. The direct D3
+loads of the AR and FWD registers keep their one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +711,14 @@ their one cycle.
        message takes leave the counters a cycle later. The credit check adds
        both back, so a credit is usable as early as before.
      - None at the ports.
+   * - pvh_req_in
+     - RETRY and CRD_GRANT go into a two-entry response queue that feeds
+       pvh_fwd. A RETRY or a grant is decided only while the queue has
+       room, which its registered count tells, so the RSP-out ready and
+       pvh_fwd's credit counters no longer reach the decision.
+     - None at zero load, because a message is at the queue output in the
+       cycle after its decision. Under RSP-out back-pressure two messages
+       can wait before the intake stops deciding, where one could before.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
        the oldest write still owed W data, which WREADY follows.

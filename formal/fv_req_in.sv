@@ -1,8 +1,9 @@
 // Formal harness of pvh_req_in at 2 agents and 4 trackers. The agents, the
 // tracker pool and the response channel are free inputs held to their
 // rules. A shadow queue per source holds every accepted request until its
-// one decision (allocation, or RETRY seen on the response port a cycle
-// later), and counters follow credits, grants and the trackers of each pool.
+// one decision (allocation, or RETRY seen on the response port once it
+// leaves the unit's response queue), and counters follow credits, grants
+// and the trackers of each pool.
 module fv_req_in
   import pvh_pkg::*;
 #(
@@ -36,6 +37,10 @@ module fv_req_in
 );
 
   localparam int unsigned Q_DEPTH = REQ_CREDITS;
+  // Retried requests still in the unit's response queue have already given
+  // their credit back, so a shadow queue holds up to RSP_Q more entries
+  localparam int unsigned RSP_Q = 2;
+  localparam int unsigned SQ_N = Q_DEPTH + RSP_Q;
   localparam int unsigned POOLS = 6;
   localparam int unsigned CNT_W = 4;
   localparam int unsigned SUM_W = 7;
@@ -210,19 +215,60 @@ module fv_req_in
   end
 
   // ---------------------------------------------------------------------
-  // Shadow queues. A RETRY is seen a cycle after its decision, so in one
-  // cycle a source can lose its head to a RETRY and the next entry to an
-  // allocation.
+  // Response queue contents, read from the unit. A message is seen by the
+  // model when it first shows on the port; the ones behind it, and the head
+  // in its first cycle, are not yet seen.
   // ---------------------------------------------------------------------
-  shadow_t sq_r[AGENTS][Q_DEPTH];
-  logic [AGENTS-1:0][1:0] sq_rd_r;
-  logic [AGENTS-1:0][1:0] sq_wr_r;
+  rsp_msg_t rq_ent[RSP_Q];
+  logic [RSP_Q-1:0] rq_valid;
+  logic [RSP_Q-1:0] rq_unseen;
+  logic [QOS_CLASSES:0][AGENTS-1:0][2:0] unseen_retry;
+  logic [QOS_CLASSES:0][AGENTS-1:0][2:0] unseen_grant;
+  logic [AGENTS-1:0][2:0] retry_pending;
+
+  function automatic int unsigned rsp_kind(rsp_msg_t m);
+    return m.amo ? QOS_CLASSES : int'(m.qos);
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < RSP_Q; i++) begin
+      rq_ent[i] = u_req_in.u_rsp_q.store_r[1'(u_req_in.u_rsp_q.rd_ptr_r+1'(i))];
+      rq_valid[i] = (2'(i) < u_req_in.u_rsp_q.count_r);
+      rq_unseen[i] = rq_valid[i] && ((i != 0) || !rsp_hold_r);
+    end
+    for (int unsigned k = 0; k <= QOS_CLASSES; k++) begin
+      for (int unsigned a = 0; a < AGENTS; a++) begin
+        unseen_retry[k][a] = '0;
+        unseen_grant[k][a] = '0;
+        for (int unsigned i = 0; i < RSP_Q; i++) begin
+          if (rq_unseen[i] && (rq_ent[i].dst == agent_t'(a)) && (rsp_kind(rq_ent[i]) == k)) begin
+            unseen_retry[k][a] = unseen_retry[k][a] + 3'(rq_ent[i].op == RSP_RETRY);
+            unseen_grant[k][a] = unseen_grant[k][a] + 3'(rq_ent[i].op == RSP_CRD_GRANT);
+          end
+        end
+      end
+    end
+    for (int unsigned a = 0; a < AGENTS; a++) begin
+      retry_pending[a] = '0;
+      for (int unsigned k = 0; k <= QOS_CLASSES; k++) begin
+        retry_pending[a] = retry_pending[a] + unseen_retry[k][a];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Shadow queues, oldest entry first. The first retry_pending entries of a
+  // source are retried but not yet seen, so an allocation takes the entry
+  // behind them, and a RETRY seen on the port takes the first.
+  // ---------------------------------------------------------------------
+  shadow_t sq_r[AGENTS][SQ_N];
   cnt_t [AGENTS-1:0] sq_cnt_r;
   logic [AGENTS-1:0] pop_retry;
   logic [AGENTS-1:0] pop_alloc;
   shadow_t retry_head[AGENTS];
   shadow_t alloc_head[AGENTS];
   shadow_t shadow_in;
+  shadow_t sq_nxt[AGENTS][SQ_N];
 
   assign shadow_in = '{
           op: i_req.op,
@@ -236,35 +282,50 @@ module fv_req_in
     for (int unsigned s = 0; s < AGENTS; s++) begin
       pop_retry[s]  = retry_new && (rsp.dst == agent_t'(s));
       pop_alloc[s]  = agent_alloc && (alloc.src == agent_t'(s));
-      retry_head[s] = sq_r[s][sq_rd_r[s]];
-      alloc_head[s] = sq_r[s][sq_rd_r[s]+2'(pop_retry[s])];
+      retry_head[s] = sq_r[s][0];
+      alloc_head[s] = sq_r[s][retry_pending[s]];
+    end
+  end
+
+  // Drop the seen RETRY at the front and the allocated entry behind the
+  // pending ones, then append the new request
+  always_comb begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      shadow_t shifted[SQ_N];
+      cnt_t kept;
+      logic [2:0] at;
+      at = retry_pending[s] - 3'(pop_retry[s]);
+      for (int unsigned j = 0; j < SQ_N; j++) begin
+        shifted[j] = pop_retry[s] ? ((j + 1 < SQ_N) ? sq_r[s][j+1] : '0) : sq_r[s][j];
+      end
+      kept = sq_cnt_r[s] - cnt_t'(pop_retry[s]) - cnt_t'(pop_alloc[s]);
+      for (int unsigned j = 0; j < SQ_N; j++) begin
+        sq_nxt[s][j] = (pop_alloc[s] && (3'(j) >= at)) ?
+            ((j + 1 < SQ_N) ? shifted[j+1] : '0) : shifted[j];
+        if (req_fire && (i_req.src == agent_t'(s)) && (cnt_t'(j) == kept)) begin
+          sq_nxt[s][j] = shadow_in;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned s = 0; s < AGENTS; s++) begin
-        sq_rd_r[s]  <= '0;
-        sq_wr_r[s]  <= '0;
         sq_cnt_r[s] <= '0;
       end
     end else begin
       for (int unsigned s = 0; s < AGENTS; s++) begin
-        logic take;
-        take = req_fire && (i_req.src == agent_t'(s));
-        if (take) begin
-          sq_wr_r[s] <= sq_wr_r[s] + 1'b1;
-        end
-        sq_rd_r[s]  <= sq_rd_r[s] + 2'(pop_retry[s]) + 2'(pop_alloc[s]);
-        sq_cnt_r[s] <= sq_cnt_r[s] + cnt_t'(take) - cnt_t'(pop_retry[s]) - cnt_t'(pop_alloc[s]);
+        sq_cnt_r[s] <= sq_cnt_r[s] + cnt_t'(req_fire && (i_req.src == agent_t'(s))) -
+            cnt_t'(pop_retry[s]) - cnt_t'(pop_alloc[s]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
-      if (req_fire && (i_req.src == agent_t'(s))) begin
-        sq_r[s][sq_wr_r[s]] <= shadow_in;
+      for (int unsigned j = 0; j < SQ_N; j++) begin
+        sq_r[s][j] <= sq_nxt[s][j];
       end
     end
   end
@@ -408,9 +469,9 @@ module fv_req_in
   end
 
   // ---------------------------------------------------------------------
-  // Unit state as the model sees it, for the induction.
-  // A RETRY leaves the unit's queue a cycle before it leaves the shadow
-  // queue, and a grant claims its tracker a cycle before the model sees it.
+  // Unit state as the model sees it, for the induction. A RETRY leaves the
+  // unit's queue when it enters the response queue and the shadow queue when
+  // it is seen, and a grant claims its tracker before the model sees it.
   // ---------------------------------------------------------------------
   logic [AGENTS-1:0][2:0] dut_q_cnt;
   logic [AGENTS-1:0][1:0] dut_q_rd;
@@ -425,7 +486,6 @@ module fv_req_in
   logic [3:0] dut_amo_used;
   logic [2:0] dut_free;
   logic dut_room_ok;
-  logic [AGENTS-1:0] retry_lag;
   logic [SUM_W-1:0] dut_claimed;
 
   always_comb begin
@@ -436,12 +496,11 @@ module fv_req_in
       dut_req_held[s] = u_req_in.u_src.req_held_r[s];
       dut_req_owed[s] = u_req_in.u_src.req_owed_r[s];
       dut_req_crd[s] = u_req_in.u_src.req_crd_r[s];
-      retry_lag[s] = pop_retry[s];
       for (int unsigned i = 0; i < Q_DEPTH; i++) begin
         shadow_t mine;
         logic [1:0] at;
         at = u_req_in.u_src.q_rd_r[s] + 2'(i);
-        mine = sq_r[s][sq_rd_r[s]+2'(pop_retry[s])+2'(i)];
+        mine = sq_r[s][retry_pending[s]+3'(i)];
         q_match[s][i] = (3'(i) >= u_req_in.u_src.q_cnt_r[s]) ||
             ((u_req_in.u_src.q_mem_r[s][at].op == mine.op) &&
              (u_req_in.u_src.q_mem_r[s][at].granted == mine.granted) &&
@@ -479,9 +538,9 @@ module fv_req_in
                              (amo_kind ? rsp.amo : (!rsp.amo && (rsp.qos == 2'(k)))));
       for (int unsigned s = 0; s < AGENTS; s++) begin
         grants_out[k] = grants_out[k] + SUM_W'(amo_kind ? amo_grant_r[s] : grant_r[s][k[1:0]]);
-        for (int unsigned i = 0; i < Q_DEPTH; i++) begin
+        for (int unsigned i = 0; i < SQ_N; i++) begin
           shadow_t e;
-          e = sq_r[s][sq_rd_r[s]+2'(i)];
+          e = sq_r[s][i];
           if ((4'(i) < sq_cnt_r[s]) && e.granted && !is_wb(
                   e.op
               ) && (amo_kind ?
@@ -513,14 +572,22 @@ module fv_req_in
     logic credit_ok;
 
     always_comb begin
-      q_ok = ((4'(dut_q_cnt[s]) + 4'(retry_lag[s])) == sq_cnt_r[s]) &&
-          (dut_q_wr[s] == (dut_q_rd[s] + 2'(dut_q_cnt[s]))) &&
-          (sq_wr_r[s] == (sq_rd_r[s] + 2'(sq_cnt_r[s]))) && (sq_cnt_r[s] <= 4'(Q_DEPTH)) &&
+      logic [2:0] ahead;
+      q_ok = ((4'(dut_q_cnt[s]) + 4'(retry_pending[s])) == sq_cnt_r[s]) &&
+          (dut_q_wr[s] == (dut_q_rd[s] + 2'(dut_q_cnt[s]))) && (sq_cnt_r[s] <= 4'(SQ_N)) &&
           (q_match[s] == '1);
-      retry_ok = !pop_retry[s] ||
-          ((rsp.txn == retry_head[s].txn) && (rsp.qos == retry_head[s].cls) &&
-           (rsp.amo == (retry_head[s].op == REQ_ATOMIC)) && !retry_head[s].granted &&
-           !is_wb(retry_head[s].op));
+      // Each RETRY not yet seen matches the shadow entry of its turn
+      retry_ok = 1'b1;
+      ahead = '0;
+      for (int unsigned i = 0; i < RSP_Q; i++) begin
+        if (rq_unseen[i] && (rq_ent[i].op == RSP_RETRY) && (rq_ent[i].dst == agent_t'(s))) begin
+          shadow_t e;
+          e = sq_r[s][ahead];
+          retry_ok = retry_ok && (rq_ent[i].txn == e.txn) && (rq_ent[i].qos == e.cls) &&
+              (rq_ent[i].amo == (e.op == REQ_ATOMIC)) && !e.granted && !is_wb(e.op);
+          ahead = ahead + 1'b1;
+        end
+      end
       credit_ok = (4'(dut_req_held[s]) == agent_req_r[s]) &&
           ((4'(dut_req_held[s]) + 4'(dut_req_owed[s]) + 4'(dut_req_crd[s]) + 4'(dut_q_cnt[s])) ==
            4'(REQ_CREDITS)) &&
@@ -553,7 +620,7 @@ module fv_req_in
     always_comb begin
       if (i_rst_n) begin
         h_pend :
-        assert (4'(dut_pend[c]) == (pend_r[c] + 4'(grant_new && !rsp.amo && (grant_cls == 2'(c)))));
+        assert (4'(dut_pend[c]) == (pend_r[c] + 4'(unseen_grant[c][0] + unseen_grant[c][1])));
       end
     end
     always_comb begin
@@ -565,7 +632,9 @@ module fv_req_in
 
   always_comb begin
     if (i_rst_n) begin
-      h_pend_amo : assert (dut_pend_amo == (pend_amo_r + 4'(grant_new && rsp.amo)));
+      h_pend_amo :
+      assert (dut_pend_amo == (pend_amo_r + 4'(unseen_grant[QOS_CLASSES][0] +
+                                               unseen_grant[QOS_CLASSES][1])));
     end
   end
   always_comb begin
@@ -589,8 +658,28 @@ module fv_req_in
     end
   end
 
-  // Retries owed a grant: the unit counts a RETRY or a grant a cycle before
-  // the model sees it, and a source waits in a queue while it is owed one
+  // Response queue: pointers, and only RETRY and CRD_GRANT of known kinds
+  logic rq_ok;
+
+  always_comb begin
+    rq_ok = (u_req_in.u_rsp_q.count_r <= 2'(RSP_Q)) &&
+        (u_req_in.u_rsp_q.wr_ptr_r == 1'(u_req_in.u_rsp_q.rd_ptr_r + 1'(u_req_in.u_rsp_q.count_r)));
+    for (int unsigned i = 0; i < RSP_Q; i++) begin
+      rq_ok = rq_ok && (!rq_valid[i] ||
+          (((rq_ent[i].op == RSP_RETRY) || (rq_ent[i].op == RSP_CRD_GRANT)) &&
+           (rq_ent[i].dst < agent_t'(AGENTS)) && (rq_ent[i].qos < 2'(QOS_CLASSES)) &&
+           ((rq_ent[i].op == RSP_RETRY) || !rq_ent[i].amo || (rq_ent[i].qos == '0))));
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      h_rsp_queue : assert (rq_ok);
+    end
+  end
+
+  // Retries owed a grant: the unit counts a RETRY or a grant when it queues
+  // the message, and a source waits in a queue while it is owed one
   logic [QOS_CLASSES:0][AGENTS-1:0][8:0] dut_retry;
   logic [QOS_CLASSES:0][AGENTS-1:0][8:0] model_retry;
   logic [QOS_CLASSES:0] wq_ok;
@@ -600,13 +689,9 @@ module fv_req_in
       logic [1:0] owed_count;
       owed_count = '0;
       for (int unsigned a = 0; a < AGENTS; a++) begin
-        logic to_a;
-        logic kind;
-        to_a = rsp.dst == agent_t'(a);
-        kind = (q == QOS_CLASSES) ? rsp.amo : (!rsp.amo && (rsp.qos == 2'(q)));
         dut_retry[q][a] = (q == QOS_CLASSES) ? u_req_in.u_wait.amo_retry_r[a] : u_req_in.u_wait.retry_r[a][q];
         model_retry[q][a] = 9'((q == QOS_CLASSES) ? amo_owed_r[a] : owed_r[a][q]) +
-            9'(retry_new && to_a && kind) - 9'(grant_new && to_a && kind);
+            9'(unseen_retry[q][a]) - 9'(unseen_grant[q][a]);
         owed_count = owed_count + 2'(dut_retry[q][a] != '0);
       end
       wq_ok[q] = (2'(u_req_in.u_wait.wq_cnt_r[q]) == owed_count) &&
@@ -615,6 +700,34 @@ module fv_req_in
            (dut_retry[q][u_req_in.u_wait.wq_mem_r[q][u_req_in.u_wait.wq_rd_r[q]].src] != '0)) &&
           ((u_req_in.u_wait.wq_cnt_r[q] != 2'd2) ||
            (u_req_in.u_wait.wq_mem_r[q][0].src != u_req_in.u_wait.wq_mem_r[q][1].src));
+    end
+  end
+
+  // A grant not yet seen leaves one retry owed to its source when it shows,
+  // counting the messages ahead of it
+  logic grant_order_ok;
+
+  always_comb begin
+    grant_order_ok = 1'b1;
+    for (int unsigned i = 0; i < RSP_Q; i++) begin
+      if (rq_unseen[i] && (rq_ent[i].op == RSP_CRD_GRANT)) begin
+        logic [OWED_W+1:0] have;
+        logic [OWED_W+1:0] taken;
+        have = (OWED_W + 2)'(rq_ent[i].amo ? amo_owed_r[rq_ent[i].dst[0]] :
+                                              owed_r[rq_ent[i].dst[0]][rq_ent[i].qos]);
+        taken = '0;
+        for (int unsigned j = 0; j < i; j++) begin
+          if (rq_unseen[j] && (rq_ent[j].dst == rq_ent[i].dst) && (rsp_kind(
+                  rq_ent[j]
+              ) == rsp_kind(
+                  rq_ent[i]
+              ))) begin
+            have  = have + (OWED_W + 2)'(rq_ent[j].op == RSP_RETRY);
+            taken = taken + (OWED_W + 2)'(rq_ent[j].op == RSP_CRD_GRANT);
+          end
+        end
+        grant_order_ok = grant_order_ok && (have > taken);
+      end
     end
   end
 
@@ -628,9 +741,9 @@ module fv_req_in
     for (int unsigned a = 0; a < AGENTS; a++) begin
       for (int unsigned q = 0; q <= QOS_CLASSES; q++) begin
         waiting[q][a] = (OWED_W + 1)'((q == QOS_CLASSES) ? amo_owed_r[a] : owed_r[a][q]);
-        for (int unsigned i = 0; i < Q_DEPTH; i++) begin
+        for (int unsigned i = 0; i < SQ_N; i++) begin
           shadow_t e;
-          e = sq_r[a][sq_rd_r[a]+2'(i)];
+          e = sq_r[a][i];
           if ((4'(i) < sq_cnt_r[a]) && !e.granted && !is_wb(
                   e.op
               ) && ((q == QOS_CLASSES) ?
@@ -638,7 +751,7 @@ module fv_req_in
             waiting[q][a] = waiting[q][a] + 1'b1;
           end
         end
-        waiting_ok = waiting_ok && (waiting[q][a] <= (OWED_W + 1)'(WAIT_MAX + Q_DEPTH - 1));
+        waiting_ok = waiting_ok && (waiting[q][a] <= (OWED_W + 1)'(WAIT_MAX + SQ_N - 1));
       end
     end
   end
@@ -648,6 +761,7 @@ module fv_req_in
       h_waiting : assert (waiting_ok);
       h_retry_count : assert (dut_retry == model_retry);
       h_wait_queues : assert (wq_ok == '1);
+      h_grant_order : assert (grant_order_ok);
     end
   end
 
@@ -693,10 +807,10 @@ module fv_req_in
   // Properties
   // ---------------------------------------------------------------------
   for (genvar s = 0; s < AGENTS; s++) begin : g_src
-    // Credits held by an agent and its queued requests fit the queue
+    // Credits held by an agent and its undecided requests fit the queue
     a_req_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (agent_req_r[s] + sq_cnt_r[s]) <= cnt_t'(Q_DEPTH));
+        (agent_req_r[s] + sq_cnt_r[s] - cnt_t'(retry_pending[s])) <= cnt_t'(Q_DEPTH));
     a_rsp_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         agent_rsp_r[s] <= cnt_t'(RSP_IN_CREDITS));
@@ -707,7 +821,7 @@ module fv_req_in
     // Each accepted request is decided once, in order, as it was sent
     a_decided_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (cnt_t'(pop_retry[s]) + cnt_t'(pop_alloc[s])) <= sq_cnt_r[s]);
+        (cnt_t'(retry_pending[s]) + cnt_t'(pop_alloc[s])) <= sq_cnt_r[s]);
     a_retry_match :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !pop_retry[s] || ((rsp.txn == retry_head[s].txn) && (rsp.qos == retry_head[s].cls) &&

@@ -9,7 +9,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -D FORMAL pvh_pkg.sv pvh_arb_rr.sv pvh_req_in_src.sv pvh_req_in_pool.sv pvh_req_in_wait.sv pvh_req_in.sv fv_req_in.sv --top fv_req_in 
+read_slang -D FORMAL pvh_pkg.sv pvh_arb_rr.sv pvh_fifo.sv pvh_req_in_src.sv pvh_req_in_pool.sv pvh_req_in_wait.sv pvh_req_in.sv fv_req_in.sv --top fv_req_in
 prep -top fv_req_in
 memory_map
 opt_clean
@@ -18,6 +18,7 @@ setundef -undriven -anyseq
 [files]
 ../rtl/pvh_pkg.sv
 ../rtl/common/pvh_arb_rr.sv
+../rtl/common/pvh_fifo.sv
 ../rtl/pvh_req_in_src.sv
 ../rtl/pvh_req_in_pool.sv
 ../rtl/pvh_req_in_wait.sv
