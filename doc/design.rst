@@ -804,12 +804,11 @@ second ran at the 4,096-bit limit. The registers column is the second run's.
      - 10,918
      - fill output queue to the fill set register
 
-The design had 456,466 cells before and 448,877 after. The worst paths
-left cross unit boundaries: pvh_fwd's RSP-out ready comes from its credit
-counters and gates pvh_req_in's RETRY and grant decision, which feeds
-allocation in the same cycle. A two-entry response queue in pvh_req_in would
-cut it; that change needs the intake's proof invariants redone and is not
-made yet.
+The design had 456,466 cells before and 448,877 after. The worst paths in
+that run crossed unit boundaries: pvh_fwd's RSP-out ready came from its
+credit counters and gated pvh_req_in's RETRY and grant decision, which feeds
+allocation in the same cycle. The two-entry response queue in pvh_req_in
+(see Registered paths) has since cut that path, and the table predates it.
 
 RAMs
 ----
