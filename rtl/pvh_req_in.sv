@@ -63,7 +63,6 @@ module pvh_req_in
 
   localparam int unsigned SRC_W = (AGENTS > 1) ? $clog2(AGENTS) : 1;
   localparam int unsigned ARB_N = AGENTS + 2;
-  localparam int unsigned ARB_W = $clog2(ARB_N);
   localparam int unsigned ARB_IO = AGENTS;
   localparam int unsigned ARB_RAS = AGENTS + 1;
   localparam int unsigned POOLS = 6;
@@ -231,9 +230,17 @@ module pvh_req_in
   // One head a cycle
   // ---------------------------------------------------------------------
   logic [ARB_N-1:0] arb_req;
+  logic [ARB_N-1:0] arb_masked;
+  logic [ARB_N-1:0] arb_early;
   logic [ARB_N-1:0] arb_grant;
-  logic [ARB_W-1:0] arb_index;
+  logic [ARB_N-1:0] arb_mask_r;
   logic arb_valid;
+  logic io_first;
+  logic io_take;
+  logic [AGENTS-1:0] early_src;
+  logic early_alloc;
+  logic early_granted;
+  logic early_amo;
   logic [AGENTS-1:0] win_src;
   logic win_io;
   logic win_ras;
@@ -247,53 +254,81 @@ module pvh_req_in
   req_entry_t win_hd;
   src_t win_id;
 
+  // Bit i set when any bit at or below i is set, in log2(ARB_N) levels
+  function automatic logic [ARB_N-1:0] prefix_or(logic [ARB_N-1:0] vec);
+    logic [ARB_N-1:0] acc;
+    acc = vec;
+    for (int unsigned step = 1; step < ARB_N; step = step * 2) begin
+      acc = acc | (acc << step);
+    end
+    return acc;
+  endfunction
+
+  function automatic logic [ARB_N-1:0] lowest(logic [ARB_N-1:0] vec);
+    return vec & ~(prefix_or(vec) << 1);
+  endfunction
+
   always_comb begin
     if (any_wb) begin
       arb_req = {2'b00, wb_elig};
     end else begin
-      arb_req = {ras_elig, io_elig, hd_alloc_ok | hd_retry_ok};
+      arb_req = {ras_elig, 1'b0, hd_alloc_ok | hd_retry_ok};
     end
   end
 
-  pvh_arb_rr #(
-      .N(ARB_N)
-  ) u_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (arb_req),
-      .i_advance(1'b1),
-      .o_grant  (arb_grant),
-      .o_index  (arb_index),
-      .o_valid  (arb_valid)
-  );
+  // Round robin over the heads and RAS, with the I/O request left out. The
+  // I/O valid arrives late from pvh_iocoh, so it only decides at the end
+  // whether I/O, which sits between the heads and RAS, comes first.
+  assign arb_masked = arb_req & arb_mask_r;
+  assign arb_early = (arb_masked != '0) ? lowest(arb_masked) : lowest(arb_req);
+  assign io_first = arb_mask_r[ARB_IO] ? (arb_masked[AGENTS-1:0] == '0) :
+      ((arb_masked == '0) && (arb_req[AGENTS-1:0] == '0));
+  assign io_take = io_elig && !any_wb && io_first;
+  assign arb_grant = io_take ? ARB_N'(1) << ARB_IO : arb_early;
+  assign arb_valid = (arb_req != '0) || io_take;
 
-  assign win_src = arb_grant[AGENTS-1:0];
-  assign win_io  = arb_grant[ARB_IO];
-  assign win_ras = arb_grant[ARB_RAS];
+  // Pointer: every position above the winner
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arb_mask_r <= '1;
+    end else if (arb_valid) begin
+      arb_mask_r <= prefix_or(arb_grant) << 1;
+    end
+  end
+
+  assign early_src = arb_early[AGENTS-1:0];
 
   always_comb begin
     win_hd = '0;
     win_wb = 1'b0;
-    win_amo = 1'b0;
-    win_granted = 1'b0;
+    early_amo = 1'b0;
+    early_granted = 1'b0;
     win_grant_bad = 1'b0;
     win_cls = '0;
-    win_alloc = win_io || win_ras;
+    win_id = '0;
+    early_alloc = arb_early[ARB_RAS];
     for (int unsigned s = 0; s < AGENTS; s++) begin
-      if (win_src[s]) begin
+      if (early_src[s]) begin
         win_hd = win_hd | head[s];
         win_wb = win_wb | hd_wb[s];
-        win_amo = win_amo | hd_amo[s];
-        win_granted = win_granted | hd_grant_ok[s];
+        early_amo = early_amo | hd_amo[s];
+        early_granted = early_granted | hd_grant_ok[s];
         win_grant_bad = win_grant_bad | hd_grant_bad[s];
         win_cls = win_cls | hd_cls[s];
-        win_alloc = win_alloc | hd_alloc_ok[s];
+        win_id = win_id | src_t'(s);
+        early_alloc = early_alloc | hd_alloc_ok[s];
       end
     end
   end
 
-  assign win_id = src_t'(arb_index);
-  assign win_retry = (win_src != '0) && !win_alloc;
+  // A head or RAS picked early loses to I/O when I/O comes first
+  assign win_io = io_take;
+  assign win_ras = arb_early[ARB_RAS] && !io_take;
+  assign win_src = io_take ? '0 : early_src;
+  assign win_amo = early_amo && !io_take;
+  assign win_granted = early_granted && !io_take;
+  assign win_alloc = io_take || early_alloc;
+  assign win_retry = (early_src != '0) && !early_alloc && !io_take;
   assign q_pop = win_src;
 
   // Allocation request
@@ -317,7 +352,7 @@ module pvh_req_in
     end
   end
 
-  assign o_alloc_valid = arb_valid && win_alloc;
+  assign o_alloc_valid = win_alloc;
   assign o_io_ready = win_io;
   assign o_ras_ready = win_ras;
   assign o_io_trk = i_alloc_trk;
@@ -443,7 +478,7 @@ module pvh_req_in
     err_hit[ERR_REQ_CRD] = req_fire && !req_ok;
     err_hit[ERR_RSP_CRD] = rsp_fire && !o_rsp_in_ok;
     err_hit[ERR_DAT_CRD] = dat_fire && !o_dat_in_ok;
-    err_hit[ERR_GRANT] = arb_valid && win_grant_bad;
+    err_hit[ERR_GRANT] = win_grant_bad && !io_take;
     err_in[ERR_REQ_CRD] = '{
         valid: 1'b1,
         kind: ERR_PROTOCOL,
@@ -522,10 +557,9 @@ module pvh_req_in
 
   assign o_err = err_r;
 
-  // Register fields other units use, arbiter bits this build leaves, and
-  // the response queue's count
+  // Register fields other units use, and the response queue's count
   logic unused_in;
-  assign unused_in = ^{i_cfg, can1[POOL_IO], can1[POOL_RAS], arb_index, rsp_q_count};
+  assign unused_in = ^{i_cfg, can1[POOL_IO], can1[POOL_RAS], rsp_q_count};
 
   always_comb begin
     o_err_cnt = '0;
