@@ -1,7 +1,8 @@
 // Simulation form of the pvh_req_in proofs, bound into the request intake.
 // A shadow queue per source holds every accepted request until its one
 // decision, and counters follow credits, grants and the trackers claimed
-// by each pool.
+// by each pool. A copy of the unit's response queue tells how many RETRYs
+// of a source are decided but not yet seen on the port.
 module pvh_req_in_sva
   import pvh_pkg::*;
 #(
@@ -38,7 +39,9 @@ module pvh_req_in_sva
     input logic                  i_free_amo,
     input logic                  o_rsp_valid,
     input logic                  i_rsp_ready,
-    input rsp_msg_t              o_rsp
+    input rsp_msg_t              o_rsp,
+    input logic                  rsp_push,
+    input rsp_msg_t              rsp_nxt
 );
 
   localparam int unsigned POOLS = 6;
@@ -71,7 +74,7 @@ module pvh_req_in_sva
     return (resv > have) ? resv - have : 0;
   endfunction
 
-  // Port events. A RETRY is seen a cycle after its decision.
+  // Port events. A RETRY or grant is seen when it first shows on the port.
   logic rsp_hold_r;
   logic rsp_new;
   logic retry_new;
@@ -103,7 +106,26 @@ module pvh_req_in_sva
   int pend[QOS_CLASSES];
   int pend_amo;
 
-  // Decisions of this cycle, checked against the shadow queues
+  // Response queue copy, and the RETRYs in it not yet seen
+  rsp_msg_t rsp_q[$];
+  int retry_pending[AGENTS];
+  logic rsp_q_match;
+
+  always_comb begin
+    rsp_q_match = (o_rsp_valid == (rsp_q.size() > 0)) && (!o_rsp_valid || (o_rsp == rsp_q[0]));
+    for (int s = 0; s < AGENTS; s++) begin
+      retry_pending[s] = 0;
+      for (int i = 0; i < rsp_q.size(); i++) begin
+        if (((i > 0) || !rsp_hold_r) && (rsp_q[i].op == RSP_RETRY) &&
+            (rsp_q[i].dst == agent_t'(s))) begin
+          retry_pending[s]++;
+        end
+      end
+    end
+  end
+
+  // Decisions of this cycle, checked against the shadow queues. An
+  // allocation takes the entry behind the RETRYs not yet seen.
   logic [AGENTS-1:0] pop_retry;
   logic [AGENTS-1:0] pop_alloc;
   logic [AGENTS-1:0] over_pop;
@@ -118,7 +140,7 @@ module pvh_req_in_sva
       int depth;
       pop_retry[s] = retry_new && (o_rsp.dst == agent_t'(s));
       pop_alloc[s] = agent_alloc && (o_alloc.src == agent_t'(s));
-      ahead = pop_retry[s] ? 1 : 0;
+      ahead = retry_pending[s];
       depth = sq[s].size();
       over_pop[s] = (ahead + (pop_alloc[s] ? 1 : 0)) > depth;
       retry_head[s] = '0;
@@ -155,16 +177,17 @@ module pvh_req_in_sva
         pend[c] <= 0;
       end
       pend_amo <= 0;
+      rsp_q.delete();
     end else begin
       for (int s = 0; s < AGENTS; s++) begin
         logic mine;
         logic to_me;
         mine  = i_req_valid && o_req_ready && (i_req.src == agent_t'(s)) && (agent_req[s] > 0);
         to_me = o_rsp.dst == agent_t'(s);
-        if (pop_retry[s] && (sq[s].size() > 0)) begin
-          void'(sq[s].pop_front());
+        if (pop_alloc[s] && (sq[s].size() > retry_pending[s])) begin
+          sq[s].delete(retry_pending[s]);
         end
-        if (pop_alloc[s] && (sq[s].size() > 0)) begin
+        if (pop_retry[s] && (sq[s].size() > 0)) begin
           void'(sq[s].pop_front());
         end
         if (mine) begin
@@ -203,6 +226,12 @@ module pvh_req_in_sva
       end
       pend_amo <= pend_amo + int'(grant_new && o_rsp.amo)
           - int'(agent_alloc && alloc_sh.granted && (alloc_sh.op == REQ_ATOMIC));
+      if (o_rsp_valid && i_rsp_ready && (rsp_q.size() > 0)) begin
+        void'(rsp_q.pop_front());
+      end
+      if (rsp_push) begin
+        rsp_q.push_back(rsp_nxt);
+      end
     end
   end
 
@@ -231,10 +260,10 @@ module pvh_req_in_sva
   end
 
   for (genvar s = 0; s < AGENTS; s++) begin : g_src
-    // Credits held by an agent and its queued requests fit the queue
+    // Credits held by an agent and its undecided requests fit the queue
     a_req_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        agent_req[s] + sq_cnt[s] <= REQ_CREDITS);
+        agent_req[s] + sq_cnt[s] - retry_pending[s] <= REQ_CREDITS);
     a_rsp_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) agent_rsp[s] <= RSP_IN_CREDITS);
     a_dat_credits :
@@ -310,7 +339,10 @@ module pvh_req_in_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_io_trk == i_alloc_trk) && (o_ras_trk == i_alloc_trk));
 
-  // RSP out: a message is held until taken, RETRY and CRD_GRANT only
+  // RSP out: the queue's messages in order, each held until taken, RETRY
+  // and CRD_GRANT only
+  a_rsp_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_q_match);
   a_rsp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && (o_rsp == $past(
@@ -361,5 +393,7 @@ bind pvh_req_in pvh_req_in_sva #(
     .i_free_amo    (i_free_amo),
     .o_rsp_valid   (o_rsp_valid),
     .i_rsp_ready   (i_rsp_ready),
-    .o_rsp         (o_rsp)
+    .o_rsp         (o_rsp),
+    .rsp_push      (rsp_push),
+    .rsp_nxt       (rsp_nxt)
 );
