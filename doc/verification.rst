@@ -265,12 +265,12 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - credits, one decision per request in order, granted resends never
        retried, grants only where owed, reservations and caps
      - unbounded (k-induction)
-     - pass, 41 s
+     - pass, 81 s
    * - req_in_cover
      - as req_in
      - retries, grants, granted resends, full reservations
      - cover, depth 14
-     - pass, 14 s
+     - pass, 84 s
    * - tt
      - pvh_tt, 4 trackers, 2 agents, 2 lines
      - allocation and completion once each; nothing from the pipeline for a
