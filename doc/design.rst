@@ -719,6 +719,12 @@ loads of the AR and FWD registers keep their one cycle.
      - None at zero load, because a message is at the queue output in the
        cycle after its decision. Under RSP-out back-pressure two messages
        can wait before the intake stops deciding, where one could before.
+   * - pvh_req_in
+     - The I/O request comes late from pvh_iocoh's operation table, so it
+       stays out of the round robin over the queue heads and RAS. The
+       registered pointer alone tells whether I/O would come first, and
+       the request only selects at the end.
+     - None. The winners are those of the full round robin.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
        the oldest write still owed W data, which WREADY follows.
