@@ -685,8 +685,8 @@ Registered paths
 A path from an input port has about 1.1 ns before its first register, and
 a wide pick followed by a wide select takes most of a cycle, so the memory
 master, the I/O port and the forward sender register their inputs and
-their picks as below. The direct D3 loads of the AR and FWD registers keep
-their one cycle.
+their picks as below, and the intake queues its responses. The direct D3
+loads of the AR and FWD registers keep their one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +711,20 @@ their one cycle.
        message takes leave the counters a cycle later. The credit check adds
        both back, so a credit is usable as early as before.
      - None at the ports.
+   * - pvh_req_in
+     - RETRY and CRD_GRANT go into a two-entry response queue that feeds
+       pvh_fwd. A RETRY or a grant is decided only while the queue has
+       room, which its registered count tells, so the RSP-out ready and
+       pvh_fwd's credit counters no longer reach the decision.
+     - None at zero load, because a message is at the queue output in the
+       cycle after its decision. Under RSP-out back-pressure two messages
+       can wait before the intake stops deciding, where one could before.
+   * - pvh_req_in
+     - The I/O request comes late from pvh_iocoh's operation table, so it
+       stays out of the round robin over the queue heads and RAS. The
+       registered pointer alone tells whether I/O would come first, and
+       the request only selects at the end.
+     - None. The winners are those of the full round robin.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
        the oldest write still owed W data, which WREADY follows.
@@ -796,12 +810,11 @@ second ran at the 4,096-bit limit. The registers column is the second run's.
      - 10,918
      - fill output queue to the fill set register
 
-The design had 456,466 cells before and 448,877 after. The worst paths
-left cross unit boundaries: pvh_fwd's RSP-out ready comes from its credit
-counters and gates pvh_req_in's RETRY and grant decision, which feeds
-allocation in the same cycle. A two-entry response queue in pvh_req_in would
-cut it; that change needs the intake's proof invariants redone and is not
-made yet.
+The design had 456,466 cells before and 448,877 after. The worst paths in
+that run crossed unit boundaries: pvh_fwd's RSP-out ready came from its
+credit counters and gated pvh_req_in's RETRY and grant decision, which feeds
+allocation in the same cycle. The two-entry response queue in pvh_req_in
+(see Registered paths) has since cut that path, and the table predates it.
 
 RAMs
 ----
