@@ -1,9 +1,10 @@
 // Read side of the memory master. Line reads sit in a table indexed by
 // tracker and directory-block reads in a table of block slots, each until
 // its last R beat. A read behind an outstanding write to its address waits
-// for that write's B. Queued reads are picked round-robin into a pick
-// register that feeds AR; a D3 line read loads the AR register directly when
-// nothing is queued, so it keeps its one-cycle path to ARVALID.
+// for that write's B. Queued reads are picked round-robin into a one-hot
+// pick register, and the picked entry's ID and address are selected as AR
+// loads; a D3 line read loads the AR register directly when nothing is
+// queued, so it keeps its one-cycle path to ARVALID.
 module pvh_axim_rd
   import pvh_pkg::*;
 #(
@@ -19,10 +20,10 @@ module pvh_axim_rd
     input act_t i_act,
 
     // Directory block reads
-    input  logic      i_br_valid,
-    output logic      o_br_ready,
-    input  axi_addr_t i_br_addr,
-    input  logic [5:0] i_br_idx,
+    input  logic            i_br_valid,
+    output logic            o_br_ready,
+    input  axi_addr_t       i_br_addr,
+    input  logic      [5:0] i_br_idx,
 
     // Read data to the data slots and the directory memory
     output logic     o_lr_valid,
@@ -31,8 +32,8 @@ module pvh_axim_rd
     output rd_beat_t o_brd,
 
     // Same-address checks against the write side
-    output logic [AXI_ADDR_W-7:0] o_act_maddr,
-    output logic [AXI_ADDR_W-7:0] o_br_maddr,
+    output logic [        AXI_ADDR_W-7:0] o_act_maddr,
+    output logic [        AXI_ADDR_W-7:0] o_br_maddr,
     input  logic                          i_act_ws_hit,
     input  logic [$clog2(AXI_WRITES)-1:0] i_act_ws_slot,
     input  logic                          i_br_ws_hit,
@@ -124,26 +125,26 @@ module pvh_axim_rd
   logic blk_avail;
   logic blk_dup;
 
-  assign act_rd      = i_act.valid && i_act.mem_rd;
-  assign act_maddr   = maddr_t'(i_act.addr[LINE_W-1:HASH_W]);
-  assign br_maddr    = i_br_addr[AXI_ADDR_W-1:6];
-  assign o_act_maddr = act_maddr;
-  assign o_br_maddr  = br_maddr;
+  assign act_rd        = i_act.valid && i_act.mem_rd;
+  assign act_maddr     = maddr_t'(i_act.addr[LINE_W-1:HASH_W]);
+  assign br_maddr      = i_br_addr[AXI_ADDR_W-1:6];
+  assign o_act_maddr   = act_maddr;
+  assign o_br_maddr    = br_maddr;
 
   // A write taken in this cycle counts as older than a read arriving in
   // this cycle, and the read then waits for the slot that write takes.
-  assign act_same_wr = i_wr_fire && (i_wr_maddr == act_maddr);
-  assign act_hazard  = i_act_ws_hit || act_same_wr;
-  assign br_hazard   = i_br_ws_hit || (i_wr_fire && (i_wr_maddr == br_maddr));
+  assign act_same_wr   = i_wr_fire && (i_wr_maddr == act_maddr);
+  assign act_hazard    = i_act_ws_hit || act_same_wr;
+  assign br_hazard     = i_br_ws_hit || (i_wr_fire && (i_wr_maddr == br_maddr));
   assign act_wait_slot = i_act_ws_hit ? i_act_ws_slot : i_ws_alloc;
   assign br_wait_slot  = i_br_ws_hit ? i_br_ws_slot : i_ws_alloc;
 
   // The direct load does not wait for the write's acceptance: any write on
   // offer to the same address sends the read through the queue instead.
-  assign act_near_wr = i_act_ws_hit || (i_wr_offer && (i_wr_maddr == act_maddr));
+  assign act_near_wr   = i_act_ws_hit || (i_wr_offer && (i_wr_maddr == act_maddr));
 
   // Block-read slot, one outstanding read per block index
-  assign blk_valid = rd_valid_r[RD_ENTRIES-1:TRACKERS];
+  assign blk_valid     = rd_valid_r[RD_ENTRIES-1:TRACKERS];
 
   pvh_axim_first #(
       .N(BLK_SLOTS)
@@ -181,7 +182,7 @@ module pvh_axim_rd
       (br_fire && (br_maddr == i_chk_maddr));
 
   // ---------------------------------------------------------------------
-  // Pick register: the oldest-first choice among queued reads, a cycle
+  // Pick register: the round-robin choice among queued reads, a cycle
   // ahead of AR
   // ---------------------------------------------------------------------
   logic [RD_ENTRIES-1:0] ar_cand;
@@ -197,11 +198,10 @@ module pvh_axim_rd
   logic above_any;
   logic ar_cand_any;
   logic pick_valid_r;
-  id_t pick_id_r;
-  maddr_t pick_addr_r;
+  logic [RD_ENTRIES-1:0] pick_grant_r;
   logic pick_load;
-  id_t grant_id;
-  maddr_t grant_addr;
+  id_t pick_id;
+  maddr_t pick_addr;
 
   assign ar_cand    = rd_queued_r & ~rd_wait_r;
   assign cand_above = ar_cand & pick_mask_r;
@@ -228,13 +228,15 @@ module pvh_axim_rd
 
   assign ar_grant = above_any ? grant_above : grant_any;
 
-  // One-hot select of the granted entry
+  // The picked entry's ID and address are selected from the registered
+  // grant. They hold until AR takes them, because an entry stays valid to
+  // its last beat.
   always_comb begin
-    grant_id   = '0;
-    grant_addr = '0;
+    pick_id   = '0;
+    pick_addr = '0;
     for (int unsigned e = 0; e < RD_ENTRIES; e++) begin
-      grant_id   = grant_id | (rd_id[e] & {AXI_ID_W{ar_grant[e]}});
-      grant_addr = grant_addr | (rd_maddr[e] & {MADDR_W{ar_grant[e]}});
+      pick_id   = pick_id | (rd_id[e] & {AXI_ID_W{pick_grant_r[e]}});
+      pick_addr = pick_addr | (rd_maddr[e] & {MADDR_W{pick_grant_r[e]}});
     end
   end
 
@@ -249,9 +251,9 @@ module pvh_axim_rd
   logic ar_direct;
   logic ar_take;
 
-  assign ar_free   = !arvalid_r || i_arready;
+  assign ar_free = !arvalid_r || i_arready;
   assign rd_cap_ok = (rd_out_cnt_r < RCNT_W'(AXI_READS));
-  assign ar_take   = ar_free && rd_cap_ok && pick_valid_r;
+  assign ar_take = ar_free && rd_cap_ok && pick_valid_r;
   assign ar_direct = act_rd && ar_free && rd_cap_ok && !pick_valid_r && !ar_cand_any &&
       !act_near_wr;
   assign pick_load = ar_cand_any && (!pick_valid_r || ar_take);
@@ -276,9 +278,12 @@ module pvh_axim_rd
   end
 
   always_ff @(posedge i_clk) begin
-    if (pick_load) begin
-      pick_id_r   <= grant_id;
-      pick_addr_r <= grant_addr;
+    if (!i_rst_n) begin
+      pick_grant_r <= '0;
+    end else if (pick_load) begin
+      pick_grant_r <= ar_grant;
+    end else if (ar_take) begin
+      pick_grant_r <= '0;
     end
   end
 
@@ -297,8 +302,8 @@ module pvh_axim_rd
       arid_r   <= {KIND_LINE, i_act.trk};
       araddr_r <= act_maddr;
     end else if (ar_take) begin
-      arid_r   <= pick_id_r;
-      araddr_r <= pick_addr_r;
+      arid_r   <= pick_id;
+      araddr_r <= pick_addr;
     end
   end
 
@@ -358,8 +363,8 @@ module pvh_axim_rd
     end
   end
 
-  assign r_poison = r_user_r || r_resp_r[1];
-  assign r_done   = (r_hit != '0) && r_beat;
+  assign r_poison    = r_user_r || r_resp_r[1];
+  assign r_done      = (r_hit != '0) && r_beat;
 
   assign o_lr_valid  = (r_hit[TRACKERS-1:0] != '0);
   assign o_lr.idx    = r_id_r[5:0];
@@ -448,12 +453,19 @@ module pvh_axim_rd
     end
   end
 
-  // Reads from AR load to the last beat
+  // Reads from AR load to the last beat. The AR load decides late, so it
+  // only selects between counts that are ready early.
+  logic [RCNT_W-1:0] out_cnt_up;
+  logic [RCNT_W-1:0] out_cnt_down;
+
+  assign out_cnt_up   = r_done ? rd_out_cnt_r : rd_out_cnt_r + 1'b1;
+  assign out_cnt_down = r_done ? rd_out_cnt_r - 1'b1 : rd_out_cnt_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_out_cnt_r <= '0;
     end else begin
-      rd_out_cnt_r <= rd_out_cnt_r + RCNT_W'(ar_direct || ar_take) - RCNT_W'(r_done);
+      rd_out_cnt_r <= (ar_direct || ar_take) ? out_cnt_up : out_cnt_down;
     end
   end
 
@@ -483,8 +495,13 @@ module pvh_axim_rd
   a_r_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_hit != '0) |-> (r_last_r == r_beat));
   a_pick_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pick_load |-> $onehot(ar_grant) && ((ar_grant & ar_cand) == ar_grant));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_load |-> $onehot(
+      ar_grant
+  ) && ((ar_grant & ar_cand) == ar_grant));
+  a_pick_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot(
+      pick_grant_r
+  ) && ((pick_grant_r & rd_valid_r & ~rd_queued_r) == pick_grant_r));
 `endif
 
 endmodule
