@@ -214,42 +214,43 @@ module pvh_data
   // ---------------------------------------------------------------------
   // Bank pipelines
   // ---------------------------------------------------------------------
-  logic       [BEATS-1:0]       x_go;
-  logic       [BEATS-1:0]       x_claim;
-  logic       [BEATS-1:0]       x_merge_take;
-  logic       [BEATS-1:0]       x_stale;
-  logic       [BEATS-1:0]       x_from_memory;
-  slot_t      [BEATS-1:0]       x_slot;
-  strb_t      [BEATS-1:0]       x_eff;
-  logic       [BEATS-1:0]       x_poison;
-  logic       [BEATS-1:0]       x_last;
-  logic       [BEATS-1:0]       x_amo;
-  logic       [BEATS-1:0]       x_en;
-  beat_t      [BEATS-1:0]       x_data;
-  logic       [BEATS-1:0]       x_slot_poison;
+  logic       [BEATS-1:0]               x_go;
+  logic       [BEATS-1:0]               x_claim;
+  logic       [BEATS-1:0]               x_merge_take;
+  logic       [BEATS-1:0]               x_stale;
+  logic       [BEATS-1:0]               x_from_memory;
+  slot_t      [BEATS-1:0]               x_slot;
+  logic       [BEATS-1:0][TRACKERS-1:0] x_onehot;
+  strb_t      [BEATS-1:0]               x_eff;
+  logic       [BEATS-1:0]               x_poison;
+  logic       [BEATS-1:0]               x_last;
+  logic       [BEATS-1:0]               x_amo;
+  logic       [BEATS-1:0]               x_en;
+  beat_t      [BEATS-1:0]               x_data;
+  logic       [BEATS-1:0]               x_slot_poison;
 
-  logic       [BEATS-1:0]       io_take;
-  logic       [BEATS-1:0]       amo_take;
-  logic       [BEATS-1:0]       port_used;
-  logic                         lw_take;
-  slot_t                        lw_slot;
-  logic                         send_take;
-  logic                         send_beat;
-  slot_t                        send_slot;
+  logic       [BEATS-1:0]               io_take;
+  logic       [BEATS-1:0]               amo_take;
+  logic       [BEATS-1:0]               port_used;
+  logic                                 lw_take;
+  slot_t                                lw_slot;
+  logic                                 send_take;
+  logic                                 send_beat;
+  slot_t                                send_slot;
 
-  beat_t      [BEATS-1:0]       dec_data;
-  logic       [BEATS-1:0]       rd_merge;
-  slot_t      [BEATS-1:0]       rd_slot;
-  strb_t      [BEATS-1:0]       rd_live;
-  logic       [BEATS-1:0]       rd_corr;
-  logic       [BEATS-1:0]       rd_unc;
-  logic       [BEATS-1:0][ 2:0] rd_corr_words;
-  logic       [BEATS-1:0][ 2:0] rd_unc_words;
-  logic       [BEATS-1:0][15:0] rd_info;
-  logic       [BEATS-1:0]       rd_poison;
-  line_addr_t [BEATS-1:0]       rd_addr;
-  logic       [BEATS-1:0]       r2_valid;
-  slot_t      [BEATS-1:0]       r2_slot;
+  beat_t      [BEATS-1:0]               dec_data;
+  logic       [BEATS-1:0]               rd_merge;
+  slot_t      [BEATS-1:0]               rd_slot;
+  strb_t      [BEATS-1:0]               rd_live;
+  logic       [BEATS-1:0]               rd_corr;
+  logic       [BEATS-1:0]               rd_unc;
+  logic       [BEATS-1:0][         2:0] rd_corr_words;
+  logic       [BEATS-1:0][         2:0] rd_unc_words;
+  logic       [BEATS-1:0][        15:0] rd_info;
+  logic       [BEATS-1:0]               rd_poison;
+  line_addr_t [BEATS-1:0]               rd_addr;
+  logic       [BEATS-1:0]               r2_valid;
+  slot_t      [BEATS-1:0]               r2_slot;
 
   for (genvar bank = 0; bank < BEATS; bank++) begin : g_bank
     localparam int unsigned LO = bank * STRB_W;
@@ -307,6 +308,7 @@ module pvh_data
         .o_x_stale      (x_stale[bank]),
         .o_x_from_memory(x_from_memory[bank]),
         .o_x_slot       (x_slot[bank]),
+        .o_x_onehot     (x_onehot[bank]),
         .o_x_eff        (x_eff[bank]),
         .o_x_poison     (x_poison[bank]),
         .o_x_last       (x_last[bank]),
@@ -469,6 +471,7 @@ module pvh_data
       .i_x_go         (x_go),
       .i_x_from_memory(x_from_memory),
       .i_x_slot       (x_slot),
+      .i_x_onehot     (x_onehot),
       .i_x_eff        (x_eff),
       .i_x_poison     (x_poison),
       .i_x_data       (x_data),

@@ -51,6 +51,7 @@ module pvh_data_pipe
     output logic                         o_x_stale,
     output logic                         o_x_from_memory,
     output logic  [$clog2(TRACKERS)-1:0] o_x_slot,
+    output logic  [        TRACKERS-1:0] o_x_onehot,
     output strb_t                        o_x_eff,
     output logic                         o_x_poison,
     output logic                         o_x_last,
@@ -114,39 +115,42 @@ module pvh_data_pipe
     RD_AMO = 3'd5
   } rd_kind_e;
 
-  wr_t      [SRCS-1:0] head;
-  logic     [SRCS-1:0] cand_pick;
-  logic     [SRCS-1:0] grant;
-  logic                sel_any;
-  logic     [     1:0] sel_index;
-  logic                sel_load;
-  wr_t                 sel_wr;
+  wr_t      [    SRCS-1:0] head;
+  logic     [    SRCS-1:0] cand_pick;
+  logic     [    SRCS-1:0] grant;
+  logic                    sel_any;
+  logic     [         1:0] sel_index;
+  logic                    sel_load;
+  wr_t                     sel_wr;
 
-  logic                x_valid_r;
-  logic                x_from_memory_r;
-  wr_t                 x_r;
-  strb_t               sel_old;
-  strb_t               x_old_r;
-  strb_t               x_old;
-  strb_t               x_eff;
-  logic                x_stale;
-  logic                x_nop;
-  logic                x_merge;
-  logic                x_direct;
-  logic                x_busy;
-  logic                x_go;
+  logic                    x_valid_r;
+  logic                    x_from_memory_r;
+  wr_t                     x_r;
+  strb_t                   sel_old;
+  logic                    sel_gen_off;
+  strb_t                   x_old_r;
+  logic                    x_gen_off_r;
+  logic     [TRACKERS-1:0] x_onehot_r;
+  strb_t                   x_old;
+  strb_t                   x_eff;
+  logic                    x_stale;
+  logic                    x_nop;
+  logic                    x_merge;
+  logic                    x_direct;
+  logic                    x_busy;
+  logic                    x_go;
 
-  rd_kind_e            rd_kind_r;
-  slot_t               rd_slot_r;
-  beat_t               merge_data_r;
-  strb_t               merge_eff_r;
-  logic                dw_valid_r;
-  slot_t               dw_slot_r;
-  strb_t               dw_eff_r;
-  logic                r2_valid_r;
-  slot_t               r2_slot_r;
-  beat_t               r2_data_r;
-  logic                rd_merge;
+  rd_kind_e                rd_kind_r;
+  slot_t                   rd_slot_r;
+  beat_t                   merge_data_r;
+  strb_t                   merge_eff_r;
+  logic                    dw_valid_r;
+  slot_t                   dw_slot_r;
+  strb_t                   dw_eff_r;
+  logic                    r2_valid_r;
+  slot_t                   r2_slot_r;
+  beat_t                   r2_data_r;
+  logic                    rd_merge;
 
   assign rd_merge = (rd_kind_r == RD_MERGE);
 
@@ -221,7 +225,24 @@ module pvh_data_pipe
     if (sel_load) begin
       x_r             <= sel_wr;
       x_old_r         <= sel_old;
+      x_onehot_r      <= TRACKERS'(1) << sel_wr.slot;
       x_from_memory_r <= (32'(sel_index) == SRC_LR);
+    end
+  end
+
+  // Whether the write's generation differs from its slot's, kept as a
+  // register that follows every clear of the slot, so the write stage does
+  // not look the generation up
+  assign sel_gen_off = (sel_wr.gen != i_gen[sel_wr.slot]) ^
+      (i_clear_valid && (i_clear_slot == sel_wr.slot));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_gen_off_r <= 1'b0;
+    end else if (sel_load) begin
+      x_gen_off_r <= sel_gen_off;
+    end else if (i_clear_valid && (i_clear_slot == x_r.slot)) begin
+      x_gen_off_r <= !x_gen_off_r;
     end
   end
 
@@ -234,7 +255,7 @@ module pvh_data_pipe
 
   // A beat queued for a tracker that has since been freed is dropped, and
   // so is one for a slot being cleared now
-  assign x_stale = (x_r.gen != i_gen[x_r.slot]) || (i_clear_valid && (i_clear_slot == x_r.slot));
+  assign x_stale = x_gen_off_r || (i_clear_valid && (i_clear_slot == x_r.slot));
   assign x_nop = x_stale || (x_eff == '0) || (x_r.amo && !x_r.en);
   assign x_merge = !x_nop && ((x_old & ~x_eff) != '0);
   assign x_direct = !x_nop && !x_merge;
@@ -253,6 +274,7 @@ module pvh_data_pipe
   assign o_x_stale = x_stale;
   assign o_x_from_memory = x_from_memory_r;
   assign o_x_slot = x_r.slot;
+  assign o_x_onehot = x_onehot_r;
   assign o_x_eff = x_eff;
   assign o_x_poison = x_r.poison;
   assign o_x_last = x_r.last;
@@ -399,6 +421,12 @@ module pvh_data_pipe
   a_old_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       x_valid_r && !x_stale |-> x_old_r == i_valid[x_r.slot]);
+  a_onehot_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_valid_r |-> x_onehot_r == (TRACKERS'(1) << x_r.slot));
+  a_gen_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_valid_r |-> x_gen_off_r == (x_r.gen != i_gen[x_r.slot]));
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_io_take && i_amo_take) && !(i_send_take && i_lw_take));

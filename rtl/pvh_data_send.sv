@@ -1,8 +1,9 @@
 // DATA out of the data buffer. A send job armed by D3 waits for its slot
 // to fill and a credit of its agent. The pick registers the next job while
 // the current candidate reads its two beats from the banks, and memory
-// data for an armed send cuts through as its bank writes it. Atomic results wait in a one-entry buffer
-// and share the credits and the output queue with the sends.
+// data for an armed send cuts through as its bank writes it. Atomic results
+// wait in a one-entry buffer and share the credits and the output queue
+// with the sends.
 module pvh_data_send
   import pvh_pkg::*;
 #(
@@ -26,6 +27,7 @@ module pvh_data_send
     input logic  [BEATS-1:0]                       i_x_go,
     input logic  [BEATS-1:0]                       i_x_from_memory,
     input logic  [BEATS-1:0][$clog2(TRACKERS)-1:0] i_x_slot,
+    input logic  [BEATS-1:0][        TRACKERS-1:0] i_x_onehot,
     input strb_t [BEATS-1:0]                       i_x_eff,
     input logic  [BEATS-1:0]                       i_x_poison,
     input beat_t [BEATS-1:0]                       i_x_data,
@@ -81,17 +83,20 @@ module pvh_data_send
   assign act_slot = i_act.trk[SLOT_W-1:0];
 
   // ---------------------------------------------------------------------
-  // Credits. Returns are registered before they reach the counters.
+  // Credits. Returns and takes are registered before they reach the
+  // counters, so a count lags its last take by a cycle and the credit check
+  // subtracts that take.
   // ---------------------------------------------------------------------
   crd_t       [AGENTS-1:0] crd_r;
   agents_t                 crd_ret_r;
+  agents_t                 crd_take_r;
   agents_t                 has_crd;
   agent_vec_t              has_crd_all;
   agents_t                 crd_take;
 
   always_comb begin
     for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-      has_crd[agent] = (crd_r[agent] != '0);
+      has_crd[agent] = (crd_r[agent] > crd_t'(crd_take_r[agent]));
     end
   end
 
@@ -99,16 +104,16 @@ module pvh_data_send
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      crd_ret_r <= '0;
-      crd_r     <= '0;
+      crd_ret_r  <= '0;
+      crd_take_r <= '0;
+      crd_r      <= '0;
     end else begin
-      crd_ret_r <= i_dat_out_crd;
-      // The take decides late, so it only selects between counts that are
-      // ready early
+      crd_ret_r  <= i_dat_out_crd;
+      crd_take_r <= crd_take;
       for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-        if (crd_ret_r[agent] && !crd_take[agent]) begin
+        if (crd_ret_r[agent] && !crd_take_r[agent]) begin
           crd_r[agent] <= crd_r[agent] + 1'b1;
-        end else if (!crd_ret_r[agent] && crd_take[agent]) begin
+        end else if (!crd_ret_r[agent] && crd_take_r[agent]) begin
           crd_r[agent] <= crd_r[agent] - 1'b1;
         end
       end
@@ -266,10 +271,30 @@ module pvh_data_send
   end
 
   // Memory data cuts through when its beat is the next one to send and
-  // nothing else was in the beat, one beat a cycle
+  // nothing else was in the beat, one beat a cycle. Whether a slot's job
+  // could take a beat of each bank now is worked out for every slot from
+  // registers, and the write stage's one-hot slot selects it.
+  logic   [BEATS-1:0][TRACKERS-1:0] slot_cut_ok;
+  logic   [BEATS-1:0]               x_cut_ok;
+  agent_t [BEATS-1:0]               cut_dst;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+        slot_cut_ok[bank][slot] = send_pend_r[slot] && (send_next_r[slot] == 1'(bank)) &&
+            has_crd_all[send_r[slot].dst];
+      end
+      x_cut_ok[bank] = ((slot_cut_ok[bank] & i_x_onehot[bank]) != '0);
+    end
+  end
+
   always_comb begin
     for (int unsigned bank = 0; bank < BEATS; bank++) begin
       cut_info[bank] = send_r[i_x_slot[bank]];
+      cut_dst[bank]  = '0;
+      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+        cut_dst[bank] = cut_dst[bank] | (send_r[slot].dst & {AGENT_W{i_x_onehot[bank][slot]}});
+      end
     end
   end
 
@@ -280,9 +305,7 @@ module pvh_data_send
     cut_job  = cut_info[0];
     for (int unsigned bank = 0; bank < BEATS; bank++) begin
       cut_go[bank] = i_rst_n && i_x_go[bank] && i_x_from_memory[bank] && (i_x_eff[bank] == '1) &&
-          send_pend_r[i_x_slot[bank]] && (send_next_r[i_x_slot[bank]] == 1'(bank)) &&
-          has_crd_all[cut_info[bank].dst] && !send_ret_r &&
-          (out_count < OUT_CNT_W'(OUT_DEPTH)) && (cut_go == '0);
+          x_cut_ok[bank] && !send_ret_r && (out_count < OUT_CNT_W'(OUT_DEPTH)) && (cut_go == '0);
       if (cut_go[bank]) begin
         cut_slot = i_x_slot[bank];
         cut_bank = 1'(bank);
@@ -306,12 +329,15 @@ module pvh_data_send
 
   always_comb begin
     crd_take = '0;
-    if (cut_go != '0) begin
-      crd_take = agent_bit(cut_job.dst);
-    end else if (send_issue) begin
+    if (send_issue) begin
       crd_take = agent_bit(cand_dst_r);
     end else if (amo_go) begin
       crd_take = agent_bit(amo_buf_r.dst);
+    end
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      if (cut_go[bank]) begin
+        crd_take = agent_bit(cut_dst[bank]);
+      end
     end
   end
 
@@ -487,13 +513,20 @@ module pvh_data_send
   a_cand_not_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send_issue |-> (cut_go == '0));
 
+  a_cut_dst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cut_go != '0) |-> cut_dst[cut_bank] == cut_job.dst);
+  a_cut_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cut_go != '0) |-> i_x_onehot[cut_bank] == (TRACKERS'(1) << cut_slot));
+
   for (genvar agent = 0; agent < AGENTS; agent++) begin : g_crd_check
     a_crd_nonneg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        crd_take[agent] |-> crd_r[agent] != '0);
+        crd_take[agent] |-> crd_r[agent] > crd_t'(crd_take_r[agent]));
     a_crd_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        crd_ret_r[agent] && !crd_take[agent] |-> crd_r[agent] != CRD_MAX);
+        crd_ret_r[agent] && !crd_take_r[agent] |-> crd_r[agent] != CRD_MAX);
   end
 `endif
 
