@@ -225,7 +225,7 @@ module pvh_data_pipe
     if (sel_load) begin
       x_r             <= sel_wr;
       x_old_r         <= sel_old;
-      x_onehot_r      <= TRACKERS'(1) << sel_wr.slot;
+      x_onehot_r      <= TRACKERS'(1'b1) << sel_wr.slot;
       x_from_memory_r <= (32'(sel_index) == SRC_LR);
     end
   end
@@ -423,7 +423,7 @@ module pvh_data_pipe
       x_valid_r && !x_stale |-> x_old_r == i_valid[x_r.slot]);
   a_onehot_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      x_valid_r |-> x_onehot_r == (TRACKERS'(1) << x_r.slot));
+      x_valid_r |-> x_onehot_r == (TRACKERS'(1'b1) << x_r.slot));
   a_gen_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       x_valid_r |-> x_gen_off_r == (x_r.gen != i_gen[x_r.slot]));

@@ -518,7 +518,7 @@ module pvh_data_send
       (cut_go != '0) |-> cut_dst[cut_bank] == cut_job.dst);
   a_cut_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cut_go != '0) |-> i_x_onehot[cut_bank] == (TRACKERS'(1) << cut_slot));
+      (cut_go != '0) |-> i_x_onehot[cut_bank] == (TRACKERS'(1'b1) << cut_slot));
 
   for (genvar agent = 0; agent < AGENTS; agent++) begin : g_crd_check
     a_crd_nonneg :
