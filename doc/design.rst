@@ -572,9 +572,8 @@ first, then merge reads, memory writes (both banks in one cycle) and sends.
 
 Inbound signals are registered before they reach counters or arbiters.
 A DATA in beat is checked against the trackers that expect it at the port,
-takes its slot generation there and enters its queue one cycle later. A
-memory read beat is registered at the port in the same way, so the queues
-and the bank select never wait for the R ID decode of pvh_axim.
+takes its slot generation there and enters its queue one cycle later.
+Memory read beats arrive from the registers of pvh_axim's R stage.
 DATA out credit returns reach the counters one cycle after the pulse.
 Tracker allocation is also registered, so a slot is cleared in the cycle
 after allocation, and writes that arrive in that cycle already carry the new
@@ -590,7 +589,7 @@ takes the write that fills the slot.
 
 Memory data for an armed send cuts through in the write stage when its beat
 is the next to send and the beat was empty, so at zero load a memory beat is
-valid on DATA out three cycles after it left the memory master. Atomic results
+valid on DATA out two cycles after it left the memory master. Atomic results
 are taken into a one-entry buffer and share the credits and the output queue
 with the sends.
 
@@ -638,9 +637,9 @@ handshake in cycle 0.
 No unit on this path adds a queue stage that is not bypassed when empty.
 
 We recomputed the throughput budgets from the figures above. A memory read
-that hits the directory holds its tracker for about 133 cycles with a
+that hits the directory holds its tracker for about 132 cycles with a
 120-cycle memory: 6 to AR, 120 to the first R beat and one more for the
-second, three to cut the data through to DATA out, and about 3 for the agent's
+second, two to cut the data through to DATA out, and about 3 for the agent's
 COMP_ACK to come back and the tracker to free.
 
 .. list-table::
@@ -653,28 +652,28 @@ COMP_ACK to come back and the tracker to free.
      - Other limit
    * - Read-bandwidth test, directory warm (0.85 beats a cycle)
      - 0.425
-     - 0.425 × 133 = 57
+     - 0.425 × 132 = 56
      - 0.425 passes a cycle
    * - Same, every read paired with a dirty eviction (about 12 cycles)
      - 0.425
-     - 0.425 × 145 = 62
+     - 0.425 × 144 = 61
      - 0.85 passes a cycle
    * - Every read also misses the directory (4 beats a request)
      - 0.2125
-     - 0.2125 × 265 = 56
+     - 0.2125 × 264 = 56
      - AXI R channel, 0.43 passes and 0.21 victim writes a cycle
    * - Throughput test, 0.4 requests a cycle at about 75 cycles average
      - 0.4
      - 30
      - about 0.55 passes a cycle
 
-The 75-cycle average assumes half of the requests read memory (133 cycles),
+The 75-cycle average assumes half of the requests read memory (132 cycles),
 a quarter are write-backs (12) and a quarter are served by forwards or
 upgrades (25). Below a directory hit rate of about 80% the trackers, and
 below about 60% the AXI read channel, cannot sustain 0.4 requests a cycle.
 With a 120-cycle write response, 0.21 victim writes a cycle keep about 26
 writes in flight, within the 64 that pvh_axim allows. The default
-reservations leave 60 trackers to class 0 alone, so the 57 reads fit in one
+reservations leave 60 trackers to class 0 alone, so the 56 reads fit in one
 class, and in the dirty-eviction mix the write-backs take the two reserved
 trackers and three shared ones. At the REQ and RSP-out channels one message
 a cycle is the limit, and when trackers run out every request costs a RETRY,
@@ -709,14 +708,18 @@ their one cycle.
        the registered result in the next cycle.
      - A writer gets ready no earlier than the cycle after valid, so one
        writer alone is taken at most every second cycle.
+   * - pvh_axim
+     - The R ID is looked up in the read table in the handshake cycle, and
+       the beat with its slot, bank and poison leaves for pvh_data and
+       pvh_dmem from registers in the next cycle.
+     - None at the ports.
    * - pvh_data
-     - A memory read beat is registered on entry, before its queue and the
-       bank select. The write stage starts from a registered generation
-       check and a one-hot slot, which selects the cut-through condition
-       that is worked out for every slot from registers. The DATA out
-       credits a send takes leave the counters a cycle later, and the
-       credit check subtracts that take.
-     - A memory beat reaches its bank and DATA out one cycle later.
+     - The write stage starts from a registered generation check and a
+       one-hot slot, which selects the cut-through condition that is worked
+       out for every slot from registers. The DATA out credits a send takes
+       leave the counters a cycle later, and the credit check subtracts
+       that take.
+     - None at the ports.
    * - pvh_fwd
      - FWD and RSP credit pulses are registered on entry, and the credits a
        message takes leave the counters a cycle later. The credit check adds

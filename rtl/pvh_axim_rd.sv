@@ -315,41 +315,33 @@ module pvh_axim_rd
   assign o_arburst = AXI_BURST_INCR;
 
   // ---------------------------------------------------------------------
-  // R stage: beats are routed by ID a cycle after the handshake
+  // R stage: a beat's ID is looked up in the handshake cycle, and the beat
+  // leaves for the data slots or the directory memory from registers a
+  // cycle later
   // ---------------------------------------------------------------------
-  logic r_valid_r;
-  id_t r_id_r;
-  logic [AXI_DATA_W-1:0] r_data_r;
-  logic [1:0] r_resp_r;
-  logic r_user_r;
-  logic r_last_r;
+  logic r_fire;
   logic [RD_ENTRIES-1:0] r_hit;
   logic r_beat;
   logic r_pois_prev;
   logic r_poison;
   logic r_done;
   maddr_t r_err_addr;
+  logic lr_valid_r;
+  logic brd_valid_r;
+  logic r_done_r;
+  id_t r_id_r;
+  logic [AXI_DATA_W-1:0] r_data_r;
+  logic [1:0] r_resp_r;
+  logic r_user_r;
+  logic r_beat_r;
+  logic r_pois_prev_r;
+  maddr_t r_err_addr_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-    end else begin
-      r_valid_r <= i_rvalid && i_live;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rvalid && i_live) begin
-      r_id_r   <= i_rid;
-      r_data_r <= i_rdata;
-      r_resp_r <= i_rresp;
-      r_user_r <= i_ruser;
-      r_last_r <= i_rlast;
-    end
-  end
+  assign r_fire   = i_rvalid && i_live;
+  assign r_poison = i_ruser || i_rresp[1];
 
   for (genvar e = 0; e < RD_ENTRIES; e++) begin : g_r_cam
-    assign r_hit[e] = r_valid_r && rd_valid_r[e] && !rd_queued_r[e] && (rd_id[e] == r_id_r);
+    assign r_hit[e] = r_fire && rd_valid_r[e] && !rd_queued_r[e] && (rd_id[e] == i_rid);
   end
 
   always_comb begin
@@ -363,22 +355,45 @@ module pvh_axim_rd
     end
   end
 
-  assign r_poison    = r_user_r || r_resp_r[1];
-  assign r_done      = (r_hit != '0) && r_beat;
+  assign r_done = (r_hit != '0) && r_beat;
 
-  assign o_lr_valid  = (r_hit[TRACKERS-1:0] != '0);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lr_valid_r  <= 1'b0;
+      brd_valid_r <= 1'b0;
+      r_done_r    <= 1'b0;
+    end else begin
+      lr_valid_r  <= (r_hit[TRACKERS-1:0] != '0);
+      brd_valid_r <= (r_hit[RD_ENTRIES-1:TRACKERS] != '0);
+      r_done_r    <= r_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_fire) begin
+      r_id_r        <= i_rid;
+      r_data_r      <= i_rdata;
+      r_resp_r      <= i_rresp;
+      r_user_r      <= i_ruser;
+      r_beat_r      <= r_beat;
+      r_pois_prev_r <= r_pois_prev;
+      r_err_addr_r  <= r_err_addr;
+    end
+  end
+
+  assign o_lr_valid  = lr_valid_r;
   assign o_lr.idx    = r_id_r[5:0];
-  assign o_lr.beat   = r_beat;
-  assign o_lr.poison = r_poison;
+  assign o_lr.beat   = r_beat_r;
+  assign o_lr.poison = r_user_r || r_resp_r[1];
   assign o_lr.data   = r_data_r;
-  assign o_brd_valid = (r_hit[RD_ENTRIES-1:TRACKERS] != '0);
+  assign o_brd_valid = brd_valid_r;
   assign o_brd       = o_lr;
 
   always_comb begin
     o_err       = '0;
-    o_err.valid = r_done && (r_poison || r_pois_prev);
+    o_err.valid = r_done_r && (o_lr.poison || r_pois_prev_r);
     o_err.kind  = ERR_POISON;
-    o_err.addr  = r_err_addr;
+    o_err.addr  = r_err_addr_r;
     o_err.info  = {5'd0, r_user_r, r_resp_r, r_id_r};
   end
 
@@ -471,7 +486,7 @@ module pvh_axim_rd
 
   // Fields of the decision that this unit does not use
   logic unused_rd;
-  assign unused_rd = ^{i_act, r_last_r, i_br_addr[5:0], blk_alloc, unused_blk_above,
+  assign unused_rd = ^{i_act, i_rlast, i_br_addr[5:0], blk_alloc, unused_blk_above,
                        unused_above_idx, unused_any_idx};
 
   // ---------------------------------------------------------------------
@@ -491,9 +506,9 @@ module pvh_axim_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     act_rd |-> (32'(i_act.trk) < TRACKERS) && !rd_valid_r[RE_W'(i_act.trk)]);
   a_r_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> $onehot(r_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> $onehot(r_hit));
   a_r_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_hit != '0) |-> (r_last_r == r_beat));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_hit != '0) |-> (i_rlast == r_beat));
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_load |-> $onehot(
       ar_grant

@@ -1,7 +1,7 @@
 // Write sources of the data buffer. Memory and DATA in beats queue per
 // bank, I/O beats are combined per slot beat and queued once, and atomic
 // results wait in their own queue. Each queue offers its head to the bank
-// it names; an empty queue passes its input straight through. Memory and
+// it names; an empty queue passes its input straight through, except that
 // DATA in beats are registered at the port first.
 module pvh_data_in
   import pvh_pkg::*;
@@ -103,37 +103,15 @@ module pvh_data_in
   wr_t [BEATS-1:0][3:0] head;
   logic [BANKED_SRCS-1:0] in_valid;
   wr_t [BANKED_SRCS-1:0] in_wr;
-  logic lr_valid_r;
-  wr_t lr_r;
   logic dat_valid_r;
   wr_t dat_r;
 
-  // Memory and DATA in port registers. A beat takes its slot generation at
-  // the port. The memory beat's slot comes from the R ID decode of the
-  // memory master, so the queues and the bank select start from a register.
+  // DATA in port register. The beat takes its slot generation at the port.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lr_valid_r  <= 1'b0;
       dat_valid_r <= 1'b0;
     end else begin
-      lr_valid_r  <= i_lr_valid;
       dat_valid_r <= i_dat_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_lr_valid) begin
-      lr_r <= '{
-          slot: i_lr_slot,
-          gen: i_gen[i_lr_slot],
-          beat: i_lr_beat,
-          poison: i_lr_poison,
-          last: 1'b0,
-          amo: 1'b0,
-          en: 1'b1,
-          strb: '1,
-          data: i_lr_data
-      };
     end
   end
 
@@ -153,9 +131,20 @@ module pvh_data_in
     end
   end
 
-  assign in_valid[SRC_LR] = i_rst_n && lr_valid_r;
+  assign in_valid[SRC_LR] = i_rst_n && i_lr_valid;
   assign in_valid[SRC_DAT] = i_rst_n && dat_valid_r;
-  assign in_wr[SRC_LR] = lr_r;
+
+  assign in_wr[SRC_LR] = '{
+          slot: i_lr_slot,
+          gen: i_gen[i_lr_slot],
+          beat: i_lr_beat,
+          poison: i_lr_poison,
+          last: 1'b0,
+          amo: 1'b0,
+          en: 1'b1,
+          strb: '1,
+          data: i_lr_data
+      };
   assign in_wr[SRC_DAT] = dat_r;
 
   // Memory and DATA in queue per bank, so that a beat waiting for a busy

@@ -13,7 +13,7 @@ module tb_data;
   localparam int unsigned MACRO_W = (TRACKERS <= 32) ? 46 : 64;
   localparam int unsigned GAP = 40;  // between writers that may overlap
   localparam int unsigned DEADLINE = 20000;
-  localparam int CUT_LATENCY = 3;  // memory beat to DATA out valid at zero load
+  localparam int CUT_LATENCY = 2;  // memory beat to DATA out valid at zero load
 
   // Loop bounds as variables keep the testbench loops from being unrolled
   int n_trk = TRACKERS;
