@@ -573,6 +573,7 @@ first, then merge reads, memory writes (both banks in one cycle) and sends.
 Inbound signals are registered before they reach counters or arbiters.
 A DATA in beat is checked against the trackers that expect it at the port,
 takes its slot generation there and enters its queue one cycle later.
+Memory read beats arrive from the registers of pvh_axim's R stage.
 DATA out credit returns reach the counters one cycle after the pulse.
 Tracker allocation is also registered, so a slot is cleared in the cycle
 after allocation, and writes that arrive in that cycle already carry the new
@@ -696,9 +697,10 @@ loads of the AR and FWD registers keep their one cycle.
      - Registered stage
      - Effect
    * - pvh_axim
-     - A queued read is picked round-robin into a pick register, and AR
-       loads from there. A D3 read loads AR directly only when no read is
-       queued and no write to its line is outstanding or on offer.
+     - A queued read is picked round-robin into a one-hot pick register,
+       and the picked entry's ID and address are selected from it as AR
+       loads. A D3 read loads AR directly only when no read is queued and
+       no write to its line is outstanding or on offer.
      - A queued read reaches AR one cycle later.
    * - pvh_axim
      - An offered write is checked against the read table, the write slots
@@ -706,6 +708,18 @@ loads of the AR and FWD registers keep their one cycle.
        the registered result in the next cycle.
      - A writer gets ready no earlier than the cycle after valid, so one
        writer alone is taken at most every second cycle.
+   * - pvh_axim
+     - The R ID is looked up in the read table in the handshake cycle, and
+       the beat with its slot, bank and poison leaves for pvh_data and
+       pvh_dmem from registers in the next cycle.
+     - None at the ports.
+   * - pvh_data
+     - The write stage starts from a registered generation check and a
+       one-hot slot, which selects the cut-through condition that is worked
+       out for every slot from registers. The DATA out credits a send takes
+       leave the counters a cycle later, and the credit check subtracts
+       that take.
+     - None at the ports.
    * - pvh_fwd
      - FWD and RSP credit pulses are registered on entry, and the credits a
        message takes leave the counters a cycle later. The credit check adds
