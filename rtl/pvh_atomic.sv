@@ -1,9 +1,9 @@
 // Far atomics. Operand beats wait in an 8-entry store until the tracker
 // orders execution; the unit then reads the slot beat holding the target
-// 64-bit word, computes in two stages (low half of the adder and the half
-// comparisons, then the high half and the select), writes the new word back
-// into the slot and queues one ATOMIC_RESULT beat with the old value for
-// pvh_data to send. A poisoned line or operand leaves the slot as it is and
+// 64-bit word, computes in two stages (each 16-bit quarter of the sum with
+// and without a carry in, and the quarter comparisons, then the carries and
+// the select), writes the new word back into the slot and queues one
+// ATOMIC_RESULT beat with the old value for pvh_data to send. A poisoned line or operand leaves the slot as it is and
 // poisons the result.
 module pvh_atomic
   import pvh_pkg::*;
@@ -316,24 +316,31 @@ module pvh_atomic
     end
   end
 
-  // Stage B: low half of the adder, and each half compared. A 64-bit add
-  // or compare does not fit in one cycle, so the high half and the carry
-  // finish in stage C.
-  logic               b_valid_r;
-  ent_t               b_ent_r;
-  word_t              b_old_r;
-  word_t              b_opnd_r;
-  logic  [WORD_W/2:0] b_sum_lo_r;
-  logic               b_hi_ult_r;
-  logic               b_hi_slt_r;
-  logic               b_hi_eq_r;
-  logic               b_lo_ult_r;
-  logic               b_eq_r;
-  logic               b_poison_r;
-  half_t              b_sum_hi;
-  word_t              b_sum;
-  logic               b_ult;
-  logic               b_slt;
+  // Stage B: each 16-bit quarter is added both without and with a carry in,
+  // and compared. A 64-bit add, and even a 32-bit one, does not fit in a
+  // cycle with the selects around it, so stage C only picks each quarter
+  // by the carry out of the one below and folds the comparisons.
+  localparam int unsigned QUARTER_W = 16;
+  localparam int unsigned QUARTERS = WORD_W / QUARTER_W;
+
+  logic                                b_valid_r;
+  ent_t                                b_ent_r;
+  amo_op_e                             b_amo_r;
+  word_t                               b_old_r;
+  word_t                               b_opnd_r;
+  logic    [QUARTERS-1:0][QUARTER_W:0] b_sum_r;
+  logic    [QUARTERS-1:0][QUARTER_W:0] b_sum_up_r;
+  logic    [QUARTERS-1:0]              b_lt_r;
+  logic    [QUARTERS-1:0]              b_same_r;
+  logic    [QUARTERS-1:0]              b_match_r;
+  logic                                b_top_slt_r;
+  logic                                b_poison_r;
+  logic                                b_carry;
+  word_t                               b_sum;
+  logic                                b_ult_low;
+  logic                                b_ult;
+  logic                                b_slt;
+  logic                                b_eq;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,35 +350,58 @@ module pvh_atomic
     end
   end
 
+  logic signed [QUARTER_W-1:0] a_old_top;
+  logic signed [QUARTER_W-1:0] a_opnd_top;
+
+  assign a_old_top  = a_old_r[WORD_W-1-:QUARTER_W];
+  assign a_opnd_top = a_opnd_r[WORD_W-1-:QUARTER_W];
+
   always_ff @(posedge i_clk) begin
     if (a_valid_r) begin
-      b_ent_r    <= a_ent_r;
-      b_old_r    <= a_old_r;
-      b_opnd_r   <= a_opnd_r;
-      b_sum_lo_r <= {1'b0, a_old_r[WORD_W/2-1:0]} + {1'b0, a_opnd_r[WORD_W/2-1:0]};
-      b_hi_ult_r <= (a_old_r[WORD_W-1:WORD_W/2] < a_opnd_r[WORD_W-1:WORD_W/2]);
-      b_hi_slt_r <= ($signed(a_old_r[WORD_W-1:WORD_W/2]) < $signed(a_opnd_r[WORD_W-1:WORD_W/2]));
-      b_hi_eq_r  <= (a_old_r[WORD_W-1:WORD_W/2] == a_opnd_r[WORD_W-1:WORD_W/2]);
-      b_lo_ult_r <= (a_old_r[WORD_W/2-1:0] < a_opnd_r[WORD_W/2-1:0]);
-      b_eq_r     <= (a_old_r == a_cmp_r);
-      b_poison_r <= a_rd_poison_r || a_opnd_poison_r;
+      b_ent_r  <= a_ent_r;
+      b_amo_r  <= ent_amo_r[a_ent_r];
+      b_old_r  <= a_old_r;
+      b_opnd_r <= a_opnd_r;
+      for (int unsigned q = 0; q < QUARTERS; q++) begin
+        b_sum_r[q] <= {1'b0, a_old_r[q*QUARTER_W+:QUARTER_W]} +
+            {1'b0, a_opnd_r[q*QUARTER_W+:QUARTER_W]};
+        b_sum_up_r[q] <= {1'b0, a_old_r[q*QUARTER_W+:QUARTER_W]} +
+            {1'b0, a_opnd_r[q*QUARTER_W+:QUARTER_W]} + 1'b1;
+        b_lt_r[q] <= (a_old_r[q*QUARTER_W+:QUARTER_W] < a_opnd_r[q*QUARTER_W+:QUARTER_W]);
+        b_same_r[q] <= (a_old_r[q*QUARTER_W+:QUARTER_W] == a_opnd_r[q*QUARTER_W+:QUARTER_W]);
+        b_match_r[q] <= (a_old_r[q*QUARTER_W+:QUARTER_W] == a_cmp_r[q*QUARTER_W+:QUARTER_W]);
+      end
+      b_top_slt_r <= (a_old_top < a_opnd_top);
+      b_poison_r  <= a_rd_poison_r || a_opnd_poison_r;
     end
   end
 
-  // Stage C: high half and select
+  // Stage C: carries, comparisons and select
+  always_comb begin
+    b_carry = 1'b0;
+    for (int unsigned q = 0; q < QUARTERS; q++) begin
+      b_sum[q*QUARTER_W+:QUARTER_W] = b_carry ? b_sum_up_r[q][QUARTER_W-1:0] :
+          b_sum_r[q][QUARTER_W-1:0];
+      b_carry = b_carry ? b_sum_up_r[q][QUARTER_W] : b_sum_r[q][QUARTER_W];
+    end
+
+    b_ult_low = 1'b0;
+    for (int unsigned q = 0; q < QUARTERS - 1; q++) begin
+      b_ult_low = b_lt_r[q] || (b_same_r[q] && b_ult_low);
+    end
+    b_ult = b_lt_r[QUARTERS-1] || (b_same_r[QUARTERS-1] && b_ult_low);
+    b_slt = b_top_slt_r || (b_same_r[QUARTERS-1] && b_ult_low);
+  end
+
+  assign b_eq = (b_match_r == '1);
+
   word_t b_new;
 
-  assign b_sum_hi = b_old_r[WORD_W-1:WORD_W/2] + b_opnd_r[WORD_W-1:WORD_W/2] +
-      half_t'(b_sum_lo_r[WORD_W/2]);
-  assign b_sum = {b_sum_hi, b_sum_lo_r[WORD_W/2-1:0]};
-  assign b_ult = b_hi_ult_r || (b_hi_eq_r && b_lo_ult_r);
-  assign b_slt = b_hi_slt_r || (b_hi_eq_r && b_lo_ult_r);
-
   always_comb begin
-    case (ent_amo_r[b_ent_r])
+    case (b_amo_r)
       AMO_ADD:  b_new = b_sum;
       AMO_SWAP: b_new = b_opnd_r;
-      AMO_CAS:  b_new = b_eq_r ? b_opnd_r : b_old_r;
+      AMO_CAS:  b_new = b_eq ? b_opnd_r : b_old_r;
       AMO_SMIN: b_new = b_slt ? b_old_r : b_opnd_r;
       AMO_SMAX: b_new = b_slt ? b_opnd_r : b_old_r;
       AMO_UMIN: b_new = b_ult ? b_old_r : b_opnd_r;
