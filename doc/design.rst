@@ -86,7 +86,9 @@ Units
    * - pvh_ras
      - APB registers, error log and counters, interrupt, flush and
        invalidate, scrubber, sweep and enable
-     - register file, maintenance sequencer, recovery queue
+     - APB decode, read mux, error log and counters; configuration
+       registers (pvh_ras_regs), maintenance sequencer with the recovery
+       queue (pvh_ras_maint), scrubber (pvh_ras_scrub)
 
 Addresses and the directory entry
 ---------------------------------
@@ -605,9 +607,12 @@ pvh_atomic registers each OPERAND beat at the port and keeps it in one of
 look-up goes through a broadcast recovery is ordered only after the second
 look-up, and it finds its operand still in the store, because the tracker
 sends no second DBID. The read of the slot beat returns in the next cycle.
-The ALU then takes two stages: the first adds the low 32 bits and compares
-each half, and the second adds the high half with the carry, combines the
-comparisons and selects the new word.
+The ALU then takes two stages. The first adds each 16-bit quarter of the
+word twice, without and with a carry in, and compares the quarters. The
+second picks each quarter's sum by the carry out of the quarter below,
+combines the comparisons and selects the new word. We split the sum this
+finely because a 32-bit add with its operand fan-out and the result select
+does not fit in one cycle at the slow corner.
 
 Budgets
 -------
@@ -889,6 +894,15 @@ address, info) reaches the error log through a short queue in the unit. A
 burst can overrun that queue and lose details, but never counts. The memory
 master, for example, can find a poisoned read and a failed write in one
 cycle, and the I/O port can reject an AW and an AR in one cycle.
+
+pvh_ras registers the per-type sums of these counts before it adds them.
+Each 32-bit counter, and ERR_LOST, is then added in two 16-bit halves in the
+same cycle: the carry out of the low half selects the high half or the high
+half plus one, which is formed beside it, so saturation and the register
+timing stay as specified. The APB address is registered in the setup phase
+and writes are decoded from that register, while read data is still taken
+from the port address in the setup phase. A GO write to MAINT_CMD sets
+MAINT_BUSY at once and the sequencer loads its first line a cycle later.
 
 Poison is never dropped and never cleared by a merge. The scrubber walks
 every set, way and word, one pass every SCRUB_RATE cycles, using idle D0

@@ -44,5 +44,8 @@ rtl/pvh_fwd.sv
 rtl/pvh_atomic.sv
 rtl/pvh_iocoh_resp.sv
 rtl/pvh_iocoh.sv
+rtl/pvh_ras_regs.sv
+rtl/pvh_ras_maint.sv
+rtl/pvh_ras_scrub.sv
 rtl/pvh_ras.sv
 rtl/pvh_top.sv

@@ -11,7 +11,8 @@ UNIT_AXIM_SRC := $(UNIT_AIR_COMMON) rtl/pvh_axim_first.sv rtl/pvh_axim_rd.sv rtl
 	rtl/pvh_axim.sv dv/unit/axim/tb_axim.sv
 UNIT_IOCOH_SRC := $(UNIT_AIR_COMMON) rtl/pvh_iocoh_resp.sv rtl/pvh_iocoh.sv \
 	dv/unit/iocoh/tb_iocoh.sv
-UNIT_RAS_SRC := $(UNIT_AIR_COMMON) rtl/pvh_ras.sv dv/unit/ras/tb_ras.sv dv/unit/ras/hdr_values.c \
+UNIT_RAS_SRC := $(UNIT_AIR_COMMON) rtl/pvh_ras_regs.sv rtl/pvh_ras_maint.sv rtl/pvh_ras_scrub.sv \
+	rtl/pvh_ras.sv dv/unit/ras/tb_ras.sv dv/unit/ras/hdr_values.c \
 	-CFLAGS -I$(CURDIR)/sw
 
 # The small memory-master build has fewer reads and writes in flight than
