@@ -66,8 +66,6 @@ module pvh_atomic
   typedef logic [ENT_W-1:0] ent_t;
   typedef word_t [BEAT_W/WORD_W-1:0] beat_words_t;
 
-  typedef logic [WORD_W/2-1:0] half_t;
-
   typedef struct packed {
     ent_t   ent;
     trk_t   trk;
@@ -353,8 +351,8 @@ module pvh_atomic
   logic signed [QUARTER_W-1:0] a_old_top;
   logic signed [QUARTER_W-1:0] a_opnd_top;
 
-  assign a_old_top  = a_old_r[WORD_W-1-:QUARTER_W];
-  assign a_opnd_top = a_opnd_r[WORD_W-1-:QUARTER_W];
+  assign a_old_top  = $signed(a_old_r[WORD_W-1-:QUARTER_W]);
+  assign a_opnd_top = $signed(a_opnd_r[WORD_W-1-:QUARTER_W]);
 
   always_ff @(posedge i_clk) begin
     if (a_valid_r) begin
