@@ -23,6 +23,7 @@ rtl/pvh_dcache_fill.sv
 rtl/pvh_dcache_err.sv
 rtl/pvh_dcache_front.sv
 rtl/pvh_dcache_check.sv
+rtl/pvh_dcache_decide.sv
 rtl/pvh_dcache.sv
 rtl/pvh_proto.sv
 rtl/pvh_dmem_addr.sv

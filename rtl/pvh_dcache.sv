@@ -81,7 +81,6 @@ module pvh_dcache
   localparam int unsigned ENT_W = $clog2(ENTRIES_PER_WORD);
   localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
-  localparam int unsigned ROW_OFS_W = $clog2(ROW_W);
 
   // The way-free pick works on groups of eight sets
   if (SETS < 16 || SETS > FULL_SETS || (SETS & (SETS - 1)) != 0) begin : g_sets_check
@@ -166,76 +165,45 @@ module pvh_dcache
 
 
   // D3
-  logic d3_valid_r;
-  logic d3_scrub_r;
-  pass_t d3_pass_r;
-  dset_t d3_set_r;
-  logic d3_word_r;
-  way_t d3_way_r;
-  logic d3_hit_r;
-  logic d3_hit_pending_r;
-  logic d3_rd_r;
-  logic d3_tag_err_r;
-  logic [ROW_W-1:0] d3_row_r;
-  way_vec_t d3_a_corr_r;
-  way_vec_t d3_b_corr_r;
-  way_vec_t d3_a_ue_r;
-  way_vec_t d3_b_ue_r;
-  logic d3_vic_ok_r;
-  way_t d3_vic_way_r;
-  logic d3_vic_evict_r;
-  logic [TAG_CW_W-1:0] d3_tag_new_r;
-  dir_word_t d3_word_data_r;
-  dir_entry_t d3_entry_r;
-  logic d3_entry_ue_r;
-  ent_vec_t d3_ent_corr_r;
-  ent_vec_t d3_ent_ue_r;
-  syn_vec_t d3_ent_syn_r;
+  logic d3_valid;
+  logic d3_scrub;
+  dset_t d3_set;
+  way_t d3_way;
+  logic d3_word;
   way_vec_t cur_pending;
   way_vec_t cur_cand;
-  blk_t d3_blk;
-  logic [ENT_IDX_W-1:0] d3_entry;
-  logic [ENT_W-1:0] d3_index;
-  logic is_trk;
-  logic trk_tag_err;
-  logic trk_bad;
-  logic trk_hit;
-  logic trk_serve_hit;
-  logic trk_on_pending;
-  logic trk_miss;
-  logic trk_blind;
-  logic trk_lookup_miss;
-  logic served;
-  logic vcrd_ok;
-  logic post_ok;
+  logic vq_take;
+  blk_t victim_blk;
   logic alloc;
+  way_t vic_way;
+  logic vic_evict;
+  logic touch;
+  way_t touch_way;
+  way_vec_t drop;
+  logic park_upd;
+  trk_t park_trk;
   logic park_fill;
-  logic park_way;
-  logic park_vcrd;
-  logic replay;
-  way_t park_fill_way;
-  act_t own_act;
-  logic [ENTRY_CHK_W-1:0] new_check;
-  dir_cw_t new_cw;
-  logic trk_write;
-  logic scrub_write;
-  logic word_write;
-  logic word_may_write;
-  dir_word_t word_out;
+  way_t park_way;
   logic tag_we;
   logic [ROW_W-1:0] tag_wrow;
-  blk_t scrub_blk;
-  blk_t victim_blk;
-  logic log_entries;
+  logic word_may_write;
+  logic word_write;
+  dir_word_t word_out;
+  logic word_insert;
+  logic [ENT_W-1:0] word_index;
+  logic err_push;
+  blk_t err_blk;
   ent_vec_t log_ent_corr;
   ent_vec_t log_ent_ue;
+  syn_vec_t log_ent_syn;
   way_vec_t log_a_corr;
   way_vec_t log_b_corr;
   way_vec_t log_a_ue;
   way_vec_t log_b_ue;
   way_vec_t log_fatal;
-  logic err_push;
   logic ue_load;
+  blk_t ue_blk;
+  ent_vec_t ue_mask;
 
   // Sub-units
   way_vec_t wb_full;
@@ -266,12 +234,6 @@ module pvh_dcache
   logic [ERR_COUNT_W-1:0] err_count;
   logic ue_busy;
 
-  // Bit offset of a way's tag in a row
-  function automatic logic [ROW_OFS_W-1:0] tag_lsb(way_t way);
-    return ROW_OFS_W'(way) * ROW_OFS_W'(TAG_CW_W);
-  endfunction
-
-
   // ---------------------------------------------------------------------
   // D0 and D1
   // ---------------------------------------------------------------------
@@ -294,10 +256,10 @@ module pvh_dcache
       .i_d2_valid      (d2_valid),
       .i_d2_set        (d2_set),
       .i_d2_scrub      (d2_scrub),
-      .i_d3_valid      (d3_valid_r),
-      .i_d3_set        (d3_set_r),
-      .i_d3_scrub      (d3_scrub_r),
-      .i_d3_way        (d3_way_r),
+      .i_d3_valid      (d3_valid),
+      .i_d3_set        (d3_set),
+      .i_d3_scrub      (d3_scrub),
+      .i_d3_way        (d3_way),
       .i_d3_may_write  (word_may_write),
       .i_wb_full       (wb_full),
       .i_wb_addr       (wb_addr),
@@ -393,207 +355,102 @@ module pvh_dcache
       .o_ent_syn       (ent_syn)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d3_valid_r <= 1'b0;
-    end else begin
-      d3_valid_r <= d2_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (d2_valid) begin
-      d3_scrub_r       <= d2_scrub;
-      d3_pass_r        <= d2_pass;
-      d3_set_r         <= d2_set;
-      d3_word_r        <= d2_word;
-      d3_way_r         <= d2_way;
-      d3_hit_r         <= d2_hit;
-      d3_hit_pending_r <= d2_hit_pending;
-      d3_rd_r          <= d2_rd;
-      d3_tag_err_r     <= d2_tag_err;
-      d3_row_r         <= row_fixed;
-      d3_a_corr_r      <= d2_a_corr;
-      d3_b_corr_r      <= d2_b_corr;
-      d3_a_ue_r        <= d2_a_ue;
-      d3_b_ue_r        <= d2_b_ue;
-      d3_vic_ok_r      <= d2_vic_ok;
-      d3_vic_way_r     <= d2_vic_way;
-      d3_vic_evict_r   <= d2_vic_evict;
-      d3_tag_new_r     <= tag_new;
-      d3_word_data_r   <= word_fixed;
-      d3_entry_r       <= d2_entry_fixed;
-      d3_entry_ue_r    <= d2_entry_ue;
-      d3_ent_corr_r    <= ent_corr;
-      d3_ent_ue_r      <= ent_ue;
-      d3_ent_syn_r     <= ent_syn;
-    end
-  end
-
-
   // ---------------------------------------------------------------------
   // D3: decide, write back, act
   // ---------------------------------------------------------------------
 
-  assign d3_blk = block_index(d3_pass_r.addr);
-  assign d3_entry = entry_index(d3_pass_r.addr);
-  assign d3_index = d3_entry[ENT_W-1:0];
-
-  // Every term comes from registers or the current way state, so the
-  // decision is settled before pvh_proto's outputs arrive
-  assign is_trk = d3_valid_r && !d3_scrub_r;
-  assign trk_tag_err = is_trk && d3_tag_err_r;
-  assign trk_bad = is_trk && !d3_tag_err_r && d3_pass_r.bad_addr;
-  assign trk_hit = is_trk && !d3_tag_err_r && !d3_pass_r.bad_addr && d3_hit_r;
-  assign trk_serve_hit = trk_hit && !d3_hit_pending_r;
-  assign trk_on_pending = trk_hit && d3_hit_pending_r;
-  assign trk_miss = is_trk && !d3_tag_err_r && !d3_pass_r.bad_addr && !d3_hit_r;
-  assign trk_blind = trk_miss && (d3_pass_r.kind != PASS_LOOKUP);
-  assign trk_lookup_miss = trk_miss && (d3_pass_r.kind == PASS_LOOKUP);
-
-  // A blind write merges into a buffer entry of its block or needs a credit
-  assign post_ok = i_probe_hit || i_vcrd_avail;
-  assign served = trk_bad || trk_serve_hit || (trk_blind && post_ok);
-
-  assign vcrd_ok = !d3_vic_evict_r || (i_vcrd_avail && vq_space);
-  assign alloc = trk_lookup_miss && d3_vic_ok_r && vcrd_ok;
-
-  // Parks re-check the current state and replay when the event is in
-  assign park_fill = (trk_on_pending && cur_pending[d3_way_r]) || alloc;
-  assign park_way = trk_lookup_miss && !d3_vic_ok_r && (cur_cand == '0);
-  assign park_vcrd = (trk_lookup_miss && d3_vic_ok_r && !vcrd_ok) || (trk_blind && !post_ok);
-  assign replay = trk_tag_err || (trk_on_pending && !cur_pending[d3_way_r]) ||
-      (trk_lookup_miss && !d3_vic_ok_r && (cur_cand != '0));
-  assign park_fill_way = alloc ? d3_vic_way_r : d3_way_r;
-
-  always_comb begin
-    own_act = '0;
-    own_act.valid = 1'b1;
-    own_act.trk = d3_pass_r.trk;
-    own_act.park = park_fill || park_way || park_vcrd;
-    own_act.park_on = park_way ? PARK_WAY : park_vcrd ? PARK_VCRD : PARK_FILL;
-    own_act.park_set = set_t'(d3_set_r);
-    own_act.park_way = park_fill_way;
-    own_act.replay = replay;
-    own_act.src = d3_pass_r.src;
-    own_act.txn = d3_pass_r.txn;
-    own_act.addr = d3_pass_r.addr;
-    own_act.op = d3_pass_r.op;
-  end
-
-  always_comb begin
-    if (served) begin
-      o_act = i_proto_act;
-    end else if (is_trk) begin
-      o_act = own_act;
-    end else begin
-      o_act = '0;
-    end
-  end
-
-  // Protocol engine
-  assign o_proto_valid = served;
-  assign o_proto_pass = d3_pass_r;
-  assign o_proto_hit = trk_serve_hit;
-  assign o_proto_entry = trk_serve_hit ? d3_entry_r : '0;
-  assign o_proto_ue = trk_serve_hit && d3_entry_ue_r;
-
-  // New entry and word write-back
-  localparam dir_entry_t REBUILT = '{
-      reserved: '0,
-      recover: 1'b1,
-      sharers: agent_vec_t'((AGENTS_MAX + 1)'(1) << AGENTS) - 1'b1,
-      owner: '0,
-      state: DIR_S
-  };
-
-  logic [ENTRY_CHK_W-1:0] rebuilt_check;
-  dir_cw_t rebuilt_cw;
-
-  pvh_secded_enc #(
-      .DATA_W(ENTRY_W),
-      .CHK_W (ENTRY_CHK_W)
-  ) u_enc_rebuilt (
-      .i_data (REBUILT),
-      .o_check(rebuilt_check)
+  pvh_dcache_decide #(
+      .AGENTS(AGENTS),
+      .SETS  (SETS)
+  ) u_decide (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_d2_valid      (d2_valid),
+      .i_d2_scrub      (d2_scrub),
+      .i_d2_pass       (d2_pass),
+      .i_d2_set        (d2_set),
+      .i_d2_word       (d2_word),
+      .i_d2_way        (d2_way),
+      .i_d2_hit        (d2_hit),
+      .i_d2_hit_pending(d2_hit_pending),
+      .i_d2_rd         (d2_rd),
+      .i_d2_tag_err    (d2_tag_err),
+      .i_d2_a_corr     (d2_a_corr),
+      .i_d2_b_corr     (d2_b_corr),
+      .i_d2_a_ue       (d2_a_ue),
+      .i_d2_b_ue       (d2_b_ue),
+      .i_d2_vic_ok     (d2_vic_ok),
+      .i_d2_vic_way    (d2_vic_way),
+      .i_d2_vic_evict  (d2_vic_evict),
+      .i_row_fixed     (row_fixed),
+      .i_tag_new       (tag_new),
+      .i_word_fixed    (word_fixed),
+      .i_entry         (d2_entry_fixed),
+      .i_entry_ue      (d2_entry_ue),
+      .i_ent_corr      (ent_corr),
+      .i_ent_ue        (ent_ue),
+      .i_ent_syn       (ent_syn),
+      .o_d3_valid      (d3_valid),
+      .o_d3_scrub      (d3_scrub),
+      .o_d3_set        (d3_set),
+      .o_d3_way        (d3_way),
+      .o_d3_word       (d3_word),
+      .i_cur_pending   (cur_pending),
+      .i_cur_cand      (cur_cand),
+      .o_proto_valid   (o_proto_valid),
+      .o_proto_pass    (o_proto_pass),
+      .o_proto_hit     (o_proto_hit),
+      .o_proto_entry   (o_proto_entry),
+      .o_proto_ue      (o_proto_ue),
+      .i_proto_entry   (i_proto_entry),
+      .i_proto_we      (i_proto_we),
+      .i_proto_act     (i_proto_act),
+      .o_act           (o_act),
+      .o_fill_req_valid(o_fill_req_valid),
+      .o_fill_req      (o_fill_req),
+      .i_vcrd_avail    (i_vcrd_avail),
+      .i_vq_space      (vq_space),
+      .o_vcrd_take     (vq_take),
+      .o_vcrd_blk      (victim_blk),
+      .o_probe_valid   (o_probe_valid),
+      .o_probe_blk     (o_probe_blk),
+      .i_probe_hit     (i_probe_hit),
+      .o_post_valid    (o_post_valid),
+      .o_post          (o_post),
+      .o_alloc         (alloc),
+      .o_vic_way       (vic_way),
+      .o_vic_evict     (vic_evict),
+      .o_touch         (touch),
+      .o_touch_way     (touch_way),
+      .o_drop          (drop),
+      .o_park_upd      (park_upd),
+      .o_park_trk      (park_trk),
+      .o_park_fill     (park_fill),
+      .o_park_way      (park_way),
+      .o_tag_we        (tag_we),
+      .o_tag_wrow      (tag_wrow),
+      .o_word_may_write(word_may_write),
+      .o_word_write    (word_write),
+      .o_word          (word_out),
+      .o_insert        (word_insert),
+      .o_index         (word_index),
+      .o_err_push      (err_push),
+      .o_err_blk       (err_blk),
+      .o_ent_corr      (log_ent_corr),
+      .o_ent_ue        (log_ent_ue),
+      .o_ent_syn       (log_ent_syn),
+      .o_tag_a_corr    (log_a_corr),
+      .o_tag_b_corr    (log_b_corr),
+      .o_tag_a_ue      (log_a_ue),
+      .o_tag_b_ue      (log_b_ue),
+      .o_tag_fatal     (log_fatal),
+      .o_ue_load       (ue_load),
+      .o_ue_blk        (ue_blk),
+      .o_ue_mask       (ue_mask)
   );
 
-  assign rebuilt_cw = '{check_n: ~rebuilt_check, entry: REBUILT};
-
-  pvh_secded_enc #(
-      .DATA_W(ENTRY_W),
-      .CHK_W (ENTRY_CHK_W)
-  ) u_enc_entry (
-      .i_data (i_proto_entry),
-      .o_check(new_check)
-  );
-
-  assign new_cw.check_n = ~new_check;
-  assign new_cw.entry = i_proto_entry;
-
-  assign trk_write = trk_serve_hit && (i_proto_we || ((d3_ent_corr_r | d3_ent_ue_r) != '0));
-  assign scrub_write = d3_valid_r && d3_scrub_r && !d3_tag_err_r && d3_rd_r &&
-      ((d3_ent_corr_r | d3_ent_ue_r) != '0);
-  assign word_write = trk_write || scrub_write;
-  assign word_may_write = d3_valid_r && d3_rd_r && !d3_tag_err_r;
-
-  // An uncorrectable entry goes back rebuilt as shared by every agent with
-  // the recover bit set, so the next look-up of its line recovers it
-  always_comb begin
-    word_out = d3_word_data_r;
-    for (int unsigned entry = 0; entry < ENTRIES_PER_WORD; entry++) begin
-      if (d3_ent_ue_r[entry]) begin
-        word_out[entry*ENTRY_CW_W+:ENTRY_CW_W] = rebuilt_cw;
-      end
-    end
-  end
-
-  // Tags: repair the row or install the new block's tag
-  always_comb begin
-    tag_wrow = d3_row_r;
-    if (alloc) begin
-      tag_wrow[tag_lsb(d3_vic_way_r)+:TAG_CW_W] = d3_tag_new_r;
-    end
-  end
-
-  assign tag_we = (d3_valid_r && d3_tag_err_r) || alloc;
-
-  // Blocks rebuilt from the set and a stored tag
-  assign scrub_blk = blk_t'({d3_row_r[tag_lsb(d3_way_r)+:TAG_W], d3_set_r});
-  assign victim_blk = blk_t'({d3_row_r[tag_lsb(d3_vic_way_r)+:TAG_W], d3_set_r});
-
-  // Fill request, victim credit, posted entry write
-  assign o_fill_req_valid = alloc;
-  assign o_fill_req.trk = d3_pass_r.trk;
-  assign o_fill_req.blk = d3_blk;
-  assign o_fill_req.set = set_t'(d3_set_r);
-  assign o_fill_req.way = d3_vic_way_r;
-  assign o_vcrd_take = alloc && d3_vic_evict_r;
-  assign o_vcrd_blk = victim_blk;
-
-  // A blind write in D2 asks pvh_dmem whether its block is already held
-  // there, and the registered answer meets the pass in D3
-  assign o_probe_valid = d2_valid && !d2_scrub && !d2_tag_err && !d2_pass.bad_addr && !d2_hit &&
-      (d2_pass.kind != PASS_LOOKUP);
-  assign o_probe_blk = block_index(d2_pass.addr);
-
-  assign o_post_valid = trk_blind && post_ok && i_proto_we;
-  assign o_post.blk = d3_blk;
-  assign o_post.index = d3_entry;
-  assign o_post.cw = new_cw;
-
-  // Errors. Entry errors count only when the word goes back corrected.
-  assign log_entries = d3_valid_r && !d3_tag_err_r && d3_rd_r && (d3_scrub_r || trk_serve_hit);
-  assign log_ent_corr = d3_ent_corr_r & {ENTRIES_PER_WORD{log_entries}};
-  assign log_ent_ue = d3_ent_ue_r & {ENTRIES_PER_WORD{log_entries}};
-  assign log_a_corr = d3_a_corr_r & {WAYS{d3_valid_r && d3_tag_err_r}};
-  assign log_b_corr = d3_b_corr_r & {WAYS{d3_valid_r && d3_tag_err_r}};
-  assign log_a_ue = d3_a_ue_r & ~d3_b_ue_r & {WAYS{d3_valid_r && d3_tag_err_r}};
-  assign log_b_ue = d3_b_ue_r & ~d3_a_ue_r & {WAYS{d3_valid_r && d3_tag_err_r}};
-  assign log_fatal = d3_a_ue_r & d3_b_ue_r & {WAYS{d3_valid_r && d3_tag_err_r}};
-  assign err_push = (log_ent_corr | log_ent_ue) != '0 ||
-      (log_a_corr | log_b_corr | log_a_ue | log_b_ue | log_fatal) != '0;
-  assign ue_load = d3_valid_r && d3_scrub_r && !d3_tag_err_r && d3_rd_r && (d3_ent_ue_r != '0);
+  assign o_vcrd_take = vq_take;
+  assign o_vcrd_blk  = victim_blk;
 
   // ---------------------------------------------------------------------
   // Sub-units
@@ -607,7 +464,7 @@ module pvh_dcache
       .i_re     (tag_re),
       .i_raddr  (tag_raddr),
       .i_we     (tag_we),
-      .i_waddr  (d3_set_r),
+      .i_waddr  (d3_set),
       .i_wrow   (tag_wrow),
       .i_valid  (tag_valid),
       .i_tag    (tag_cmp),
@@ -642,19 +499,19 @@ module pvh_dcache
       .i_fb_way        (fb_way),
       .o_fb_evicting   (fb_evicting),
       .o_fb_pending    (fb_pending),
-      .i_d3_set        (d3_set_r),
+      .i_d3_set        (d3_set),
       .i_alloc         (alloc),
-      .i_alloc_way     (d3_vic_way_r),
-      .i_alloc_evict   (d3_vic_evict_r),
-      .i_touch         (trk_serve_hit || alloc),
-      .i_touch_way     (alloc ? d3_vic_way_r : d3_way_r),
+      .i_alloc_way     (vic_way),
+      .i_alloc_evict   (vic_evict),
+      .i_touch         (touch),
+      .i_touch_way     (touch_way),
       .i_dirty         (word_write),
-      .i_dirty_way     (d3_way_r),
-      .i_drop          (log_fatal),
-      .i_park_upd      (is_trk),
-      .i_park_trk      (d3_pass_r.trk),
+      .i_dirty_way     (d3_way),
+      .i_drop          (drop),
+      .i_park_upd      (park_upd),
+      .i_park_trk      (park_trk),
       .i_park_fill     (park_fill),
-      .i_park_way      (park_fill_way),
+      .i_park_way      (park_way),
       .i_inst_valid    (inst_valid),
       .i_inst_set      (inst_set),
       .i_inst_way      (inst_way),
@@ -679,11 +536,11 @@ module pvh_dcache
       .o_rd_word  (rd_word),
       .i_wr_load  (word_may_write),
       .i_wr_valid (word_write),
-      .i_wr_way   (d3_way_r),
-      .i_wr_addr  ({d3_set_r, d3_word_r}),
+      .i_wr_way   (d3_way),
+      .i_wr_addr  ({d3_set, d3_word}),
       .i_wr_data  (word_out),
-      .i_wr_insert(trk_serve_hit && i_proto_we),
-      .i_wr_index (d3_index),
+      .i_wr_insert(word_insert),
+      .i_wr_index (word_index),
       .i_wr_entry (i_proto_entry),
       .o_wb_full  (wb_full),
       .o_wb_addr  (wb_addr),
@@ -706,9 +563,9 @@ module pvh_dcache
   ) u_fill (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_vq_push     (o_vcrd_take),
-      .i_vq_set      (d3_set_r),
-      .i_vq_way      (d3_vic_way_r),
+      .i_vq_push     (vq_take),
+      .i_vq_set      (d3_set),
+      .i_vq_way      (vic_way),
       .i_vq_blk      (victim_blk),
       .o_vq_space    (vq_space),
       .o_vrd_valid   (vrd_valid),
@@ -747,13 +604,13 @@ module pvh_dcache
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
       .i_push          (err_push),
-      .i_blk           (d3_scrub_r ? scrub_blk : d3_blk),
-      .i_set           (d3_set_r),
-      .i_way           (d3_way_r),
-      .i_word          (d3_word_r),
+      .i_blk           (err_blk),
+      .i_set           (d3_set),
+      .i_way           (d3_way),
+      .i_word          (d3_word),
       .i_ent_corr      (log_ent_corr),
       .i_ent_ue        (log_ent_ue),
-      .i_ent_syn       (d3_ent_syn_r),
+      .i_ent_syn       (log_ent_syn),
       .i_tag_a_corr    (log_a_corr),
       .i_tag_b_corr    (log_b_corr),
       .i_tag_a_ue      (log_a_ue),
@@ -763,24 +620,18 @@ module pvh_dcache
       .o_err           (o_err),
       .o_err_cnt       (o_err_cnt),
       .i_ue_load       (ue_load),
-      .i_ue_blk        (scrub_blk),
-      .i_ue_word       (d3_word_r),
-      .i_ue_mask       (d3_ent_ue_r),
+      .i_ue_blk        (ue_blk),
+      .i_ue_word       (d3_word),
+      .i_ue_mask       (ue_mask),
       .o_ue_busy       (ue_busy),
       .o_scrub_ue_valid(o_scrub_ue_valid),
       .o_scrub_ue_line (o_scrub_ue_line)
   );
 
-
   // ---------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Stall rule 1: one pass per set in D2 and D3
-  a_sets_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(d2_valid && d3_valid_r) || (d2_set != d3_set_r));
-
   // One-hot hit once the tags check clean
   a_hit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -788,33 +639,14 @@ module pvh_dcache
       hit_vec
   ));
 
-  // No write to a way that is pending or being evicted
-  a_write_settled_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_write |-> !cur_pending[d3_way_r]);
+  // No fill write to a way that is being evicted
   a_fill_write_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fwr_valid |-> fb_pending && !fb_evicting);
 
-  // Exactly one outcome for every tracker pass in D3
-  a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_trk |-> $onehot(
-      {served, park_fill, park_way, park_vcrd, replay}
-  ));
-  a_proto_act :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      served |-> i_proto_act.valid && (i_proto_act.trk == d3_pass_r.trk));
-  a_proto_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !served |-> !i_proto_act.valid);
-  a_proto_agents :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (served && i_proto_we) |-> ((32'(i_proto_entry.sharers) >> AGENTS) == 0));
-
   a_err_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       err_push |-> (32'(err_count) < ERR_DEPTH));
-  a_post_place :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_post_valid |-> i_probe_hit || i_vcrd_avail);
 `endif
 
 endmodule

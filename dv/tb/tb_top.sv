@@ -181,7 +181,7 @@ module tb_top
   bind pvh_req_in hn_cover_req_in #(.AGENTS(AGENTS)) u_cover (.*);
   bind pvh_req_in_wait hn_cover_req_in_wait u_cover (.*);
   bind pvh_tt hn_cover_tt #(.TRACKERS(TRACKERS)) u_cover (.*);
-  bind pvh_dcache hn_cover_dcache u_cover (.*);
+  bind pvh_dcache_decide hn_cover_dcache u_cover (.*);
   bind pvh_dcache_front hn_cover_dcache_front u_cover (.*);
   bind pvh_dmem_wr hn_cover_dmem_wr #(.VICTIMS(VICTIMS)) u_cover (.*);
   bind pvh_dmem_fill hn_cover_dmem_fill u_cover (.*);

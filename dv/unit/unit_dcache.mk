@@ -10,6 +10,7 @@ UNIT_DCACHE_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_se
   rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_sp.sv rtl/ram/pvh_ram_1r1w.sv \
   rtl/pvh_dcache_tags.sv rtl/pvh_dcache_state.sv rtl/pvh_dcache_data.sv \
   rtl/pvh_dcache_fill.sv rtl/pvh_dcache_err.sv rtl/pvh_dcache_front.sv rtl/pvh_dcache_check.sv \
+  rtl/pvh_dcache_decide.sv \
   rtl/pvh_dcache.sv
 UNIT_DCACHE_TB := dv/unit/dcache/tb_dcache.sv
 # -O1: the testbench's checks compile into one large function, which takes

@@ -806,7 +806,7 @@ module tb_dcache;
     if (dut.u_front.take && int'(dut.u_front.d0_set) == set) return 1'b0;
     if (dut.u_front.d1_valid_r && int'(dut.u_front.d1_set_r) == set) return 1'b0;
     if (dut.u_check.d2_valid_r && int'(dut.u_check.d2_set_r) == set) return 1'b0;
-    if (dut.d3_valid_r && int'(dut.d3_set_r) == set) return 1'b0;
+    if (dut.u_decide.d3_valid_r && int'(dut.u_decide.d3_set_r) == set) return 1'b0;
     for (int w = 0; w < WAYS; w++) begin
       if (dut.wb_full[w] && int'(dut.wb_addr[w][SET_W:1]) == set) return 1'b0;
     end
