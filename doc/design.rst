@@ -429,9 +429,10 @@ few client classes.
        drains. Tags are written through the tag RAMs' write port, actions
        go out.
 
-D0 and D1 are in ``pvh_dcache_front``, D2 in ``pvh_dcache_check``, and D3
-with its registers in ``pvh_dcache`` itself, which also connects the tag
-store, the way state, the data macros, the fill path and the error log.
+D0 and D1 are in ``pvh_dcache_front``, D2 in ``pvh_dcache_check`` and D3
+with its registers in ``pvh_dcache_decide``. ``pvh_dcache`` itself only
+connects them to the tag store, the way state, the data macros, the fill
+path and the error log.
 
 Two stall rules are the only hazard mechanisms, and there are no bypasses.
 First, D0 does not issue a pass for a set while an older pass for that set
@@ -505,7 +506,9 @@ request and write registers load only when empty, and an accepted write
 releases held fills one cycle later, so neither ARREADY nor AWREADY reaches
 a decision inside the unit. Each register issues at most one request every
 two cycles, which is more than twice what the cold-miss budget below needs.
-A directory miss pays about five cycles for these registers.
+A directory miss pays about five cycles for these registers. The fill side
+is ``pvh_dmem_fill``, whose error log of checked beats is
+``pvh_dmem_err``, and the write side is ``pvh_dmem_wr``.
 
 The state a fill brings in is installed as it is. An entry in PS is legal
 only while a tracker holds its line. A correctable error in any of the 8

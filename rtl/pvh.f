@@ -27,6 +27,7 @@ rtl/pvh_dcache_decide.sv
 rtl/pvh_dcache.sv
 rtl/pvh_proto.sv
 rtl/pvh_dmem_addr.sv
+rtl/pvh_dmem_err.sv
 rtl/pvh_dmem_fill.sv
 rtl/pvh_dmem_wr.sv
 rtl/pvh_dmem.sv

@@ -43,7 +43,6 @@ module pvh_dmem_fill
   localparam int unsigned GROUPS = FILLS / GROUP;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int unsigned IN_GROUP_W = $clog2(GROUP);
-  localparam int unsigned ERR_RECS = 4;
 
   typedef logic [FILL_W-1:0] fill_idx_t;
 
@@ -56,18 +55,6 @@ module pvh_dmem_fill
     FILL_DONE   = 3'd5,  // both beats in, waiting for the output
     FILL_OUT    = 3'd6   // on o_fill
   } fill_state_e;
-
-  // Error record of one read beat
-  typedef struct packed {
-    blk_t                                         blk;
-    logic                                         beat;
-    logic                                         poison;
-    logic [ENTRIES_PER_WORD-1:0]                  corr;
-    logic [ENTRIES_PER_WORD-1:0]                  ue;
-    logic [ENTRIES_PER_WORD-1:0][ENTRY_CHK_W-1:0] syndrome;
-  } err_rec_t;
-
-  localparam int unsigned ERR_REC_W = $bits(err_rec_t);
 
   // Entry installed for an uncorrectable one
   localparam dir_entry_t RECOVER_ENTRY = '{
@@ -560,132 +547,27 @@ module pvh_dmem_fill
       };
 
   // ---------------------------------------------------------------------
-  // Error log, one event a cycle
+  // Error log
   // ---------------------------------------------------------------------
-  err_rec_t rec_in;
-  err_rec_t rec_head;
-  logic rec_push;
-  logic rec_pop;
-  logic rec_full;
-  logic rec_empty;
-  logic [$clog2(ERR_RECS+1)-1:0] rec_count;
-  logic [ENTRIES_PER_WORD-1:0] rec_done_r;
-  logic [ENTRIES_PER_WORD-1:0] rec_left;
-  logic [ENTRIES_PER_WORD-1:0] rec_pick;
-  logic [ENTRY_CHK_W-1:0] rec_syndrome;
-  logic [2:0] rec_entry;
-  logic lost_r;
-  err_evt_t err_nxt;
-
-  assign rec_in = '{
-          blk: fill_blk_r[cb_slot_r],
-          beat: cb_beat_r,
-          poison: cb_poison_r,
-          corr: cb_corr_r,
-          ue: cb_ue_r,
-          syndrome: cb_syndrome_r
-      };
-  assign rec_push = cb_valid_r && cb_error_r && !rec_full;
-
-  pvh_fifo #(
-      .WIDTH(ERR_REC_W),
-      .DEPTH(ERR_RECS)
-  ) u_rec_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (rec_push),
-      .i_data (rec_in),
-      .o_full (rec_full),
-      .i_pop  (rec_pop),
-      .o_data (rec_head),
-      .o_empty(rec_empty),
-      .o_count(rec_count)
+  pvh_dmem_err u_err (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_cfg     (i_cfg),
+      .i_valid   (cb_valid_r),
+      .i_error   (cb_error_r),
+      .i_blk     (fill_blk_r[cb_slot_r]),
+      .i_beat    (cb_beat_r),
+      .i_poison  (cb_poison_r),
+      .i_corr    (cb_corr_r),
+      .i_ue      (cb_ue_r),
+      .i_syndrome(cb_syndrome_r),
+      .o_err     (o_err),
+      .o_err_cnt (o_err_cnt)
   );
 
-  // Lowest entry of the head record not yet reported
-  assign rec_left = (rec_head.corr | rec_head.ue) & ~rec_done_r;
-  assign rec_pick = rec_left & ~(rec_left - 1'b1);
-  assign rec_pop  = !rec_empty && (rec_head.poison || (rec_left == rec_pick));
-
-  always_comb begin
-    rec_entry    = '0;
-    rec_syndrome = '0;
-    for (int unsigned e = 0; e < ENTRIES_PER_WORD; e++) begin
-      if (rec_pick[e]) begin
-        rec_entry    = 3'(e);
-        rec_syndrome = rec_head.syndrome[e];
-      end
-    end
-  end
-
-  always_comb begin
-    err_nxt       = '0;
-    err_nxt.valid = !rec_empty;
-    err_nxt.addr  = rebuild_line(i_cfg, {rec_head.blk, rec_head.beat, rec_entry});
-    err_nxt.info  = {lost_r, 8'd0, rec_syndrome};
-    if (rec_head.poison) begin
-      err_nxt.kind = ERR_POISON;
-      err_nxt.addr = rebuild_line(i_cfg, {rec_head.blk, rec_head.beat, 3'd0});
-      err_nxt.info = {lost_r, 15'd0};
-    end else if ((rec_head.ue & rec_pick) != '0) begin
-      err_nxt.kind = ERR_UNCORR;
-    end else begin
-      err_nxt.kind = ERR_CORRECTED;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_done_r <= '0;
-      lost_r     <= 1'b0;
-      o_err      <= '0;
-    end else begin
-      o_err <= err_nxt;
-      if (rec_pop) begin
-        rec_done_r <= '0;
-      end else if (!rec_empty) begin
-        rec_done_r <= rec_done_r | rec_pick;
-      end
-      // A beat that finds the record queue full sets the lost flag, which
-      // the next event carries.
-      if (cb_valid_r && cb_error_r && rec_full) begin
-        lost_r <= 1'b1;
-      end else if (!rec_empty) begin
-        lost_r <= 1'b0;
-      end
-    end
-  end
-
-  // Every error of a beat is counted where the beat is checked, also when
-  // the record queue is full and its details are lost
-  err_cnt_t err_cnt_nxt;
-  err_cnt_t err_cnt_r;
-
-  always_comb begin
-    err_cnt_nxt = '0;
-    if (cb_valid_r) begin
-      if (cb_poison_r) begin
-        err_cnt_nxt[ERR_POISON] = ERR_CNT_W'(1);
-      end else begin
-        err_cnt_nxt[ERR_CORRECTED] = ERR_CNT_W'(unsigned'($countones(cb_corr_r)));
-        err_cnt_nxt[ERR_UNCORR] = ERR_CNT_W'(unsigned'($countones(cb_ue_r)));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_cnt_r <= '0;
-    end else begin
-      err_cnt_r <= err_cnt_nxt;
-    end
-  end
-
-  assign o_err_cnt = err_cnt_r;
-
-  // Status of shared blocks that this unit does not need
+  // Queue depth, which the output does not need
   logic unused_ok;
-  assign unused_ok = ^{i_cfg, out_count, rec_count};
+  assign unused_ok = ^out_count;
 
   // ---------------------------------------------------------------------
   // Assertions
