@@ -1,5 +1,6 @@
 // Formal harness of pvh_dcache_state at 2 trackers and 16 sets, with D3
-// and the fill path as free inputs held to the rules of pvh_dcache.
+// and the fill path as free inputs held to the rules of pvh_dcache. An
+// install names the way the fill buffer held a cycle before.
 module fv_dcache_state
   import pvh_pkg::*;
 #(
@@ -30,8 +31,6 @@ module fv_dcache_state
     input way_t i_park_way,
 
     input logic                    i_inst_valid,
-    input logic [$clog2(SETS)-1:0] i_inst_set,
-    input way_t                    i_inst_way,
     input logic                    i_inst_dirty,
     input logic                    i_evict_done,
     input logic [$clog2(SETS)-1:0] i_evict_set,
@@ -58,14 +57,16 @@ module fv_dcache_state
   // ---------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------
-  logic [WAYS-1:0] cur_pending;
-  logic [WAYS-1:0] cur_cand;
-  logic            park_fill;
-  logic            install_valid;
-  set_t            install_set;
-  way_t            install_way;
-  logic            way_free_valid;
-  set_t            way_free_set;
+  logic   [WAYS-1:0] cur_pending;
+  logic   [WAYS-1:0] cur_cand;
+  logic              park_fill;
+  logic              install_valid;
+  set_t              install_set;
+  way_t              install_way;
+  logic              way_free_valid;
+  set_t              way_free_set;
+  index_t            fill_set_r;
+  way_t              fill_way_r;
 
   // A pass parks on a fill it allocated, or on a pending way it hit
   assign park_fill = i_park_upd && (i_alloc || i_park_on_pending);
@@ -104,8 +105,8 @@ module fv_dcache_state
       .i_park_fill     (park_fill),
       .i_park_way      (i_alloc ? i_alloc_way : i_park_way),
       .i_inst_valid    (i_inst_valid),
-      .i_inst_set      (i_inst_set),
-      .i_inst_way      (i_inst_way),
+      .i_inst_set      (fill_set_r),
+      .i_inst_way      (fill_way_r),
       .i_inst_dirty    (i_inst_dirty),
       .i_evict_done    (i_evict_done),
       .i_evict_set     (i_evict_set),
@@ -123,7 +124,9 @@ module fv_dcache_state
   index_t cur_set_r;
 
   always_ff @(posedge i_clk) begin
-    cur_set_r <= i_cur_set;
+    cur_set_r  <= i_cur_set;
+    fill_set_r <= i_fb_set;
+    fill_way_r <= i_fb_way;
   end
 
   always_comb begin
@@ -135,11 +138,11 @@ module fv_dcache_state
       assume (!i_alloc || (!u_state.pending_r[i_d3_set][i_alloc_way] &&
                            !u_state.evicting_r[i_d3_set][i_alloc_way] &&
                            !u_state.protected_r[i_d3_set][i_alloc_way]));
-      assume (!i_inst_valid || (u_state.pending_r[i_inst_set][i_inst_way] &&
-                                !u_state.evicting_r[i_inst_set][i_inst_way]));
+      assume (!i_inst_valid || (u_state.pending_r[fill_set_r][fill_way_r] &&
+                                !u_state.evicting_r[fill_set_r][fill_way_r]));
       assume (!i_evict_done || (u_state.evicting_r[i_evict_set][i_evict_way] &&
                                 u_state.pending_r[i_evict_set][i_evict_way]));
-      assume (!(i_alloc && i_inst_valid) || (i_d3_set != i_inst_set) || (i_alloc_way != i_inst_way));
+      assume (!(i_alloc && i_inst_valid) || (i_d3_set != fill_set_r) || (i_alloc_way != fill_way_r));
       assume (!i_dirty || (!u_state.pending_r[i_d3_set][i_dirty_way] &&
                            !(i_alloc && (i_alloc_way == i_dirty_way))));
     end
@@ -189,8 +192,8 @@ module fv_dcache_state
   end
 
   always_ff @(posedge i_clk) begin
-    inst_set_r <= i_inst_set;
-    inst_way_r <= i_inst_way;
+    inst_set_r <= fill_set_r;
+    inst_way_r <= fill_way_r;
     if (park_fill) begin
       parked_set_r[i_park_trk] <= i_d3_set;
       parked_way_r[i_park_trk] <= i_alloc ? i_alloc_way : i_park_way;

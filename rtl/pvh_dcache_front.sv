@@ -98,6 +98,11 @@ module pvh_dcache_front
   logic hold_write;
   logic err_room;
   logic scrub_idle;
+  logic pass_ok;
+  logic scrub_ok;
+  logic pass_pick;
+  dset_t d2_set_copy_r;
+  dset_t d3_set_copy_r;
   logic take_pass;
   logic take_scrub;
   logic take;
@@ -179,12 +184,21 @@ module pvh_dcache_front
   assign pass_set   = pass_blk[SET_W-1:0];
   assign scrub_set  = i_scrub_set[SET_W-1:0];
 
+  // Sets of D2 and D3, followed here from D1. The D3 set register drives
+  // the whole way state, and its fanout made the ready path too slow. The
+  // copies differ from the stage registers only while the stage is empty.
+  always_ff @(posedge i_clk) begin
+    d2_set_copy_r <= d1_set_r;
+    d3_set_copy_r <= d2_set_copy_r;
+  end
+
   // Stall rule 1
   always_comb begin
-    pass_busy = (d1_valid_r && (d1_set_r == pass_set)) || (i_d2_valid && (i_d2_set == pass_set)) ||
-        (i_d3_valid && (i_d3_set == pass_set));
+    pass_busy = (d1_valid_r && (d1_set_r == pass_set)) ||
+        (i_d2_valid && (d2_set_copy_r == pass_set)) || (i_d3_valid && (d3_set_copy_r == pass_set));
     scrub_busy = (d1_valid_r && (d1_set_r == scrub_set)) ||
-        (i_d2_valid && (i_d2_set == scrub_set)) || (i_d3_valid && (i_d3_set == scrub_set));
+        (i_d2_valid && (d2_set_copy_r == scrub_set)) ||
+        (i_d3_valid && (d3_set_copy_r == scrub_set));
     for (int unsigned way = 0; way < WAYS; way++) begin
       pass_busy  = pass_busy || (i_wb_full[way] && (i_wb_addr[way][ADDR_W-1:1] == pass_set));
       scrub_busy = scrub_busy || (i_wb_full[way] && (i_wb_addr[way][ADDR_W-1:1] == scrub_set));
@@ -207,17 +221,25 @@ module pvh_dcache_front
   assign scrub_idle = !(d1_valid_r && d1_scrub_r) && !(i_d2_valid && i_d2_scrub) &&
       !(i_d3_valid && i_d3_scrub) && !i_ue_busy;
 
-  assign o_pass_ready = i_rst_n && !hold && !pass_busy && err_room;
-  assign take_pass = i_pass_valid && o_pass_ready;
-  assign o_scrub_ready = i_rst_n && !hold && !scrub_busy && err_room && scrub_idle && !take_pass;
+  // A scrub pass yields to a tracker pass. The take and the set choice are
+  // written without the yield, so the tracker decision does not feed the
+  // scrub decision on the way to the D1 registers.
+  assign pass_ok = i_rst_n && !hold && !pass_busy && err_room;
+  assign scrub_ok = i_rst_n && !hold && !scrub_busy && err_room && scrub_idle;
+  assign o_pass_ready = pass_ok;
+  assign take_pass = i_pass_valid && pass_ok;
+  assign o_scrub_ready = scrub_ok && !take_pass;
   assign take_scrub = i_scrub_valid && o_scrub_ready;
-  assign take = take_pass || take_scrub;
-  assign d0_set = take_pass ? pass_set : scrub_set;
+  assign take = take_pass || (i_scrub_valid && scrub_ok);
+
+  // The D1 registers load only without a hold, so the pick leaves it out
+  assign pass_pick = i_pass_valid && !pass_busy && err_room;
+  assign d0_set = pass_pick ? pass_set : scrub_set;
 
   // Both candidate sets are read at once, so the choice selects only the
   // result and stays off the long read mux
   assign o_snap_set = {scrub_set, pass_set};
-  assign snap_pick = !take_pass;
+  assign snap_pick = !pass_pick;
 
   // A held D1 reads its own set again
   assign o_tag_re = take || hold;
@@ -245,7 +267,7 @@ module pvh_dcache_front
     if (!hold) begin
       d1_pass_r       <= i_pass;
       d1_set_r        <= d0_set;
-      d1_word_r       <= take_pass ? pass_index[ENT_IDX_W-1] : i_scrub_word;
+      d1_word_r       <= pass_pick ? pass_index[ENT_IDX_W-1] : i_scrub_word;
       d1_scrub_way_r  <= i_scrub_way;
       d1_tag_r        <= pass_blk[SET_W+:TAG_W];
       d1_valid_ways_r <= i_snap_valid[snap_pick];
@@ -310,6 +332,11 @@ module pvh_dcache_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       d1_valid_r |-> (!i_d2_valid || (d1_set_r != i_d2_set)) &&
                      (!i_d3_valid || (d1_set_r != i_d3_set)));
+  a_set_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_d2_valid || (d2_set_copy_r == i_d2_set)) && (!i_d3_valid || (d3_set_copy_r == i_d3_set)));
+  a_pick_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (pass_pick == take_pass));
   a_tracker_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pass && take_scrub));
   a_hold_no_read :

@@ -100,7 +100,9 @@ module pvh_dcache_state
   logic [SET_W-1:0] release_go_set_r;
   way_t release_go_way_r;
   logic inst_match;
-  logic [TRACKERS-1:0] inst_hits;
+  logic [TRACKERS-1:0] next_hits;
+  logic next_match;
+  logic next_match_r;
   logic [TRACKERS-1:0] release_hits;
 
   // Way-free wake-ups
@@ -188,16 +190,36 @@ module pvh_dcache_state
   // Trackers still parked on the installed way, or on the way whose last
   // parked tracker may just have left. A park decided in D3 this cycle
   // counts too.
+  //
+  // The install always names the way the fill buffer held in the cycle
+  // before, so we search the park table for that way a cycle ahead, with
+  // this cycle's park update applied. Only the D3 park of the install cycle
+  // itself is compared late, which keeps the table search off the path to
+  // the way state.
   always_comb begin
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      inst_hits[trk] = park_valid_r[trk] && (park_set_r[trk] == i_inst_set) &&
-          (park_way_r[trk] == i_inst_way);
+      if (i_park_upd && (park_idx == TRK_IDX_W'(trk))) begin
+        next_hits[trk] = i_park_fill && (i_d3_set == i_fb_set) && (i_park_way == i_fb_way);
+      end else begin
+        next_hits[trk] = park_valid_r[trk] && (park_set_r[trk] == i_fb_set) &&
+            (park_way_r[trk] == i_fb_way);
+      end
       release_hits[trk] = park_valid_r[trk] && (park_set_r[trk] == release_set_r) &&
           (park_way_r[trk] == release_way_r);
     end
   end
 
-  assign inst_match = |inst_hits ||
+  assign next_match = |next_hits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_match_r <= 1'b0;
+    end else begin
+      next_match_r <= next_match;
+    end
+  end
+
+  assign inst_match = next_match_r ||
       (i_park_upd && i_park_fill && (i_d3_set == i_inst_set) && (i_park_way == i_inst_way));
   assign release_match = |release_hits ||
       (i_park_upd && i_park_fill && (i_d3_set == release_set_r) && (i_park_way == release_way_r));
@@ -393,6 +415,17 @@ module pvh_dcache_state
   a_alloc_not_installing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc && i_inst_valid) |-> (i_d3_set != i_inst_set) || (i_alloc_way != i_inst_way));
+  logic [SET_W-1:0] fb_set_r;
+  way_t fb_way_r;
+
+  always_ff @(posedge i_clk) begin
+    fb_set_r <= i_fb_set;
+    fb_way_r <= i_fb_way;
+  end
+
+  a_install_from_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inst_valid |-> (i_inst_set == fb_set_r) && (i_inst_way == fb_way_r));
   a_trk_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_park_upd |-> (32'(i_park_trk) < TRACKERS));
