@@ -333,9 +333,30 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        way-free wake-up
      - cover, depth 12
      - pass, 6 s
+   * - dcache_decide
+     - pvh_dcache_decide, 4 agents, 16 sets
+     - every tracker pass in D3 has exactly one outcome: a tag error
+       replays, a bad address and a hit on a settled way go to pvh_proto,
+       a hit on a way still pending parks on its fill and replays once it
+       is installed, a look-up miss allocates its victim (taking a credit
+       and buffer space for a dirty one) or parks on PARK_VCRD, a miss
+       without a victim parks on PARK_WAY or replays when the re-check
+       finds a candidate, and a blind write is served with a probe hit or
+       a credit and parks on PARK_VCRD otherwise; the fill request, the
+       credit, the park table, the tag write and the word write go with
+       exactly these outcomes
+     - unbounded (PDR)
+     - pass, 16 s
+   * - dcache_decide_cover
+     - as dcache_decide
+     - a served hit that writes its word, a dirty allocation, each park
+       reason, both replays of the re-check, a posted entry
+     - cover, depth 4
+     - pass, 16 s
 
 The times come from one ``make formal`` with three runs at a time, which
-took 312 s in all.
+took 312 s in all. The two dcache_decide runs were added later and timed in
+a run of their own on a busy machine.
 
 The proofs rest on these rules of the neighbouring units, each of which is
 checked by an assertion in simulation, in the unit or in its simulation
@@ -348,8 +369,9 @@ the I/O port releases a slot only after its operation ended. In
 dcache_park, D3 works on the set that was in D2 a cycle earlier, parks a
 pass on a pending way only when the re-check shows it pending, allocates
 only a way that is neither pending, evicting nor protected, and the fill
-path installs only a pending way. The decision logic of pvh_dcache itself
-is left to the simulation.
+path installs only a pending way, the one its fill buffer held a cycle
+earlier. In dcache_decide, D1 reads the word of every tracker hit on a way
+that is not pending.
 
 The bound on a request is composed of the steps above. Once the last
 expected reply is in, the tracker asks for its RESOLVE pass in the next
