@@ -1,7 +1,8 @@
 // Lowest set bit of a vector, as a one-hot vector and an index, and the
-// positions above it. A prefix OR of log depth replaces the carry chain of
-// vec & -vec on the wide tables.
-module pvh_axim_first #(
+// positions above it.
+module pvh_axim_first
+  import pvh_pkg::*;
+#(
     parameter int unsigned N = 64
 ) (
     input  logic [        N-1:0] i_vec,
@@ -16,28 +17,15 @@ module pvh_axim_first #(
   // Bit i: any bit at or below i
   logic [N-1:0] upto;
 
-  always_comb begin
-    upto = i_vec;
-    for (int unsigned span = 1; span < N; span = span * 2) begin
-      upto = upto | (upto << span);
-    end
-  end
-
+  assign upto     = N'(prefix_or(PICK_W'(i_vec)));
   assign o_above  = upto << 1;
   assign o_onehot = i_vec & ~o_above;
-  assign o_any    = upto[N-1];
-
-  always_comb begin
-    o_index = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (o_onehot[i]) begin
-        o_index = o_index | IDX_W'(i);
-      end
-    end
-  end
+  assign o_any    = |i_vec;
+  assign o_index  = IDX_W'(onehot_index(PICK_W'(o_onehot)));
 
 `ifndef SYNTHESIS
   always_comb begin
+    a_width : assert (N <= PICK_W);
     a_onehot : assert ($onehot0(o_onehot));
   end
 `endif

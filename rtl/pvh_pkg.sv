@@ -596,24 +596,42 @@ package pvh_pkg;
     return count;
   endfunction
 
-  // Lowest set bit of a request vector up to PICK_W wide
-  localparam int unsigned PICK_W = 64;
+  // Lowest set bit of a request vector up to PICK_W wide. A prefix OR of log
+  // depth replaces the carry chain of vec & -vec on the wide tables.
+  localparam int unsigned PICK_W = 128;
   localparam int unsigned PICK_IDX_W = $clog2(PICK_W);
   typedef logic [PICK_W-1:0] pick_vec_t;
 
+  // Bit i: any bit at or below i
+  function automatic pick_vec_t prefix_or(pick_vec_t vec);
+    pick_vec_t acc;
+    acc = vec;
+    for (int unsigned span = 1; span < PICK_W; span = span * 2) begin
+      acc = acc | (acc << span);
+    end
+    return acc;
+  endfunction
+
   function automatic pick_vec_t lowest_onehot(pick_vec_t vec);
-    return vec & (~vec + 1'b1);
+    return vec & ~(prefix_or(vec) << 1);
+  endfunction
+
+  // Each index bit is a reduction OR over the positions that have it set,
+  // which synthesis builds as a balanced tree rather than a chain
+  function automatic logic [PICK_IDX_W-1:0] onehot_index(pick_vec_t onehot);
+    logic [PICK_IDX_W-1:0] index;
+    pick_vec_t             positions;
+    for (int unsigned index_bit = 0; index_bit < PICK_IDX_W; index_bit++) begin
+      for (int unsigned i = 0; i < PICK_W; i++) begin
+        positions[i] = ((i >> index_bit) & 1) != 0;
+      end
+      index[index_bit] = |(onehot & positions);
+    end
+    return index;
   endfunction
 
   function automatic logic [PICK_IDX_W-1:0] lowest_index(pick_vec_t vec);
-    logic [PICK_IDX_W-1:0] index;
-    index = '0;
-    for (int i = PICK_W - 1; i >= 0; i--) begin
-      if (vec[i]) begin
-        index = PICK_IDX_W'(unsigned'(i));
-      end
-    end
-    return index;
+    return onehot_index(lowest_onehot(vec));
   endfunction
 
   function automatic logic [ACK_W-1:0] popcount16(agent_vec_t vec);

@@ -1,6 +1,8 @@
 // Round-robin arbiter. The grant is combinational; the pointer moves past
 // the winner when i_advance is set.
-module pvh_arb_rr #(
+module pvh_arb_rr
+  import pvh_pkg::*;
+#(
     parameter int unsigned N = 4
 ) (
     input  logic                 i_clk,
@@ -16,48 +18,32 @@ module pvh_arb_rr #(
 
   logic [N-1:0] mask_r;
   logic [N-1:0] masked;
-  logic [N-1:0] grant_masked;
-  logic [N-1:0] grant_any;
-  logic [N-1:0] grant_upto;
-
-  // Bit i set when any bit at or below i is set, in log2(N) levels
-  function automatic logic [N-1:0] prefix_or(logic [N-1:0] vec);
-    logic [N-1:0] acc;
-    acc = vec;
-    for (int unsigned step = 1; step < N; step = step * 2) begin
-      acc = acc | (acc << step);
-    end
-    return acc;
-  endfunction
+  logic [N-1:0] upto_masked;
+  logic [N-1:0] upto_all;
+  logic         any_masked;
 
   assign masked = i_req & mask_r;
 
   // Lowest set bit, first among those at or after the pointer
-  assign grant_masked = masked & ~(prefix_or(masked) << 1);
-  assign grant_any = i_req & ~(prefix_or(i_req) << 1);
-  assign o_grant = (masked != '0) ? grant_masked : grant_any;
-  assign o_valid = (i_req != '0);
-
-  // The grant is one-hot, so each index bit is an OR of grant bits
-  always_comb begin
-    o_index = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      o_index = o_index | (IDX_W'(i) & {IDX_W{o_grant[i]}});
-    end
-  end
+  assign upto_masked = N'(prefix_or(PICK_W'(masked)));
+  assign upto_all = N'(prefix_or(PICK_W'(i_req)));
+  assign any_masked = |masked;
+  assign o_grant = any_masked ? (masked & ~(upto_masked << 1)) : (i_req & ~(upto_all << 1));
+  assign o_valid = |i_req;
+  assign o_index = IDX_W'(onehot_index(PICK_W'(o_grant)));
 
   // Pointer: every position above the winner
-  assign grant_upto = prefix_or(o_grant);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r <= '1;
     end else if (i_advance && o_valid) begin
-      mask_r <= grant_upto << 1;
+      mask_r <= (any_masked ? upto_masked : upto_all) << 1;
     end
   end
 
 `ifndef SYNTHESIS
+  a_width :
+  assert property (@(posedge i_clk) N <= PICK_W);
   a_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_requested :
