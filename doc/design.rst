@@ -711,6 +711,23 @@ their one cycle.
        message takes leave the counters a cycle later. The credit check adds
        both back, so a credit is usable as early as before.
      - None at the ports.
+   * - pvh_fwd
+     - The jobs whose targets hold credits are registered, and a job is
+       picked round-robin from that set into a candidate register. The
+       candidate loads the output register in the next cycle with the
+       targets that hold credits then, or is dropped, to be picked again
+       later, if none does. The present and the next candidate are left out
+       of the registered set. A decision loads the output register directly
+       only when there is no candidate and the registered set is empty.
+     - A job from the table reaches the output two cycles later than
+       before. The zero-load path through the direct load is unchanged.
+   * - pvh_fwd
+     - The RETRY or CRD_GRANT message from pvh_req_in is not picked. It
+       takes turns with the response candidate: whenever both are present
+       and the output is free, the turn passes to the other, whether or not
+       the one whose turn it was held a credit. With no candidate the
+       message loads as soon as its agent holds a credit.
+     - Unchanged while no response job waits.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
        the oldest write still owed W data, which WREADY follows.
@@ -720,9 +737,9 @@ their one cycle.
        are found, independent of the detail queue.
      - A count reaches the register block one cycle after detection.
 
-The round-robin and free-slot picks over the 128-entry read table, the
-64-entry write slots and the forward and response job tables use a prefix
-OR of log depth rather than the carry chain of ``v & -v``.
+The round-robin arbiter, the memory master's picks over its 128-entry read
+table and 64-entry write slots, and the package's lowest-set-bit functions
+share one prefix OR of log depth rather than the carry chain of ``v & -v``.
 
 Timing at the slow corner
 -------------------------

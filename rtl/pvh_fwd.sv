@@ -1,11 +1,11 @@
 // Forward and response sender. Every D3 decision that forwards or responds
-// leaves a job in a table indexed by tracker, and a round-robin arbiter
-// picks among the jobs whose targets hold credits, so no message waits
-// behind another. A multicast goes to the targets that hold credits now and
-// to the rest later. When the output register is idle and every target
-// holds a credit, the decision loads the register directly, so valid rises
-// in the cycle after D3. Credit pulses are registered on entry, and the
-// credits a message takes leave the counters a cycle later.
+// leaves a job in a table indexed by tracker. A round-robin arbiter picks a
+// job whose targets hold credits into a candidate register, and the
+// candidate loads the output register in the next cycle with the targets
+// that hold credits then, so no message waits behind another. A multicast
+// goes to the targets that hold credits now and to the rest later. When the
+// table is idle and every target holds a credit, the decision loads the
+// output register directly, so valid rises in the cycle after D3.
 module pvh_fwd
   import pvh_pkg::*;
 #(
@@ -44,8 +44,6 @@ module pvh_fwd
 );
 
   localparam int unsigned SLOT_W = $clog2(TRACKERS);
-  localparam int unsigned RSP_REQS = TRACKERS + 1;  // act jobs, then pvh_req_in
-  localparam int unsigned RSP_IDX_W = $clog2(RSP_REQS);
   localparam logic [OUT_CRD_W-1:0] CRD_MAX = '1;
 
   typedef logic [AGENTS-1:0] targets_t;
@@ -53,16 +51,6 @@ module pvh_fwd
 
   function automatic targets_t agent_bit(agent_t agent);
     return targets_t'(1) << agent;
-  endfunction
-
-  // Bit i: any request at or below i, by a prefix OR of log depth
-  function automatic logic [TRACKERS:0] upto(logic [TRACKERS:0] vec);
-    logic [TRACKERS:0] acc;
-    acc = vec;
-    for (int unsigned span = 1; span <= TRACKERS; span = span * 2) begin
-      acc = acc | (acc << span);
-    end
-    return acc;
   endfunction
 
   logic live_r;
@@ -150,86 +138,115 @@ module pvh_fwd
   txn_t       [TRACKERS-1:0] fwd_txn_r;
   line_addr_t [TRACKERS-1:0] fwd_addr_r;
 
-  logic       [TRACKERS-1:0] fwd_ready_jobs;
+  logic       [TRACKERS-1:0] fwd_ready_r;
+  logic       [TRACKERS-1:0] fwd_ready_now;
+  logic                      fwd_busy_r;
   logic       [TRACKERS-1:0] fwd_grant;
   logic       [  SLOT_W-1:0] fwd_pick;
   logic                      fwd_any;
+  logic                      fwd_cand_r;
+  logic       [TRACKERS-1:0] fwd_cand_onehot_r;
+  logic       [  SLOT_W-1:0] fwd_cand_slot_r;
+  logic                      fwd_cand_free;
   logic                      fwd_out_free;
   logic                      fwd_load_job;
   logic                      fwd_load_act;
   logic                      fwd_act_empty;
   logic                      fwd_act_to_table;
-  targets_t                  fwd_pick_left;
-  targets_t                  fwd_pick_send;
-  targets_t                  fwd_pick_rest;
+  logic                      fwd_job_done;
+  logic                      fwd_cand_sends;
+  logic       [TRACKERS-1:0] fwd_slot_send;
+  logic       [TRACKERS-1:0] fwd_slot_done;
+  targets_t                  fwd_cand_left;
+  targets_t                  fwd_cand_send;
 
+  // Ready jobs are registered and may be a cycle stale; the candidate is
+  // checked against the credits again when it loads. The present and the
+  // next candidate are left out, since their targets change as they load.
+  // Per job: some target holds a credit, and every target does
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      fwd_ready_jobs[slot] = fwd_pend_r[slot] && ((fwd_left_r[slot] & fwd_has_crd) != '0);
+      fwd_slot_send[slot] = ((fwd_left_r[slot] & fwd_has_crd) != '0);
+      fwd_slot_done[slot] = ((fwd_left_r[slot] & ~fwd_has_crd) == '0);
     end
   end
 
-  // Round-robin pick: the lowest ready job above the last one, else the
-  // lowest of all
-  logic [TRACKERS-1:0] fwd_mask_r;
-  logic [TRACKERS-1:0] fwd_above;
-  logic [TRACKERS-1:0] fwd_upto_above;
-  logic [TRACKERS-1:0] fwd_upto_all;
-  logic                fwd_any_above;
+  assign fwd_ready_now = fwd_pend_r & ~fwd_cand_onehot_r & fwd_slot_send;
 
-  assign fwd_above      = fwd_ready_jobs & fwd_mask_r;
-  assign fwd_upto_above = TRACKERS'(upto({1'b0, fwd_above}));
-  assign fwd_upto_all   = TRACKERS'(upto({1'b0, fwd_ready_jobs}));
-  assign fwd_any_above  = fwd_upto_above[TRACKERS-1];
-  assign fwd_any        = fwd_upto_all[TRACKERS-1];
-  assign fwd_grant      = fwd_any_above ? (fwd_above & ~(fwd_upto_above << 1)) :
-      (fwd_ready_jobs & ~(fwd_upto_all << 1));
+  // The busy flag leaves out the next candidate, which blocks the bypass
+  // by itself, so it does not wait for the pick.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_ready_r <= '0;
+      fwd_busy_r  <= 1'b0;
+    end else begin
+      fwd_ready_r <= fwd_ready_now & ~({TRACKERS{fwd_cand_free}} & fwd_grant);
+      fwd_busy_r  <= (fwd_ready_now != '0);
+    end
+  end
 
-  always_comb begin
-    fwd_pick = '0;
-    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      if (fwd_grant[slot]) begin
-        fwd_pick = fwd_pick | SLOT_W'(slot);
-      end
+  pvh_arb_rr #(
+      .N(TRACKERS)
+  ) u_fwd_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (fwd_ready_r),
+      .i_advance(fwd_cand_free),
+      .o_grant  (fwd_grant),
+      .o_index  (fwd_pick),
+      .o_valid  (fwd_any)
+  );
+
+  assign fwd_out_free  = !o_fwd_valid || i_fwd_ready;
+  assign fwd_cand_free = !fwd_cand_r || fwd_out_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_cand_r        <= 1'b0;
+      fwd_cand_onehot_r <= '0;
+    end else if (fwd_cand_free) begin
+      fwd_cand_r        <= fwd_any;
+      fwd_cand_onehot_r <= fwd_grant;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_mask_r <= '1;
-    end else if (fwd_load_job) begin
-      fwd_mask_r <= fwd_any_above ? (fwd_upto_above << 1) : (fwd_upto_all << 1);
+    if (fwd_cand_free) begin
+      fwd_cand_slot_r <= fwd_pick;
     end
   end
 
-  assign fwd_out_free = !o_fwd_valid || i_fwd_ready;
-  // One-hot select on the credit path
+  // One-hot select of the candidate, a reduction per target
   always_comb begin
-    fwd_pick_left = '0;
-    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      fwd_pick_left = fwd_pick_left | (fwd_left_r[slot] & {AGENTS{fwd_grant[slot]}});
+    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+      logic [TRACKERS-1:0] column;
+      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+        column[slot] = fwd_left_r[slot][agent];
+      end
+      fwd_cand_left[agent] = |(column & fwd_cand_onehot_r);
     end
   end
 
-  assign fwd_pick_send = fwd_pick_left & fwd_has_crd;
-  assign fwd_pick_rest = fwd_pick_left & ~fwd_has_crd;
+  // A candidate whose targets lost their credits is dropped and picked again
+  // later
+  assign fwd_cand_send  = fwd_cand_left & fwd_has_crd;
+  assign fwd_cand_sends = |(fwd_cand_onehot_r & fwd_slot_send);
+  assign fwd_job_done   = |(fwd_cand_onehot_r & fwd_slot_done);
 
-  // A job from the table goes first; the decision bypasses only an idle
-  // table, so a steady stream of decisions cannot starve a split multicast.
+  // The candidate goes first; the decision bypasses only an idle table, so
+  // a steady stream of decisions cannot starve a split multicast.
   assign fwd_act_empty = act_fwd && (act_targets == '0);
-  assign fwd_load_job = fwd_out_free && fwd_any;
-  assign fwd_load_act = fwd_out_free && !fwd_any && act_fwd && !fwd_act_empty &&
+  assign fwd_load_job = fwd_out_free && fwd_cand_sends;
+  assign fwd_load_act = fwd_out_free && !fwd_cand_r && !fwd_busy_r && act_fwd && !fwd_act_empty &&
       ((act_targets & ~fwd_has_crd) == '0);
   assign fwd_act_to_table = act_fwd && !fwd_act_empty && !fwd_load_act;
-  assign fwd_take = fwd_load_job ? fwd_pick_send : fwd_load_act ? act_targets : '0;
+  assign fwd_take = fwd_load_job ? fwd_cand_send : fwd_load_act ? act_targets : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fwd_pend_r <= '0;
     end else begin
-      if (fwd_load_job && (fwd_pick_rest == '0)) begin
-        fwd_pend_r[fwd_pick] <= 1'b0;
-      end
+      fwd_pend_r <= fwd_pend_r & ~({TRACKERS{fwd_load_job}} & fwd_cand_onehot_r & fwd_slot_done);
       if (fwd_act_to_table) begin
         fwd_pend_r[act_slot] <= 1'b1;
       end
@@ -238,8 +255,10 @@ module pvh_fwd
 
   // Job fields hold no control state
   always_ff @(posedge i_clk) begin
-    if (fwd_load_job) begin
-      fwd_left_r[fwd_pick] <= fwd_pick_rest;
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      if (fwd_load_job && fwd_cand_onehot_r[slot]) begin
+        fwd_left_r[slot] <= fwd_left_r[slot] & ~fwd_has_crd;
+      end
     end
     if (fwd_act_to_table) begin
       fwd_left_r[act_slot]    <= act_targets;
@@ -263,19 +282,19 @@ module pvh_fwd
       fwd_last_r  <= 1'b0;
     end else if (fwd_out_free) begin
       fwd_valid_r <= fwd_load_job || fwd_load_act;
-      fwd_last_r  <= fwd_load_act || (fwd_load_job && (fwd_pick_rest == '0));
+      fwd_last_r  <= fwd_load_act || (fwd_load_job && fwd_job_done);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (fwd_load_job) begin
-      fwd_msg_r.op        <= fwd_op_r[fwd_pick];
-      fwd_msg_r.targets   <= agent_vec_t'(fwd_pick_send);
-      fwd_msg_r.to_home   <= fwd_to_home_r[fwd_pick];
-      fwd_msg_r.requester <= fwd_req_r[fwd_pick];
-      fwd_msg_r.txn       <= fwd_txn_r[fwd_pick];
-      fwd_msg_r.trk       <= trk_t'(fwd_pick);
-      fwd_msg_r.addr      <= fwd_addr_r[fwd_pick];
+      fwd_msg_r.op        <= fwd_op_r[fwd_cand_slot_r];
+      fwd_msg_r.targets   <= agent_vec_t'(fwd_cand_send);
+      fwd_msg_r.to_home   <= fwd_to_home_r[fwd_cand_slot_r];
+      fwd_msg_r.requester <= fwd_req_r[fwd_cand_slot_r];
+      fwd_msg_r.txn       <= fwd_txn_r[fwd_cand_slot_r];
+      fwd_msg_r.trk       <= trk_t'(fwd_cand_slot_r);
+      fwd_msg_r.addr      <= fwd_addr_r[fwd_cand_slot_r];
     end else if (fwd_load_act) begin
       fwd_msg_r.op        <= i_act.fwd_op;
       fwd_msg_r.targets   <= agent_vec_t'(act_targets);
@@ -294,87 +313,110 @@ module pvh_fwd
   // ---------------------------------------------------------------------
   // RSP job table
   // ---------------------------------------------------------------------
-  logic     [ TRACKERS-1:0] rsp_pend_r;
-  rsp_op_e  [ TRACKERS-1:0] rsp_op_r;
-  agent_t   [ TRACKERS-1:0] rsp_dst_r;
-  txn_t     [ TRACKERS-1:0] rsp_txn_r;
-  ack_cnt_t [ TRACKERS-1:0] rsp_acks_r;
+  logic     [TRACKERS-1:0] rsp_pend_r;
+  rsp_op_e  [TRACKERS-1:0] rsp_op_r;
+  agent_t   [TRACKERS-1:0] rsp_dst_r;
+  txn_t     [TRACKERS-1:0] rsp_txn_r;
+  ack_cnt_t [TRACKERS-1:0] rsp_acks_r;
 
-  logic     [ RSP_REQS-1:0] rsp_ready_jobs;
-  logic     [ RSP_REQS-1:0] rsp_grant;
-  logic     [RSP_IDX_W-1:0] rsp_pick;
-  logic                     rsp_any;
-  logic                     rsp_pick_rin;
-  logic                     rsp_out_free;
-  logic                     rsp_load_job;
-  logic                     rsp_load_rin;
-  logic                     rsp_load_act;
-  logic                     rsp_act_to_table;
-  logic     [   SLOT_W-1:0] rsp_pick_slot;
-  trk_t                     rsp_pick_trk;
-  agent_t                   rsp_job_dst;
-  agent_t                   rsp_load_dst;
+  logic     [TRACKERS-1:0] rsp_ready_r;
+  logic     [TRACKERS-1:0] rsp_ready_now;
+  logic                    rsp_busy_r;
+  logic     [TRACKERS-1:0] rsp_grant;
+  logic     [  SLOT_W-1:0] rsp_pick;
+  logic                    rsp_any;
+  logic                    rsp_cand_r;
+  logic     [TRACKERS-1:0] rsp_cand_onehot_r;
+  logic     [  SLOT_W-1:0] rsp_cand_slot_r;
+  logic                    rsp_cand_free;
+  logic                    rsp_cand_ok;
+  logic                    rsp_rin_ok;
+  logic                    rsp_rin_turn_r;
+  logic                    rsp_cand_go;
+  logic     [TRACKERS-1:0] rsp_dst_ok;
+  logic                    rsp_out_free;
+  logic                    rsp_load_job;
+  logic                    rsp_load_rin;
+  logic                    rsp_load_act;
+  logic                    rsp_act_to_table;
+  agent_t                  rsp_load_dst;
 
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      rsp_ready_jobs[slot] = rsp_pend_r[slot] && rsp_has_crd_all[rsp_dst_r[slot]];
+      rsp_dst_ok[slot] = rsp_has_crd_all[rsp_dst_r[slot]];
     end
-    rsp_ready_jobs[TRACKERS] = live_r && i_rin_valid && rsp_has_crd_all[i_rin.dst];
   end
 
-  // Round-robin pick over the jobs and pvh_req_in's message
-  logic [RSP_REQS-1:0] rsp_mask_r;
-  logic [RSP_REQS-1:0] rsp_above;
-  logic [RSP_REQS-1:0] rsp_upto_above;
-  logic [RSP_REQS-1:0] rsp_upto_all;
-  logic                rsp_any_above;
+  assign rsp_ready_now = rsp_pend_r & ~rsp_cand_onehot_r & rsp_dst_ok;
 
-  assign rsp_above      = rsp_ready_jobs & rsp_mask_r;
-  assign rsp_upto_above = upto(rsp_above);
-  assign rsp_upto_all   = upto(rsp_ready_jobs);
-  assign rsp_any_above  = rsp_upto_above[RSP_REQS-1];
-  assign rsp_any        = rsp_upto_all[RSP_REQS-1];
-  assign rsp_grant      = rsp_any_above ? (rsp_above & ~(rsp_upto_above << 1)) :
-      (rsp_ready_jobs & ~(rsp_upto_all << 1));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_ready_r <= '0;
+      rsp_busy_r  <= 1'b0;
+    end else begin
+      rsp_ready_r <= rsp_ready_now & ~({TRACKERS{rsp_cand_free}} & rsp_grant);
+      rsp_busy_r  <= (rsp_ready_now != '0);
+    end
+  end
 
-  always_comb begin
-    rsp_pick = '0;
-    for (int unsigned slot = 0; slot < RSP_REQS; slot++) begin
-      if (rsp_grant[slot]) begin
-        rsp_pick = rsp_pick | RSP_IDX_W'(slot);
+  pvh_arb_rr #(
+      .N(TRACKERS)
+  ) u_rsp_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rsp_ready_r),
+      .i_advance(rsp_cand_free),
+      .o_grant  (rsp_grant),
+      .o_index  (rsp_pick),
+      .o_valid  (rsp_any)
+  );
+
+  // pvh_req_in's message is not picked: it takes turns with the candidate
+  // at the output. Whose turn it is does not depend on credits, so the
+  // candidate moves on without waiting for the credit check. A message
+  // without a credit passes its turn on.
+  assign rsp_out_free = !o_rsp_valid || i_rsp_ready;
+  assign rsp_cand_ok = |(rsp_cand_onehot_r & rsp_dst_ok);
+  assign rsp_rin_ok = live_r && i_rin_valid && rsp_has_crd_all[i_rin.dst];
+  assign rsp_cand_go = rsp_cand_r && !(rsp_rin_turn_r && live_r && i_rin_valid);
+  assign rsp_load_rin = rsp_out_free && !rsp_cand_go && rsp_rin_ok;
+  assign rsp_load_job = rsp_out_free && rsp_cand_go && rsp_cand_ok;
+  assign rsp_load_act = rsp_out_free && !rsp_cand_r && !rsp_busy_r && !rsp_rin_ok && act_rsp &&
+      rsp_has_crd_all[i_act.src];
+  assign rsp_act_to_table = act_rsp && !rsp_load_act;
+  assign o_rin_ready = rsp_load_rin;
+
+  // A candidate that lost its credit is dropped and picked again later
+  assign rsp_cand_free = !rsp_cand_r || (rsp_out_free && rsp_cand_go);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_cand_r        <= 1'b0;
+      rsp_cand_onehot_r <= '0;
+      rsp_rin_turn_r    <= 1'b0;
+    end else begin
+      if (rsp_cand_free) begin
+        rsp_cand_r        <= rsp_any;
+        rsp_cand_onehot_r <= rsp_grant;
+      end
+      if (rsp_out_free && rsp_cand_r) begin
+        rsp_rin_turn_r <= rsp_cand_go;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_mask_r <= '1;
-    end else if (rsp_out_free && rsp_any) begin
-      rsp_mask_r <= rsp_any_above ? (rsp_upto_above << 1) : (rsp_upto_all << 1);
+    if (rsp_cand_free) begin
+      rsp_cand_slot_r <= rsp_pick;
     end
   end
 
-  assign rsp_out_free = !o_rsp_valid || i_rsp_ready;
-  assign rsp_pick_slot = rsp_pick[SLOT_W-1:0];
-  assign rsp_pick_trk = trk_t'(rsp_pick_slot);
-  assign rsp_pick_rin = (rsp_pick == RSP_IDX_W'(TRACKERS));
-  assign rsp_load_rin = rsp_out_free && rsp_any && rsp_pick_rin;
-  assign rsp_load_job = rsp_out_free && rsp_any && !rsp_pick_rin;
-  assign rsp_load_act = rsp_out_free && !rsp_any && act_rsp && rsp_has_crd_all[i_act.src];
-  assign rsp_act_to_table = act_rsp && !rsp_load_act;
-  assign o_rin_ready = rsp_load_rin;
-
-  // One-hot select on the credit path
   always_comb begin
-    rsp_job_dst = '0;
-    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      rsp_job_dst = rsp_job_dst | (rsp_dst_r[slot] & {AGENT_W{rsp_grant[slot]}});
-    end
     rsp_load_dst = i_act.src;
     if (rsp_load_rin) begin
       rsp_load_dst = i_rin.dst;
     end else if (rsp_load_job) begin
-      rsp_load_dst = rsp_job_dst;
+      rsp_load_dst = rsp_dst_r[rsp_cand_slot_r];
     end
   end
 
@@ -384,9 +426,7 @@ module pvh_fwd
     if (!i_rst_n) begin
       rsp_pend_r <= '0;
     end else begin
-      if (rsp_load_job) begin
-        rsp_pend_r[rsp_pick_slot] <= 1'b0;
-      end
+      rsp_pend_r <= rsp_pend_r & ~({TRACKERS{rsp_load_job}} & rsp_cand_onehot_r);
       if (rsp_act_to_table) begin
         rsp_pend_r[act_slot] <= 1'b1;
       end
@@ -423,11 +463,11 @@ module pvh_fwd
       rsp_msg_r <= i_rin;
     end else if (rsp_load_job) begin
       rsp_msg_r      <= '0;
-      rsp_msg_r.op   <= rsp_op_r[rsp_pick_slot];
-      rsp_msg_r.dst  <= rsp_dst_r[rsp_pick_slot];
-      rsp_msg_r.txn  <= rsp_txn_r[rsp_pick_slot];
-      rsp_msg_r.trk  <= rsp_pick_trk;
-      rsp_msg_r.acks <= rsp_acks_r[rsp_pick_slot];
+      rsp_msg_r.op   <= rsp_op_r[rsp_cand_slot_r];
+      rsp_msg_r.dst  <= rsp_dst_r[rsp_cand_slot_r];
+      rsp_msg_r.txn  <= rsp_txn_r[rsp_cand_slot_r];
+      rsp_msg_r.trk  <= trk_t'(rsp_cand_slot_r);
+      rsp_msg_r.acks <= rsp_acks_r[rsp_cand_slot_r];
     end else if (rsp_load_act) begin
       rsp_msg_r      <= '0;
       rsp_msg_r.op   <= i_act.rsp_op;
@@ -530,12 +570,32 @@ module pvh_fwd
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         rsp_in_r[agent] && !rsp_took_r[agent] |-> rsp_crd_r[agent] != CRD_MAX);
   end
+  a_fwd_cand_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fwd_cand_r == (fwd_cand_onehot_r != '0));
+  a_rsp_cand_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_cand_r == (rsp_cand_onehot_r != '0));
+  a_fwd_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !fwd_cand_r |-> fwd_busy_r == (fwd_ready_r != '0));
+  a_rsp_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rsp_cand_r |-> rsp_busy_r == (rsp_ready_r != '0));
   a_fwd_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(fwd_grant) && ((fwd_grant & ~fwd_ready_jobs) == '0));
+      (fwd_grant & ~fwd_ready_r) == '0);
   a_rsp_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(rsp_grant) && ((rsp_grant & ~rsp_ready_jobs) == '0));
+      (rsp_grant & ~rsp_ready_r) == '0);
+  a_fwd_cand_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fwd_cand_r |-> fwd_pend_r[fwd_cand_slot_r] && $onehot(fwd_cand_onehot_r) &&
+      fwd_cand_onehot_r[fwd_cand_slot_r]);
+  a_rsp_cand_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_cand_r |-> rsp_pend_r[rsp_cand_slot_r] && $onehot(rsp_cand_onehot_r) &&
+      rsp_cand_onehot_r[rsp_cand_slot_r]);
 `endif
 
 endmodule

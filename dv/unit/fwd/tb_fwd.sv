@@ -1,5 +1,5 @@
 // Unit test of pvh_fwd against a cycle-level model of the job tables, the
-// credit counters and the output registers.
+// round-robin candidates, the credit counters and the output registers.
 module tb_fwd;
   import pvh_pkg::*;
 
@@ -106,22 +106,35 @@ module tb_fwd;
   bit       exp_evt_rsp      [TRACKERS];
   rsp_msg_t rin_q            [       $];
 
-  // Prediction made in the previous cycle
+  // Prediction made in the previous cycle: what the edge loads
+  typedef enum {
+    LOAD_NONE,
+    LOAD_JOB,
+    LOAD_ACT,
+    LOAD_RIN
+  } load_e;
+
   bit       f_pred_free;
-  bit       f_pred_job;
+  load_e    f_pred_load;
+  trk_t     f_pred_trk;
   targets_t f_pred_crd;
-  bit       f_pred_act;
-  trk_t     f_pred_act_trk;
   bit       r_pred_free;
-  bit       r_pred_any;
-  bit       r_pred_act;
-  trk_t     r_pred_act_trk;
-  bit       r_pred_rin;
+  load_e    r_pred_load;
+  trk_t     r_pred_trk;
   rsp_msg_t r_pred_rin_msg;
-  bit       r_pred_crd_ok    [TRACKERS];
-  bit       r_pred_rin_taken;
-  bit       f_pred_new;
-  trk_t     f_pred_new_trk;
+
+  // Candidates, picked round-robin from the jobs that were ready in the
+  // previous cycle. The request side's message takes turns with the
+  // response candidate.
+  bit       f_cand_valid;
+  int       f_cand;
+  int       f_rr_last;
+  bit       f_ready_last     [TRACKERS];
+  bit       r_cand_valid;
+  int       r_cand;
+  int       r_rr_last;
+  bit       r_ready_last     [TRACKERS];
+  bit       r_rin_turn;
   bit       rin_taken;
   bit       fwd_last_in_reg;
   bit       rsp_act_in_reg;
@@ -170,6 +183,15 @@ module tb_fwd;
     rin_q.delete();
     f_pred_free = 0;
     r_pred_free = 0;
+    f_cand_valid = 0;
+    r_cand_valid = 0;
+    f_rr_last = -1;
+    r_rr_last = -1;
+    r_rin_turn = 0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      f_ready_last[t] = 0;
+      r_ready_last[t] = 0;
+    end
     fwd_last_in_reg = 0;
     rsp_act_in_reg = 0;
   endtask
@@ -184,6 +206,19 @@ module tb_fwd;
     targets_t set = '0;
     for (int a = 0; a < AGENTS; a++) set[a] = (crd[a] > 0);
     return set;
+  endfunction
+
+  // Round robin: the lowest ready position above the last pick, else the
+  // lowest of all
+  function automatic int rr_pick(input bit ready[TRACKERS], input int last);
+    int first = -1;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (ready[i]) begin
+        if (i > last) return i;
+        if (first < 0) first = i;
+      end
+    end
+    return first;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -265,39 +300,37 @@ module tb_fwd;
     bit       rsp_free;
     bit       any_f_job;
     bit       any_r_cand;
+    bit       f_ready    [TRACKERS];
+    bit       r_ready    [TRACKERS];
+    bit       r_cand_ok;
+    bit       rin_ok;
+    bit       cand_go;
 
     // Load predicted for the previous edge
     if (f_pred_free) begin
-      if (f_pred_job) begin
-        trk_t t;
-        if (!fwd_valid) fail("FWD: an eligible job was not loaded");
+      if (f_pred_load == LOAD_JOB) begin
+        trk_t t = f_pred_trk;
+        if (!fwd_valid || fwd.trk != t) fail($sformatf("FWD: the candidate trk %0d was not loaded", t));
+        else if (targets_t'(fwd.targets) != (fjob[t].left & f_pred_crd))
+          fail($sformatf(
+               "FWD: trk %0d targets %h, expected %h", t, fwd.targets, fjob[t].left & f_pred_crd
+               ));
         else begin
-          t = fwd.trk;
-          if (!fjob[t].active) fail($sformatf("FWD: trk %0d has no job", t));
-          else if ((fjob[t].left & f_pred_crd) == '0)
-            fail($sformatf("FWD: trk %0d loaded without credited targets", t));
-          else if (targets_t'(fwd.targets) != (fjob[t].left & f_pred_crd))
-            fail($sformatf(
-                 "FWD: trk %0d targets %h, expected %h", t, fwd.targets, fjob[t].left & f_pred_crd
-                 ));
-          else begin
-            if ((fjob[t].left & ~f_pred_crd) != '0) n_fwd_split++;
-            fjob[t].left &= ~f_pred_crd;
-            for (int a = 0; a < AGENTS; a++) if (fwd.targets[a]) fwd_crd_m[a]--;
-            fwd_last_in_reg = (fjob[t].left == '0);
-          end
-          if (f_pred_new && t == f_pred_new_trk) fail("FWD: a new decision loaded as a table job");
-          if (fjob[t].active) check_fwd_fields(t);
+          if ((fjob[t].left & ~f_pred_crd) != '0) n_fwd_split++;
+          fjob[t].left &= ~f_pred_crd;
+          for (int a = 0; a < AGENTS; a++) if (fwd.targets[a]) fwd_crd_m[a]--;
+          fwd_last_in_reg = (fjob[t].left == '0);
+          check_fwd_fields(t);
         end
-      end else if (f_pred_act) begin
-        if (!fwd_valid || fwd.trk != f_pred_act_trk ||
-            targets_t'(fwd.targets) != fjob[f_pred_act_trk].left)
+      end else if (f_pred_load == LOAD_ACT) begin
+        if (!fwd_valid || fwd.trk != f_pred_trk ||
+            targets_t'(fwd.targets) != fjob[f_pred_trk].left)
           fail("FWD: the idle decision did not load the output register");
         else begin
-          check_fwd_fields(f_pred_act_trk);
+          check_fwd_fields(f_pred_trk);
           n_fwd_bypass++;
           for (int a = 0; a < AGENTS; a++) if (fwd.targets[a]) fwd_crd_m[a]--;
-          fjob[f_pred_act_trk].left = '0;
+          fjob[f_pred_trk].left = '0;
           fwd_last_in_reg = 1;
         end
       end else if (fwd_valid) begin
@@ -306,28 +339,24 @@ module tb_fwd;
     end
 
     if (r_pred_free) begin
-      if (r_pred_any) begin
-        if (!rsp_valid) fail("RSP: an eligible response was not loaded");
-        else if (r_pred_rin_taken) begin
-          if (rsp !== r_pred_rin_msg) fail("RSP: message of pvh_req_in changed");
-          rsp_act_in_reg = 0;
-        end else begin
-          trk_t t = rsp.trk;
-          if (!rjob[t].active || rjob[t].loaded) fail($sformatf("RSP: trk %0d has no job", t));
-          else if (!r_pred_crd_ok[t]) fail($sformatf("RSP: trk %0d sent without credit", t));
-          else if (rsp !== rjob[t].msg) fail($sformatf("RSP: trk %0d message differs", t));
-          else begin
-            rjob[t].loaded = 1;
-            rsp_crd_m[rsp.dst]--;
-            rsp_act_in_reg = 1;
-          end
+      if (r_pred_load == LOAD_RIN) begin
+        if (!rsp_valid || rsp !== r_pred_rin_msg) fail("RSP: message of pvh_req_in not loaded");
+        rsp_act_in_reg = 0;
+      end else if (r_pred_load == LOAD_JOB) begin
+        trk_t t = r_pred_trk;
+        if (!rsp_valid || rsp !== rjob[t].msg)
+          fail($sformatf("RSP: the candidate trk %0d was not loaded", t));
+        else begin
+          rjob[t].loaded = 1;
+          rsp_crd_m[rsp.dst]--;
+          rsp_act_in_reg = 1;
         end
-      end else if (r_pred_act) begin
-        if (!rsp_valid || rsp !== rjob[r_pred_act_trk].msg)
+      end else if (r_pred_load == LOAD_ACT) begin
+        if (!rsp_valid || rsp !== rjob[r_pred_trk].msg)
           fail("RSP: the idle decision did not load the output register");
         else begin
           n_rsp_bypass++;
-          rjob[r_pred_act_trk].loaded = 1;
+          rjob[r_pred_trk].loaded = 1;
           rsp_crd_m[rsp.dst]--;
           rsp_act_in_reg = 1;
         end
@@ -404,47 +433,84 @@ module tb_fwd;
       n_rsp_jobs++;
     end
 
-    // Prediction for this edge
+    // Prediction for this edge. The candidate loads with the targets that
+    // hold credits now, or is dropped if none does. The decision loads
+    // directly only when there is no candidate and no job was ready in the
+    // previous cycle.
     fcrd = crd_set(fwd_crd_m);
     fwd_free = !fwd_valid || fwd_ready;
+    f_pred_free = fwd_free;
+    f_pred_crd = fcrd;
+    f_pred_load = LOAD_NONE;
+    if (fwd_free && f_cand_valid && ((fjob[f_cand].left & fcrd) != '0)) begin
+      f_pred_load = LOAD_JOB;
+      f_pred_trk = trk_t'(f_cand);
+    end
     any_f_job = 0;
     for (int t = 0; t < TRACKERS; t++) begin
       bit is_new = act.valid && act.fwd_valid && (act.trk == trk_t'(t));
-      if (fjob[t].active && !is_new && ((fjob[t].left & fcrd) != '0)) any_f_job = 1;
+      bit is_cand = f_cand_valid && (f_cand == t);
+      f_ready[t] = fjob[t].active && !is_new && !is_cand && ((fjob[t].left & fcrd) != '0);
+      if (f_ready_last[t]) any_f_job = 1;
     end
-    f_pred_free = fwd_free;
-    f_pred_job = any_f_job;
-    f_pred_crd = fcrd;
-    f_pred_act = act.valid && act.fwd_valid && (act.fwd_targets != '0) &&
-        ((targets_t'(act.fwd_targets) & ~fcrd) == '0);
-    f_pred_act_trk = act.trk;
-    f_pred_new = act.valid && act.fwd_valid;
-    f_pred_new_trk = act.trk;
+    if (fwd_free && !f_cand_valid && !any_f_job && act.valid && act.fwd_valid &&
+        (act.fwd_targets != '0) && ((targets_t'(act.fwd_targets) & ~fcrd) == '0)) begin
+      f_pred_load = LOAD_ACT;
+      f_pred_trk  = act.trk;
+    end
+    if (!f_cand_valid || fwd_free) begin
+      f_cand = rr_pick(f_ready_last, f_rr_last);
+      f_cand_valid = (f_cand >= 0);
+      if (f_cand_valid) f_rr_last = f_cand;
+    end
+    if (f_cand_valid) f_ready[f_cand] = 0;
+    f_ready_last = f_ready;
 
     rsp_free = !rsp_valid || rsp_ready;
+    r_pred_free = rsp_free;
+    r_pred_rin_msg = rin;
+    r_pred_load = LOAD_NONE;
+    r_cand_ok = r_cand_valid && rsp_crd_m[rjob[r_cand].msg.dst] > 0;
+    rin_ok = rin_valid && rsp_crd_m[rin.dst] > 0;
+    cand_go = r_cand_valid && !(r_rin_turn && rin_valid);
     any_r_cand = 0;
     for (int t = 0; t < TRACKERS; t++) begin
       bit is_new = act.valid && act.rsp_valid && (act.trk == trk_t'(t));
-      r_pred_crd_ok[t] = 0;
-      if (rjob[t].active && !rjob[t].loaded && !is_new && rsp_crd_m[rjob[t].msg.dst] > 0) begin
-        any_r_cand = 1;
-        r_pred_crd_ok[t] = 1;
+      bit is_cand = r_cand_valid && (r_cand == t);
+      r_ready[t] = rjob[t].active && !rjob[t].loaded && !is_new && !is_cand &&
+          rsp_crd_m[rjob[t].msg.dst] > 0;
+      if (r_ready_last[t]) any_r_cand = 1;
+    end
+    if (rsp_free) begin
+      if (cand_go) begin
+        if (r_cand_ok) begin
+          r_pred_load = LOAD_JOB;
+          r_pred_trk  = trk_t'(r_cand);
+        end
+      end else if (rin_ok) begin
+        r_pred_load = LOAD_RIN;
+      end else if (!r_cand_valid && !any_r_cand && !rin_ok && act.valid && act.rsp_valid &&
+                   rsp_crd_m[act.src] > 0) begin
+        r_pred_load = LOAD_ACT;
+        r_pred_trk  = act.trk;
       end
     end
-    r_pred_rin = rin_valid && rsp_crd_m[rin.dst] > 0;
-    r_pred_rin_msg = rin;
-    if (r_pred_rin) any_r_cand = 1;
-    r_pred_free = rsp_free;
-    r_pred_any = any_r_cand;
-    r_pred_act = act.valid && act.rsp_valid && rsp_crd_m[act.src] > 0;
-    r_pred_act_trk = act.trk;
-
-    // The request side's message is taken only by a load
-    r_pred_rin_taken = rin_taken;
-    if (rin_taken) begin
-      if (!(rsp_free && r_pred_rin)) fail("RSP: pvh_req_in message taken without a load");
-      else rsp_crd_m[rin.dst]--;
+    // The turn passes at every contest. A candidate that waits for its turn
+    // stays.
+    if (rsp_free && r_cand_valid) r_rin_turn = cand_go;
+    if (!r_cand_valid || (rsp_free && cand_go)) begin
+      r_cand = rr_pick(r_ready_last, r_rr_last);
+      r_cand_valid = (r_cand >= 0);
+      if (r_cand_valid) r_rr_last = r_cand;
     end
+    if (r_cand_valid) r_ready[r_cand] = 0;
+    r_ready_last = r_ready;
+
+    // The request side's message is taken exactly when it loads
+    if (rin_taken != (r_pred_load == LOAD_RIN))
+      fail($sformatf("RSP: pvh_req_in message ready %0b, expected %0b", rin_taken,
+                     r_pred_load == LOAD_RIN));
+    if (rin_taken) rsp_crd_m[rin.dst]--;
 
     // Credits granted in this cycle count from the edge
     for (int a = 0; a < AGENTS; a++) begin
