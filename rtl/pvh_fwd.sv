@@ -160,9 +160,6 @@ module pvh_fwd
   targets_t                  fwd_cand_left;
   targets_t                  fwd_cand_send;
 
-  // Ready jobs are registered and may be a cycle stale; the candidate is
-  // checked against the credits again when it loads. The present and the
-  // next candidate are left out, since their targets change as they load.
   // Per job: some target holds a credit, and every target does
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
@@ -173,8 +170,11 @@ module pvh_fwd
 
   assign fwd_ready_now = fwd_pend_r & ~fwd_cand_onehot_r & fwd_slot_send;
 
-  // The busy flag leaves out the next candidate, which blocks the bypass
-  // by itself, so it does not wait for the pick.
+  // Ready jobs are registered and may be a cycle stale; the candidate is
+  // checked against the credits again when it loads. The present and the
+  // next candidate are left out, since their targets change as they load.
+  // The busy flag keeps the next candidate, which blocks the bypass by
+  // itself, so the flag does not wait for the pick.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fwd_ready_r <= '0;
@@ -229,9 +229,9 @@ module pvh_fwd
 
   // A candidate whose targets lost their credits is dropped and picked again
   // later
-  assign fwd_cand_send  = fwd_cand_left & fwd_has_crd;
+  assign fwd_cand_send = fwd_cand_left & fwd_has_crd;
   assign fwd_cand_sends = |(fwd_cand_onehot_r & fwd_slot_send);
-  assign fwd_job_done   = |(fwd_cand_onehot_r & fwd_slot_done);
+  assign fwd_job_done = |(fwd_cand_onehot_r & fwd_slot_done);
 
   // The candidate goes first; the decision bypasses only an idle table, so
   // a steady stream of decisions cannot starve a split multicast.
@@ -571,11 +571,9 @@ module pvh_fwd
         rsp_in_r[agent] && !rsp_took_r[agent] |-> rsp_crd_r[agent] != CRD_MAX);
   end
   a_fwd_cand_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_cand_r == (fwd_cand_onehot_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_cand_r == (fwd_cand_onehot_r != '0));
   a_rsp_cand_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_cand_r == (rsp_cand_onehot_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_cand_r == (rsp_cand_onehot_r != '0));
   a_fwd_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !fwd_cand_r |-> fwd_busy_r == (fwd_ready_r != '0));
@@ -583,19 +581,19 @@ module pvh_fwd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !rsp_cand_r |-> rsp_busy_r == (rsp_ready_r != '0));
   a_fwd_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (fwd_grant & ~fwd_ready_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fwd_grant & ~fwd_ready_r) == '0);
   a_rsp_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rsp_grant & ~rsp_ready_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rsp_grant & ~rsp_ready_r) == '0);
   a_fwd_cand_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_cand_r |-> fwd_pend_r[fwd_cand_slot_r] && $onehot(fwd_cand_onehot_r) &&
-      fwd_cand_onehot_r[fwd_cand_slot_r]);
+      fwd_cand_r |-> fwd_pend_r[fwd_cand_slot_r] && $onehot(
+      fwd_cand_onehot_r
+  ) && fwd_cand_onehot_r[fwd_cand_slot_r]);
   a_rsp_cand_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_cand_r |-> rsp_pend_r[rsp_cand_slot_r] && $onehot(rsp_cand_onehot_r) &&
-      rsp_cand_onehot_r[rsp_cand_slot_r]);
+      rsp_cand_r |-> rsp_pend_r[rsp_cand_slot_r] && $onehot(
+      rsp_cand_onehot_r
+  ) && rsp_cand_onehot_r[rsp_cand_slot_r]);
 `endif
 
 endmodule

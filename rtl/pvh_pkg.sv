@@ -619,8 +619,8 @@ package pvh_pkg;
   // Each index bit is a reduction OR over the positions that have it set,
   // which synthesis builds as a balanced tree rather than a chain
   function automatic logic [PICK_IDX_W-1:0] onehot_index(pick_vec_t onehot);
-    logic [PICK_IDX_W-1:0] index;
-    pick_vec_t             positions;
+    logic      [PICK_IDX_W-1:0] index;
+    pick_vec_t                  positions;
     for (int unsigned index_bit = 0; index_bit < PICK_IDX_W; index_bit++) begin
       for (int unsigned i = 0; i < PICK_W; i++) begin
         positions[i] = ((i >> index_bit) & 1) != 0;

@@ -90,21 +90,21 @@ module tb_fwd;
     bit       loaded;
   } rsp_job_t;
 
-  fwd_job_t fjob             [TRACKERS];
-  rsp_job_t rjob             [TRACKERS];
-  int       fwd_crd_m        [  AGENTS];  // the unit's counters as the model sees them
-  int       rsp_crd_m        [  AGENTS];
-  int       fwd_agent_out    [  AGENTS];  // credits an agent has granted and not yet received
-  int       rsp_agent_out    [  AGENTS];
-  int       fwd_return_at    [  AGENTS]                                                       [$];
-  int       rsp_return_at    [  AGENTS]                                                       [$];
-  int       fwd_to_grant     [  AGENTS];
-  int       rsp_to_grant     [  AGENTS];
-  bit       fwd_hold         [  AGENTS];  // agent keeps its credits back for a while
-  bit       rsp_hold         [  AGENTS];
-  bit       exp_evt_fwd      [TRACKERS];
-  bit       exp_evt_rsp      [TRACKERS];
-  rsp_msg_t rin_q            [       $];
+  fwd_job_t fjob         [TRACKERS];
+  rsp_job_t rjob         [TRACKERS];
+  int       fwd_crd_m    [  AGENTS];  // the unit's counters as the model sees them
+  int       rsp_crd_m    [  AGENTS];
+  int       fwd_agent_out[  AGENTS];  // credits an agent has granted and not yet received
+  int       rsp_agent_out[  AGENTS];
+  int       fwd_return_at[  AGENTS]                                                       [$];
+  int       rsp_return_at[  AGENTS]                                                       [$];
+  int       fwd_to_grant [  AGENTS];
+  int       rsp_to_grant [  AGENTS];
+  bit       fwd_hold     [  AGENTS];  // agent keeps its credits back for a while
+  bit       rsp_hold     [  AGENTS];
+  bit       exp_evt_fwd  [TRACKERS];
+  bit       exp_evt_rsp  [TRACKERS];
+  rsp_msg_t rin_q        [       $];
 
   // Prediction made in the previous cycle: what the edge loads
   typedef enum {
@@ -129,11 +129,11 @@ module tb_fwd;
   bit       f_cand_valid;
   int       f_cand;
   int       f_rr_last;
-  bit       f_ready_last     [TRACKERS];
+  bit       f_ready_last    [TRACKERS];
   bit       r_cand_valid;
   int       r_cand;
   int       r_rr_last;
-  bit       r_ready_last     [TRACKERS];
+  bit       r_ready_last    [TRACKERS];
   bit       r_rin_turn;
   bit       rin_taken;
   bit       fwd_last_in_reg;
@@ -193,7 +193,7 @@ module tb_fwd;
       r_ready_last[t] = 0;
     end
     fwd_last_in_reg = 0;
-    rsp_act_in_reg = 0;
+    rsp_act_in_reg  = 0;
   endtask
 
   task automatic check_fwd_fields(trk_t t);
@@ -310,11 +310,11 @@ module tb_fwd;
     if (f_pred_free) begin
       if (f_pred_load == LOAD_JOB) begin
         trk_t t = f_pred_trk;
-        if (!fwd_valid || fwd.trk != t) fail($sformatf("FWD: the candidate trk %0d was not loaded", t));
+        if (!fwd_valid || fwd.trk != t)
+          fail($sformatf("FWD: the candidate trk %0d was not loaded", t));
         else if (targets_t'(fwd.targets) != (fjob[t].left & f_pred_crd))
           fail($sformatf(
-               "FWD: trk %0d targets %h, expected %h", t, fwd.targets, fjob[t].left & f_pred_crd
-               ));
+               "FWD: trk %0d targets %h, expected %h", t, fwd.targets, fjob[t].left & f_pred_crd));
         else begin
           if ((fjob[t].left & ~f_pred_crd) != '0) n_fwd_split++;
           fjob[t].left &= ~f_pred_crd;
@@ -323,8 +323,7 @@ module tb_fwd;
           check_fwd_fields(t);
         end
       end else if (f_pred_load == LOAD_ACT) begin
-        if (!fwd_valid || fwd.trk != f_pred_trk ||
-            targets_t'(fwd.targets) != fjob[f_pred_trk].left)
+        if (!fwd_valid || fwd.trk != f_pred_trk || targets_t'(fwd.targets) != fjob[f_pred_trk].left)
           fail("FWD: the idle decision did not load the output register");
         else begin
           check_fwd_fields(f_pred_trk);
@@ -444,7 +443,7 @@ module tb_fwd;
     f_pred_load = LOAD_NONE;
     if (fwd_free && f_cand_valid && ((fjob[f_cand].left & fcrd) != '0)) begin
       f_pred_load = LOAD_JOB;
-      f_pred_trk = trk_t'(f_cand);
+      f_pred_trk  = trk_t'(f_cand);
     end
     any_f_job = 0;
     for (int t = 0; t < TRACKERS; t++) begin
@@ -508,8 +507,8 @@ module tb_fwd;
 
     // The request side's message is taken exactly when it loads
     if (rin_taken != (r_pred_load == LOAD_RIN))
-      fail($sformatf("RSP: pvh_req_in message ready %0b, expected %0b", rin_taken,
-                     r_pred_load == LOAD_RIN));
+      fail($sformatf(
+           "RSP: pvh_req_in message ready %0b, expected %0b", rin_taken, r_pred_load == LOAD_RIN));
     if (rin_taken) rsp_crd_m[rin.dst]--;
 
     // Credits granted in this cycle count from the edge
