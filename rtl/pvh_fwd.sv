@@ -1,11 +1,11 @@
 // Forward and response sender. Every D3 decision that forwards or responds
-// leaves a job in a table indexed by tracker. A round-robin arbiter picks a
-// job whose targets hold credits into a candidate register, and the
-// candidate loads the output register in the next cycle with the targets
-// that hold credits then, so no message waits behind another. A multicast
-// goes to the targets that hold credits now and to the rest later. When the
-// table is idle and every target holds a credit, the decision loads the
-// output register directly, so valid rises in the cycle after D3.
+// leaves a job in a table indexed by tracker. The jobs whose targets hold
+// credits are registered, a round-robin arbiter picks one of them into a
+// candidate register, and the candidate loads the output register with the
+// targets that hold credits then, so no message waits behind another. A
+// multicast goes to those targets now and to the rest later. When the table
+// is idle and every target holds a credit, the decision loads the output
+// register directly, so valid rises in the cycle after D3.
 module pvh_fwd
   import pvh_pkg::*;
 #(
