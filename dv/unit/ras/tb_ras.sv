@@ -578,14 +578,24 @@ module tb_ras
     end
   endtask
 
-  task automatic run(int cycles);
-    for (int i = 0; i < cycles; i++) begin
-      @(negedge clk);
+  // Cycles asked for by run(). Verilator inlines a task at every call site,
+  // so drive() and observe() live in this one process and run() only waits.
+  int steps_left = 0;
+
+  always begin
+    @(negedge clk);
+    if (steps_left > 0) begin
       drive();
       #1;
       observe();
       cycle++;
+      steps_left--;
     end
+  end
+
+  task automatic run(int cycles);
+    steps_left = cycles;
+    wait (steps_left <= 0);
   endtask
 
   task automatic apb_write(logic [11:0] a, logic [31:0] d);
