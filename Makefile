@@ -6,6 +6,21 @@ RTL_F := rtl/pvh.f
 SIM_F := rtl/pvh_sim.f
 PNR_PARAMS := -GAGENTS=4 -GTRACKERS=16 -GSETS=16 -GAXI_READS=16 -GAXI_WRITES=16
 
+# Every Verilator test build carries line and branch coverage, and each run
+# writes its own coverage file into COV_DATA for `make coverage`. COV=0
+# builds without it, as the mutant runs do.
+COV ?= 1
+COV_DATA := $(BUILD)/cov_data
+COV_VFLAGS := $(if $(filter 1,$(COV)),--coverage-line --coverage-user)
+cov_file = $(if $(filter 1,$(COV)),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+
+# Unit runs take seconds, so their C++ compiles without optimization
+UNIT_VL_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# STOP_ON_FAIL=1 ends a unit test at its first failed build or run
+STOP_ON_FAIL ?= 0
+stop_on_fail = $(if $(filter 1,$(STOP_ON_FAIL)),$(1))
+
 # Vendor tool commands live in tools/
 include tools/tools.mk
 
@@ -72,18 +87,26 @@ UNIT_TESTS += model_c
 model_c:
 	$(MAKE) -C dv/model test
 
-# The top-level testbenches are built first, then every test runs in its
-# own make, several at a time. A failure to build or run counts as a failed
-# test. Tests listed in dv/known_failures.txt are reported as known
-# failures and do not fail the run.
+# The top-level testbenches build while the unit tests run at a lower
+# priority, then the top-level tests run. Every test runs in its own make,
+# several at a time. A failure to build or run counts as a failed test.
+# Tests listed in dv/known_failures.txt are reported as known failures and
+# do not fail the run. The coverage stamp is kept only for a run that went
+# through the whole list, with the time it started.
 TEST_JOBS ?= $(shell nproc)
+COV_STAMP := $(COV_DATA)/test.stamp
 
 test:
 	@mkdir -p $(BUILD)/logs
-	@$(MAKE) --no-print-directory -j2 dv-build dv-build-reduced > $(BUILD)/logs/dv-build.log 2>&1 || \
-	  echo "top-level testbench build failed, see $(BUILD)/logs/dv-build.log"
-	@printf '%s\n' $(ALL_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	@rm -rf $(COV_DATA); mkdir -p $(COV_DATA); touch $(COV_DATA)/test.started
+	@( $(MAKE) --no-print-directory -j2 dv-build dv-build-reduced > $(BUILD)/logs/dv-build.log 2>&1 || \
+	  echo "top-level testbench build failed, see $(BUILD)/logs/dv-build.log" ) & build=$$!; \
+	printf '%s\n' $(UNIT_TESTS) | nice -n 10 xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'; \
+	wait $$build; \
+	printf '%s\n' $(DV_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
+	@$(if $(filter 1,$(COV)),mv $(COV_DATA)/test.started $(COV_STAMP))
 	@pass=0; fail=0; known=0; \
 	for t in $(ALL_TESTS); do \
 	  rc=$$(cat $(BUILD)/logs/$$t.rc 2>/dev/null || echo 1); \

@@ -17,8 +17,11 @@ DV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module tb_top -j 0
 DV_RUN_FLAGS := +verilator+rand+reset+2
 
-DV_BUILD := $(BUILD)/dv_vl
-DV_BUILD_R := $(BUILD)/dv_vl_reduced
+# Builds without coverage go to folders of their own, so a change of COV
+# rebuilds instead of reusing a binary of the other kind
+DV_COV_SUFFIX := $(if $(filter 1,$(COV)),,_nocov)
+DV_BUILD := $(BUILD)/dv_vl$(DV_COV_SUFFIX)
+DV_BUILD_R := $(BUILD)/dv_vl_reduced$(DV_COV_SUFFIX)
 DV_BIN := $(DV_BUILD)/Vtb_top
 DV_BIN_R := $(DV_BUILD_R)/Vtb_top
 DV_LOG := $(BUILD)/dv
@@ -62,28 +65,30 @@ dv_objs = $(patsubst dv/model/%.c,$(1)/model/%.o,$(DV_MODEL_SRCS))
 
 # A failed build leaves no binary behind, so no test runs an old one
 $(DV_BIN): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD))
-	verilator $(DV_VL_FLAGS) --Mdir $(DV_BUILD) $(DV_RTL) -f $(DV_TB_F) \
+	verilator $(DV_VL_FLAGS) $(COV_VFLAGS) --Mdir $(DV_BUILD) $(DV_RTL) -f $(DV_TB_F) \
 	  $(abspath $(call dv_objs,$(DV_BUILD))) -o Vtb_top || { rm -f $@; exit 1; }
 
 $(DV_BIN_R): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_R))
-	verilator $(DV_VL_FLAGS) -DPVH_REDUCED --Mdir $(DV_BUILD_R) $(DV_RTL) -f $(DV_TB_F) \
+	verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_REDUCED --Mdir $(DV_BUILD_R) $(DV_RTL) -f $(DV_TB_F) \
 	  $(abspath $(call dv_objs,$(DV_BUILD_R))) -o Vtb_top || { rm -f $@; exit 1; }
 
 dv-build: $(DV_BIN)
 dv-build-reduced: $(DV_BIN_R)
 
 # One test: PASS only with a zero exit and the test's own PASS line. The
-# build is attempted first; a build that fails makes the test fail.
+# build is attempted first; a build that fails makes the test fail. A run
+# that fails keeps no coverage file.
 define dv_run
-	@mkdir -p $(DV_LOG); \
+	@mkdir -p $(DV_LOG) $(COV_DATA); rm -f $(COV_DATA)/$@.dat; \
 	$(MAKE) --no-print-directory $(1) > $(DV_LOG)/$(notdir $(2)).log 2>&1 || true; \
 	stem=$*; test=$${stem%-s*}; seed=$${stem##*-s}; \
 	log=$(DV_LOG)/$@.log; \
 	if [ ! -x $(1) ]; then echo "FAIL $@ (no testbench binary, see $(DV_LOG)/$(notdir $(2)).log)"; exit 1; fi; \
-	$(1) +TEST=$$test +SEED=$$seed $(DV_RUN_FLAGS) +verilator+seed+$$seed > $$log 2>&1; rc=$$?; \
+	$(1) +TEST=$$test +SEED=$$seed $(DV_RUN_FLAGS) +verilator+seed+$$seed $(call cov_file,$@) \
+	  > $$log 2>&1; rc=$$?; \
 	grep -h "^METRIC\|^LATENCY" $$log || true; \
 	if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$log; then echo "PASS $@"; \
-	else echo "FAIL $@ (log: $$log)"; exit 1; fi
+	else echo "FAIL $@ (log: $$log)"; rm -f $(COV_DATA)/$@.dat; exit 1; fi
 endef
 
 $(DV_FULL): dv-%:

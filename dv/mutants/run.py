@@ -9,6 +9,7 @@ import concurrent.futures
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -42,11 +43,19 @@ def run_one(row):
         index = min(places, key=lambda i: abs(i - index))
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
-    try:
-        result = subprocess.run(["make", "--no-print-directory", test], cwd=copy,
-                                capture_output=True, text=True, timeout=TIME_LIMIT)
-    except subprocess.TimeoutExpired:
-        return ident, "timeout", "wall-clock limit, not a kill"
+    # Without coverage, and a unit test stops at its first failure because
+    # one failed seed or size already kills the mutant. The test runs in a
+    # session of its own, so a time-out also ends its builds and simulations.
+    command = ["make", "--no-print-directory", "COV=0", "STOP_ON_FAIL=1", test]
+    with subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True, start_new_session=True) as process:
+        try:
+            output, _ = process.communicate(timeout=TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            return ident, "timeout", "wall-clock limit, not a kill"
+    result = subprocess.CompletedProcess(command, process.returncode, output, "")
     log = result.stdout + result.stderr
     (WORK / f"{ident}.log").write_text(log)
     if "build failed" in log or "no testbench binary" in log:

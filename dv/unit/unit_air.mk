@@ -4,7 +4,7 @@
 UNIT_TESTS += unit_axim unit_iocoh unit_ras
 
 UNIT_AIR_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
-	--timescale 1ns/1ps --x-assign unique --x-initial unique
+	--timescale 1ns/1ps --x-assign unique --x-initial unique $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_AIR_COMMON := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/common/pvh_fifo.sv
 
 UNIT_AXIM_SRC := $(UNIT_AIR_COMMON) rtl/pvh_axim_first.sv rtl/pvh_axim_rd.sv rtl/pvh_axim_wr.sv \
@@ -23,23 +23,24 @@ UNIT_RAS_SMALL := -GSETS=16
 # $(1) test name, $(2) testbench module, $(3) sources, $(4) small-size
 # parameters. Both builds and every seed run; any failure fails the test.
 define unit_air_recipe
-	@dir=$(BUILD)/$(1); mkdir -p $$dir; status=0; \
+	@dir=$(BUILD)/$(1); mkdir -p $$dir $(COV_DATA); status=0; \
 	for size in full small; do \
 	  if [ $$size = small ]; then params="$(4)"; seeds="11 12"; else params=""; seeds="1 2 3"; fi; \
 	  if ! verilator $(UNIT_AIR_VFLAGS) --top-module $(2) -Mdir $$dir/$$size $$params $(3) \
 	      > $$dir/$$size.build.log 2>&1; then \
-	    echo "$(1) $$size: build failed, see $$dir/$$size.build.log"; status=1; continue; \
+	    echo "$(1) $$size: build failed, see $$dir/$$size.build.log"; status=1; \
+	    $(call stop_on_fail,break;) continue; \
 	  fi; \
 	  for seed in $$seeds; do \
-	    log=$$dir/$$size.seed$$seed.log; \
+	    log=$$dir/$$size.seed$$seed.log; cov=$(COV_DATA)/$(1)-$$size-s$$seed.dat; rm -f $$cov; \
 	    $$dir/$$size/V$(2) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	      > $$log 2>&1; \
+	      $(call cov_file,$(1)-$$size-s$$seed) > $$log 2>&1; \
 	    rc=$$?; \
 	    if [ $$rc -eq 0 ] && grep -q "^TB PASS" $$log; then \
 	      echo "$(1) $$size seed $$seed: pass"; \
 	    else \
 	      echo "$(1) $$size seed $$seed: FAIL (log $$log)"; grep -m 5 "ERROR\|Assertion" $$log; \
-	      status=1; \
+	      status=1; rm -f $$cov; $(call stop_on_fail,break 2;) \
 	    fi; \
 	  done; \
 	done; \

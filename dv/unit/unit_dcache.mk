@@ -12,15 +12,13 @@ UNIT_DCACHE_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_se
   rtl/pvh_dcache_fill.sv rtl/pvh_dcache_err.sv rtl/pvh_dcache_front.sv rtl/pvh_dcache_check.sv \
   rtl/pvh_dcache.sv
 UNIT_DCACHE_TB := dv/unit/dcache/tb_dcache.sv
-# -O1: the testbench's checks compile into one large function, which takes
-# minutes at the default optimization for little gain in run time
 UNIT_DCACHE_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style --top-module tb_dcache \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+  $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_DCACHE_RUNS := full:1 full:2 full:3 full:4 small:5 small:6 small:7 small:8 small:9 small:10
 
 .PHONY: unit_dcache
 unit_dcache:
-	@mkdir -p $(UNIT_DCACHE_DIR)
+	@mkdir -p $(UNIT_DCACHE_DIR) $(COV_DATA)
 	@ok=1; \
 	verilator $(UNIT_DCACHE_VFLAGS) -Mdir $(UNIT_DCACHE_DIR)/full -o tb_dcache \
 	  $(UNIT_DCACHE_RTL) $(UNIT_DCACHE_TB) > $(UNIT_DCACHE_DIR)/build_full.log 2>&1 & full=$$!; \
@@ -30,9 +28,12 @@ unit_dcache:
 	wait $$full || ok=0; wait $$small || ok=0; \
 	if [ $$ok -eq 0 ]; then echo "build failed, see $(UNIT_DCACHE_DIR)/build_*.log"; fi; \
 	for run in $(UNIT_DCACHE_RUNS); do \
-	  b=$${run%%:*}; s=$${run##*:}; \
-	  $(UNIT_DCACHE_DIR)/$$b/tb_dcache +seed=$$s > $(UNIT_DCACHE_DIR)/run_$${b}_$$s.log 2>&1; \
-	  grep -q "^TEST unit_dcache PASS" $(UNIT_DCACHE_DIR)/run_$${b}_$$s.log || ok=0; \
-	  grep "^TEST\|^ERROR" $(UNIT_DCACHE_DIR)/run_$${b}_$$s.log | head -5 | sed "s/^/$$b seed $$s: /"; \
+	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
+	  b=$${run%%:*}; s=$${run##*:}; log=$(UNIT_DCACHE_DIR)/run_$${b}_$$s.log; \
+	  cov=$(COV_DATA)/unit_dcache-$$b-s$$s.dat; rm -f $$cov; \
+	  $(UNIT_DCACHE_DIR)/$$b/tb_dcache +seed=$$s $(call cov_file,unit_dcache-$$b-s$$s) > $$log 2>&1; \
+	  rc=$$?; grep -q "^TEST unit_dcache PASS" $$log || ok=0; \
+	  { [ $$rc -eq 0 ] && grep -q "^TEST unit_dcache PASS" $$log; } || rm -f $$cov; \
+	  grep "^TEST\|^ERROR" $$log | head -5 | sed "s/^/$$b seed $$s: /"; \
 	done; \
 	if [ $$ok -eq 1 ]; then echo "TEST unit_dcache PASS"; else echo "TEST unit_dcache FAIL"; exit 1; fi

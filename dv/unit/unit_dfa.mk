@@ -7,7 +7,7 @@ UNIT_DFA_COMMON := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_se
   rtl/common/pvh_secded_dec.sv rtl/common/pvh_fifo.sv rtl/common/pvh_arb_rr.sv
 UNIT_DFA_RAM := rtl/ram/models/fakeregfile_32x46.sv rtl/ram/models/fakeregfile_64x64.sv \
   rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_1r1w.sv
-UNIT_DFA_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style
+UNIT_DFA_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_DFA_SMALL := -GAGENTS=4 -GTRACKERS=16
 
 # Build and seed of every run
@@ -25,18 +25,21 @@ unit_atomic: TB_SRC := $(UNIT_DFA_COMMON) rtl/pvh_atomic.sv dv/unit/atomic/tb_at
 
 .PHONY: unit_data unit_fwd unit_atomic
 unit_data unit_fwd unit_atomic:
-	@dir=$(BUILD)/$@; mkdir -p $$dir; ok=1; \
+	@dir=$(BUILD)/$@; mkdir -p $$dir $(COV_DATA); ok=1; \
 	verilator $(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) -Mdir $$dir/full -o $(TB_TOP) \
 	  $(TB_SRC) > $$dir/build_full.log 2>&1 || ok=0; \
 	verilator $(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) $(UNIT_DFA_SMALL) -Mdir $$dir/small \
 	  -o $(TB_TOP) $(TB_SRC) > $$dir/build_small.log 2>&1 || ok=0; \
 	if [ $$ok -eq 0 ]; then echo "build failed, see $$dir/build_*.log"; fi; \
 	for run in $(UNIT_DFA_RUNS); do \
+	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  size=$${run%%:*}; seed=$${run##*:}; log=$$dir/run_$${size}_$${seed}.log; \
+	  cov=$(COV_DATA)/$@-$$size-s$$seed.dat; rm -f $$cov; rc=1; \
 	  if [ -x $$dir/$$size/$(TB_TOP) ]; then \
-	    $$dir/$$size/$(TB_TOP) +seed=$$seed > $$log 2>&1; \
+	    $$dir/$$size/$(TB_TOP) +seed=$$seed $(call cov_file,$@-$$size-s$$seed) > $$log 2>&1; rc=$$?; \
 	  else echo "not built" > $$log; fi; \
 	  grep -q "^RESULT PASS" $$log || ok=0; \
+	  { [ $$rc -eq 0 ] && grep -q "^RESULT PASS" $$log; } || rm -f $$cov; \
 	  grep "^RESULT\|^ERROR\|Assertion failed\|^%Error" $$log | head -5 | \
 	    sed "s/^/$$size seed $$seed: /"; \
 	done; \

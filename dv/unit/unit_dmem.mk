@@ -9,11 +9,12 @@ UNIT_DMEM_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_secd
   rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_1r1w.sv rtl/pvh_dmem_addr.sv rtl/pvh_dmem_fill.sv \
   rtl/pvh_dmem_wr.sv rtl/pvh_dmem.sv
 UNIT_DMEM_TB := dv/unit/dmem/tb_dmem.sv
-UNIT_DMEM_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style --top-module tb_dmem
+UNIT_DMEM_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style --top-module tb_dmem \
+  $(UNIT_VL_OPT) $(COV_VFLAGS)
 
 .PHONY: unit_dmem
 unit_dmem:
-	@mkdir -p $(UNIT_DMEM_DIR)
+	@mkdir -p $(UNIT_DMEM_DIR) $(COV_DATA)
 	@ok=1; \
 	verilator $(UNIT_DMEM_VFLAGS) -Mdir $(UNIT_DMEM_DIR)/full -o tb_dmem \
 	  $(UNIT_DMEM_RTL) $(UNIT_DMEM_TB) > $(UNIT_DMEM_DIR)/build_full.log 2>&1 || ok=0; \
@@ -22,9 +23,12 @@ unit_dmem:
 	  $(UNIT_DMEM_RTL) $(UNIT_DMEM_TB) > $(UNIT_DMEM_DIR)/build_small.log 2>&1 || ok=0; \
 	if [ $$ok -eq 0 ]; then echo "build failed, see $(UNIT_DMEM_DIR)/build_*.log"; fi; \
 	for run in full:1 full:2 full:3 small:4; do \
-	  b=$${run%%:*}; s=$${run##*:}; \
-	  $(UNIT_DMEM_DIR)/$$b/tb_dmem +seed=$$s > $(UNIT_DMEM_DIR)/run_$${b}_$$s.log 2>&1; \
-	  grep -q "^TEST unit_dmem PASS" $(UNIT_DMEM_DIR)/run_$${b}_$$s.log || ok=0; \
-	  grep "^TEST\|^ERROR" $(UNIT_DMEM_DIR)/run_$${b}_$$s.log | head -5 | sed "s/^/$$b seed $$s: /"; \
+	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
+	  b=$${run%%:*}; s=$${run##*:}; log=$(UNIT_DMEM_DIR)/run_$${b}_$$s.log; \
+	  cov=$(COV_DATA)/unit_dmem-$$b-s$$s.dat; rm -f $$cov; \
+	  $(UNIT_DMEM_DIR)/$$b/tb_dmem +seed=$$s $(call cov_file,unit_dmem-$$b-s$$s) > $$log 2>&1; \
+	  rc=$$?; grep -q "^TEST unit_dmem PASS" $$log || ok=0; \
+	  { [ $$rc -eq 0 ] && grep -q "^TEST unit_dmem PASS" $$log; } || rm -f $$cov; \
+	  grep "^TEST\|^ERROR" $$log | head -5 | sed "s/^/$$b seed $$s: /"; \
 	done; \
 	if [ $$ok -eq 1 ]; then echo "TEST unit_dmem PASS"; else echo "TEST unit_dmem FAIL"; exit 1; fi

@@ -6,11 +6,12 @@ UNIT_TESTS += unit_proto
 UNIT_PROTO_DIR := $(BUILD)/unit_proto
 UNIT_PROTO_RTL := rtl/pvh_pkg.sv rtl/pvh_proto.sv
 UNIT_PROTO_TB := dv/unit/proto/tb_proto.sv
-UNIT_PROTO_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style --top-module tb_proto
+UNIT_PROTO_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style --top-module tb_proto \
+  $(UNIT_VL_OPT) $(COV_VFLAGS)
 
 .PHONY: unit_proto
 unit_proto:
-	@mkdir -p $(UNIT_PROTO_DIR)
+	@mkdir -p $(UNIT_PROTO_DIR) $(COV_DATA)
 	@ok=1; \
 	verilator $(UNIT_PROTO_VFLAGS) -Mdir $(UNIT_PROTO_DIR)/full -o tb_proto \
 	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_full.log 2>&1 || ok=0; \
@@ -18,9 +19,12 @@ unit_proto:
 	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_small.log 2>&1 || ok=0; \
 	if [ $$ok -eq 0 ]; then echo "build failed, see $(UNIT_PROTO_DIR)/build_*.log"; fi; \
 	for run in full:1 full:2 small:3; do \
-	  b=$${run%%:*}; s=$${run##*:}; \
-	  $(UNIT_PROTO_DIR)/$$b/tb_proto +seed=$$s > $(UNIT_PROTO_DIR)/run_$${b}_$$s.log 2>&1; \
-	  grep -q "^TEST unit_proto PASS" $(UNIT_PROTO_DIR)/run_$${b}_$$s.log || ok=0; \
-	  grep "^TEST\|^ERROR\|%Error" $(UNIT_PROTO_DIR)/run_$${b}_$$s.log | head -5 | sed "s/^/$$b seed $$s: /"; \
+	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
+	  b=$${run%%:*}; s=$${run##*:}; log=$(UNIT_PROTO_DIR)/run_$${b}_$$s.log; \
+	  cov=$(COV_DATA)/unit_proto-$$b-s$$s.dat; rm -f $$cov; \
+	  $(UNIT_PROTO_DIR)/$$b/tb_proto +seed=$$s $(call cov_file,unit_proto-$$b-s$$s) > $$log 2>&1; \
+	  rc=$$?; grep -q "^TEST unit_proto PASS" $$log || ok=0; \
+	  { [ $$rc -eq 0 ] && grep -q "^TEST unit_proto PASS" $$log; } || rm -f $$cov; \
+	  grep "^TEST\|^ERROR\|%Error" $$log | head -5 | sed "s/^/$$b seed $$s: /"; \
 	done; \
 	if [ $$ok -eq 1 ]; then echo "TEST unit_proto PASS"; else echo "TEST unit_proto FAIL"; exit 1; fi

@@ -3,7 +3,8 @@
 
 UNIT_TESTS += unit_req_in unit_tt
 
-UNIT_RT_VFLAGS := lint/verilator.vlt dv/unit/unit_rt.vlt --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique
+UNIT_RT_VFLAGS := lint/verilator.vlt dv/unit/unit_rt.vlt --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
+	$(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_RT_PNR := -GAGENTS=4 -GTRACKERS=16
 UNIT_RT_SEEDS_FULL := 1 2 3
 UNIT_RT_SEEDS_PNR := 11 12 13
@@ -18,23 +19,25 @@ UNIT_TT_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/pvh_tt_pkg.sv rtl/pvh
 # $(1) test name, $(2) testbench module, $(3) sources, $(4) reduced-size
 # parameters. Each build and each seed runs; any failure fails the test.
 define unit_rt_recipe
-	@dir=$(BUILD)/$(1); mkdir -p $$dir; status=0; \
+	@dir=$(BUILD)/$(1); mkdir -p $$dir $(COV_DATA); status=0; \
 	for size in full pnr; do \
 	  if [ $$size = pnr ]; then params="$(4)"; seeds="$(UNIT_RT_SEEDS_PNR)"; \
 	  else params=""; seeds="$(UNIT_RT_SEEDS_FULL)"; fi; \
 	  if ! verilator $(UNIT_RT_VFLAGS) --top-module $(2) -Mdir $$dir/$$size $$params $(3) \
 	      > $$dir/$$size.build.log 2>&1; then \
-	    echo "$(1) $$size: build failed, see $$dir/$$size.build.log"; status=1; continue; \
+	    echo "$(1) $$size: build failed, see $$dir/$$size.build.log"; status=1; \
+	    $(call stop_on_fail,break;) continue; \
 	  fi; \
 	  for seed in $$seeds; do \
-	    log=$$dir/$$size.seed$$seed.log; \
-	    $$dir/$$size/V$(2) +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
+	    log=$$dir/$$size.seed$$seed.log; cov=$(COV_DATA)/$(1)-$$size-s$$seed.dat; rm -f $$cov; \
+	    $$dir/$$size/V$(2) +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call cov_file,$(1)-$$size-s$$seed) > $$log 2>&1; \
 	    rc=$$?; \
 	    if [ $$rc -eq 0 ] && grep -q "^PASS $(2)" $$log; then \
 	      echo "$(1) $$size seed $$seed: pass"; \
 	    else \
 	      echo "$(1) $$size seed $$seed: FAIL (log $$log)"; grep -m 5 "ERROR\|Assertion" $$log; \
-	      status=1; \
+	      status=1; rm -f $$cov; $(call stop_on_fail,break 2;) \
 	    fi; \
 	  done; \
 	done; \
