@@ -129,8 +129,9 @@ the wires between its units, mostly the D3 decision and the pass and entry
 that pvh_proto sees. The few that only a unit can see are bound into that
 unit by its own signal names. Covergroup bins are plain, with explicit bins
 and plain crosses, because Verilator ignores ``binsof`` and its
-``get_coverage()`` returns 0. Hits are read from Verilator's coverage data,
-and ``make coverage`` fails while any bin or cover property has none.
+``get_coverage()`` returns 0. Hits are read from the Verilator coverage
+files that the passing runs of ``make test`` leave, one a run, and
+``make coverage`` fails while any bin or cover property has none.
 
 .. list-table::
    :header-rows: 1
