@@ -97,7 +97,7 @@ TEST_JOBS ?= $(shell nproc)
 COV_STAMP := $(COV_DATA)/test.stamp
 
 test:
-	@mkdir -p $(BUILD)/logs
+	@mkdir -p $(BUILD)/logs; rm -f $(BUILD)/logs/*.rc
 	@rm -rf $(COV_DATA); mkdir -p $(COV_DATA); touch $(COV_DATA)/test.started
 	@( $(MAKE) --no-print-directory -j2 dv-build dv-build-reduced > $(BUILD)/logs/dv-build.log 2>&1 || \
 	  echo "top-level testbench build failed, see $(BUILD)/logs/dv-build.log" ) & build=$$!; \
