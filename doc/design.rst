@@ -343,7 +343,9 @@ and nothing addressed to it can still arrive. A reply or data beat is
 checked against the source and type its tracker expects, and anything else
 is a protocol error and is dropped. Owner data that arrives on DATA in
 before the owner's RSP reply is kept, and a clean reply (ACCEPTS, EJECT,
-RECALL_ACK) after such data is a protocol error.
+RECALL_ACK) after such data is a protocol error. After ACCEPTS or EJECT the
+data stays and the reply is taken as PUTS or PUTX, so the line is written
+to memory and the RESOLVE goes on as in the table above.
 
 Every tracker has a timeout counter on a shared 256-cycle prescaler. On
 expiry it logs one timeout error with the address, opcode and phase, and the
@@ -855,13 +857,13 @@ Errors and RAS
        dirty
      - CORRECTED
    * - Uncorrectable entry (lookup, fill or scrub)
-     - entry becomes S with all sharers and recover set, broadcast RECALL,
-       dirty data written back, entry I
-     - UNCORR
+     - entry becomes S with all sharers and recover set where it is first
+       found, broadcast RECALL, dirty data written back, entry I
+     - UNCORR, once per entry
    * - Uncorrectable tag copy
      - pass killed, the other copy used and the bad one rewritten, pass
        replayed. Both copies bad drops the way
-     - UNCORR, or FATAL for both
+     - UNCORR, or one FATAL for both
    * - Uncorrectable data-buffer word
      - the beat is poisoned
      - UNCORR

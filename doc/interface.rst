@@ -545,6 +545,29 @@ EJECT and the answer to a bad request.
 An owner's eviction that crosses a forward is answered with WB_ACK once the
 forward's transaction is done, because it is no longer the owner.
 
+Replies that break the agent rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reply or data beat that names a tracker which does not wait for it, by
+kind or by source, is dropped and logged as one PROTOCOL error. The tracker
+goes on waiting for the reply it expects, so a reply that never comes shows
+only as a TIMEOUT record.
+
+An owner answering FWD_GETS or FWD_GET_INSTR without to_home sends WB_DATA
+only with PUTS or PUTX. When its WB_DATA reaches the home before a clean
+reply (ACCEPTS or EJECT), the home cannot tell which of the two is wrong.
+It then keeps the data and takes the reply as the one that carries data,
+ACCEPTS as PUTS and EJECT as PUTX. One PROTOCOL error is logged with the
+line address, the line is written to memory once both beats are in, and the
+entry resolves as the reply says: S{o, r} after ACCEPTS and S{r} after
+EJECT. The requester sees nothing of this. It has its OWNER_DATA, sends
+COMP_ACK and completes as usual, and the tracker completes once the memory
+write is handed to the memory master. For example, an owner in M that
+answers FWD_GETS with two WB_DATA beats and then ACCEPTS leaves memory
+holding its dirty data and the line shared by itself and the requester, so
+a later GETX from a third agent gets DATA_E with 2 acks. WB_DATA that
+arrives after a clean reply is dropped as above.
+
 Home operations
 ~~~~~~~~~~~~~~~
 
@@ -859,6 +882,14 @@ are in flight, the ERR_COUNT registers add up to ERR_LOST plus the events
 that ERR_FIRST recorded, counted from the last clear of all of them. For
 example, three events in one cycle with VALID clear record the lowest unit's
 event, set OVF and add two to ERR_LOST.
+
+An uncorrectable directory entry is one UNCORR event, however often it is
+read before its recovery. The first read that finds it (a fill of its
+block, a look-up or RESOLVE of any entry of its word, or a scrub pass)
+counts it and leaves the entry in S with all sharers and the recover bit,
+so every later read finds a legal entry that is due for recovery and counts
+nothing. A way whose two tag copies are both uncorrectable is dropped and
+counted as exactly one FATAL event, and neither copy adds an UNCORR event.
 
 ERR_INFO of a TIMEOUT record holds the tracker's operation in [15:12]
 (GETS 0, GET_INSTR 1, GETX 2, UPGRADE 3, PUTX 4, EJECT 5, ATOMIC 6, I/O read

@@ -1507,17 +1507,21 @@ static void resolve_owner(txn_t *x, int op, int o) {
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
       st = (dstate_t){HN_DIR_S, 0, 1 << o, 0};
   } else {
+    /* A clean reply after write-back data breaks the agent rules. The home
+       logs it and keeps the data, as if the reply had carried it. */
+    if (!data && x->wb_got) {
+      hn_bad_input("%s from agent %d after its write-back data",
+                   NAME(rsp_name, op), o);
+      data = 1;
+    }
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
       st = (dstate_t){HN_DIR_S, 0, (1 << o) | (1 << r), 0};
     else
       st = (dstate_t){HN_DIR_S, 0, 1 << r, 0};
     if (data)
       x->wb_need = 1;
-    else if (x->wb_got) {
-      hn_err(x, x->lidx, "write-back data came with a %s reply",
-             NAME(rsp_name, op));
-    }
-    if (!data) x->wb_ok = 0;
+    else
+      x->wb_ok = 0;
   }
   if (data) {
     x->wr_left = 1;

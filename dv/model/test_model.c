@@ -651,6 +651,30 @@ static void test_unexpected_reply(void) {
   CHECK(hn_model_errors() == 1, "owner reply to FWD_GETX not flagged");
 }
 
+/* A clean reply after the owner's WB_DATA counts as the data reply */
+static void clean_after_data(int reply, int sharers) {
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x118);
+  req(HN_REQ_GETS, 2, 9, LN(0x118));
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x118));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  wb_data(1, 4);
+  rsp_in(reply, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(hn_model_open() == 1, "%s after data: the memory write is owed",
+        reply == HN_RSP_ACCEPTS ? "ACCEPTS" : "EJECT");
+  mem_write(4, 0x118, ALL_STRB, ALL_STRB);
+  CHECK(hn_model_dir_sharers(LN(0x118)) == sharers, "sharers 0x%x",
+        hn_model_dir_sharers(LN(0x118)));
+  CHECK(finish() == 0, "errors");
+}
+
+static void test_clean_reply_after_data(void) {
+  clean_after_data(HN_RSP_ACCEPTS, 0x6);
+  clean_after_data(HN_RSP_EJECT, 0x4);
+}
+
 static void test_tracker_mismatch(void) {
   setup(4, 16);
   req(HN_REQ_GETS, 1, 5, LN(0x120));
@@ -878,6 +902,7 @@ int main(void) {
   test_flush_range();
   test_recovery();
   test_unexpected_reply();
+  test_clean_reply_after_data();
   test_tracker_mismatch();
   test_never_answered();
   test_wb_ack_trails_getx();
