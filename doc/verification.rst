@@ -95,6 +95,11 @@ Tests
    * - test_maint_hash
      - a range flush and scrub recoveries with nonzero SLICE and HASH
        masks, every forward naming the full line address
+   * - test_resolve_error
+     - an owner in M answers FWD_GETS with its WB_DATA and then ACCEPTS, or
+       with its PUTX queued and then EJECT, and a third agent sends an
+       owner reply for the waiting tracker: one PROTOCOL error each, the
+       data in memory, and the acks of a later GETX show the entry
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data

@@ -1,5 +1,5 @@
-// Atomics through recovery, error counting and maintenance with a hashed
-// slice
+// Atomics through recovery, error counting, maintenance with a hashed slice
+// and owner replies that break the agent rules
 class hn_test_checks extends hn_test_errors;
   localparam int WAIT_BOUND = 500;
   localparam int COUNT_ROUNDS = 8;
@@ -12,7 +12,7 @@ class hn_test_checks extends hn_test_errors;
   endfunction
 
   function bit knows(string name);
-    return name inside {"atomic_recovery", "err_count", "maint_hash"};
+    return name inside {"atomic_recovery", "err_count", "maint_hash", "resolve_error"};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -60,7 +60,7 @@ class hn_test_checks extends hn_test_errors;
                 "%s: old value %h, want %h", what, atomic.result, old));
     expect_state(owner, x, CS_I, $sformatf("%s: the owner was recalled", what));
     wait_idle();
-    expect_count(ERR_UNCORR, 1, 2, what);
+    expect_count(ERR_UNCORR, 1, 1, what);
     expect_first(ERR_UNCORR, x, 1, what);
 
     op = mk(AOP_LOAD, ag(6), x);
@@ -371,6 +371,7 @@ class hn_test_checks extends hn_test_errors;
       wait_idle();
       expect_that(d >= 1, $sformatf(
                   "the scrubber logged the uncorrectable entry within %0d cycles", SCRUB_BOUND));
+      expect_count(ERR_UNCORR, 1, 1, "an uncorrectable entry scrubbed until recovered");
       expect_uncached(x, "scrub recovery on a hashed slice");
       expect_in_memory(x, g, "scrub recovery on a hashed slice");
       load(ag(3), x, op);
@@ -379,11 +380,133 @@ class hn_test_checks extends hn_test_errors;
     finish_test();
   endtask
 
+  // ---------------------------------------------------------------------
+  // Owner replies that break the agent rules while a GETS waits in PS
+  // ---------------------------------------------------------------------
+  localparam int REPLY_HOLD = 300;
+  localparam int REPLY_AFTER_DATA = 100;
+
+  // Until the owner has queued its reply to the forward, then the index of
+  // that reply in its RSP queue
+  task owner_reply(int owner, rsp_op_e op, output int at);
+    longint t0;
+    at = -1;
+    t0 = env.now;
+    while (at < 0 && env.now - t0 < WAIT_BOUND) begin
+      @(posedge vif.clk);
+      foreach (env.ag[owner].rsp_q[j]) if (env.ag[owner].rsp_q[j].op == op) at = j;
+    end
+    expect_that(at >= 0, $sformatf(
+                "agent %0d queued %s within %0d cycles", owner, op.name(), WAIT_BOUND));
+  endtask
+
+  // The owner answers FWD_GETS with its data and then a clean reply in place
+  // of PUTS (it held M) or PUTX (its PUTX was still queued)
+  task clean_after_data(bit evicting, line_addr_t x, string what);
+    hn_op op;
+    hn_op reader;
+    hn_op ev;
+    hn_agent own;
+    line_data_t g;
+    longint last_beat;
+    int at;
+    own = env.ag[ag(0)];
+    store(ag(0), x, op);
+    g = env.chk.get(line_index(x));
+    wait_idle();
+    clear_log();
+    mark_counts();
+    cfg.out_delay[ag(0)] = REPLY_HOLD;
+    if (evicting) begin
+      own.hold_req = 1;
+      ev = start(AOP_EVICT, ag(0), x);
+      wait_cycles(2);
+    end
+    reader = start(AOP_LOAD, ag(1), x);
+    owner_reply(ag(0), evicting ? RSP_PUTX : RSP_PUTS, at);
+    if (at >= 0) begin
+      last_beat = 0;
+      foreach (own.dat_q_t[j]) if (own.dat_q_t[j] > last_beat) last_beat = own.dat_q_t[j];
+      own.rsp_q[at].op = evicting ? RSP_EJECT : RSP_ACCEPTS;
+      own.rsp_q_t[at]  = last_beat + REPLY_AFTER_DATA;
+    end
+    wait_op(reader);
+    expect_op(reader, "OWNER", CS_S, $sformatf("%s: GETS served by the owner", what));
+    own.hold_req = 0;
+    if (evicting) begin
+      wait_op(ev);
+      expect_op(ev, "WB_ACK", CS_I, $sformatf("%s: the owner's PUTX after the forward", what));
+    end
+    cfg.out_delay[ag(0)] = 0;
+    wait_idle();
+    expect_count(ERR_PROTOCOL, 1, 1, what);
+    for (int t = 0; t < ERR_TYPES; t++) begin
+      if (t != int'(ERR_PROTOCOL)) expect_count(t, 0, 0, what);
+    end
+    expect_first(ERR_PROTOCOL, x, 1, what);
+    expect_that(env.mem.read_line(line_byte_addr(x)) == g, $sformatf(
+                "%s: the owner's data reached memory", what));
+
+    // the entry resolved as the reply says: S{owner, reader} or S{reader}
+    store(ag(2), x, op);
+    expect_op(op, "DATA_E", CS_M, $sformatf("%s: GETX after the resolve", what));
+    expect_state(ag(0), x, CS_I, $sformatf("%s: GETX after the resolve", what));
+    expect_state(ag(1), x, CS_I, $sformatf("%s: GETX after the resolve", what));
+    expect_that(op.acks == (evicting ? 1 : 2), $sformatf(
+                "%s: GETX collected %0d acks, want %0d", what, op.acks, evicting ? 1 : 2));
+  endtask
+
+  // A reply that names a waiting tracker but comes from an agent that it
+  // does not wait for
+  task stray_reply(line_addr_t x, string what);
+    hn_op op;
+    hn_op reader;
+    rsp_msg_t m;
+    int at;
+    store(ag(0), x, op);
+    wait_idle();
+    clear_log();
+    mark_counts();
+    cfg.out_delay[ag(0)] = REPLY_HOLD;
+    reader = start(AOP_LOAD, ag(1), x);
+    owner_reply(ag(0), RSP_PUTS, at);
+    if (at >= 0) begin
+      m = env.ag[ag(0)].rsp_q[at];
+      m.op = RSP_ACCEPTS;
+      m.src = agent_t'(ag(2));
+      env.ag[ag(2)].rsp_q.push_back(m);
+      env.ag[ag(2)].rsp_q_t.push_back(env.now);
+    end
+    wait_op(reader);
+    expect_op(reader, "OWNER", CS_S, $sformatf("%s: GETS served by the owner", what));
+    cfg.out_delay[ag(0)] = 0;
+    wait_idle();
+    expect_count(ERR_PROTOCOL, 1, 1, what);
+    expect_first(ERR_PROTOCOL, x, 0, what);
+
+    // the owner's own PUTS still resolved the line to S{owner, reader}
+    store(ag(2), x, op);
+    expect_op(op, "DATA_E", CS_M, $sformatf("%s: GETX after the resolve", what));
+    expect_that(op.acks == 2, $sformatf("%s: GETX collected %0d acks, want 2", what, op.acks));
+  endtask
+
+  task test_resolve_error();
+    bring_up();
+    hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+    for (int i = 0; i < 4; i++) begin
+      clean_after_data(0, ln(3100 + 2 * i), "ACCEPTS after the owner's data");
+      clean_after_data(1, ln(3101 + 2 * i), "EJECT after the owner's data");
+    end
+    stray_reply(ln(3120), "owner reply from an agent that is not the owner");
+    finish_test();
+  endtask
+
   task run_named(string name);
     case (name)
       "atomic_recovery": test_atomic_recovery();
       "err_count": test_err_count();
       "maint_hash": test_maint_hash();
+      "resolve_error": test_resolve_error();
       default: ;
     endcase
   endtask
