@@ -426,7 +426,7 @@ class hn_test_errors extends hn_test_base;
       expect_op(op, "DATA_E", CS_E, "GETS after broadcast recovery of an uncorrectable entry");
       expect_state(ag(0), x, CS_I, "recovery recalled the owner");
       wait_idle();
-      expect_count(ERR_UNCORR, 1, 2, "double-bit error in a directory-cache entry");
+      expect_count(ERR_UNCORR, 1, 1, "double-bit error in a directory-cache entry");
       expect_first(ERR_UNCORR, x, 1, "double-bit error in a directory-cache entry");
 
       // two bits of entry 6, which nobody asks for while its neighbours are
@@ -441,11 +441,11 @@ class hn_test_errors extends hn_test_base;
         expect_that(o.done && !o.error, $sformatf("neighbour access %0d completed", k));
       end
       wait_idle();
-      count_since(ERR_UNCORR, d);
-      $display("uncorrectable neighbour entry logged %0d times by 8 neighbour accesses", d);
-      expect_that(d >= 1, "an uncorrectable entry read with its neighbours is logged");
+      expect_count(ERR_UNCORR, 1, 1, "an uncorrectable entry read with 8 neighbour accesses");
       load(ag(8), bl(60, 6), op);
       expect_op(op, "DATA_E", CS_E, "GETS of the uncorrectable neighbour after recovery");
+      wait_idle();
+      expect_count(ERR_UNCORR, 1, 1, "the uncorrectable neighbour looked up and recovered");
 
       // two bits of idle entry 7 with the scrubber at its highest rate: the
       // scrubber finds it, recovers it and the entry is I again
@@ -467,6 +467,7 @@ class hn_test_errors extends hn_test_base;
       expect_that(d >= 1, $sformatf(
                   "the scrubber logged the uncorrectable idle entry within %0d cycles", SCRUB_BOUND
                   ));
+      expect_count(ERR_UNCORR, 1, 1, "an uncorrectable idle entry scrubbed until recovered");
       expect_that(hn_sram_inject::vif.peek(KIND_DCD, way, row
                   ) [base+:ENTRY_CW_W] === was[base+:ENTRY_CW_W],
                   "the scrubbed entry was recovered to I");
@@ -508,7 +509,7 @@ class hn_test_errors extends hn_test_base;
     expect_state(ag(0), x, CS_I, "recovery recalled the owner");
     wait_idle();
     expect_that(env.mem.read_line(line_byte_addr(x)) == g, "the owner's dirty data reached memory");
-    expect_count(ERR_UNCORR, 1, 2, "double-bit error in a directory block from memory");
+    expect_count(ERR_UNCORR, 1, 1, "double-bit error in a directory block from memory");
 
     // memory: a cold block arrives with two bits of entry 12 flipped while
     // entry 3 is requested; the fill logs it, entry 12 recovers when asked
@@ -518,9 +519,11 @@ class hn_test_errors extends hn_test_base;
     load(ag(3), bl(85, 3), op);
     expect_op(op, "DATA_E", CS_E, "GETS to a block whose fill has another entry uncorrectable");
     wait_idle();
-    expect_count(ERR_UNCORR, 1, 2, "fill with an uncorrectable entry that was not requested");
+    expect_count(ERR_UNCORR, 1, 1, "fill with an uncorrectable entry that was not requested");
     load(ag(4), x, op);
     expect_op(op, "DATA_E", CS_E, "GETS of the entry that arrived uncorrectable");
+    wait_idle();
+    expect_count(ERR_UNCORR, 1, 1, "the entry that arrived uncorrectable looked up");
 
     // data buffer: two bits of one code word of a write-back's first beat
     x = ln(1800);
