@@ -382,8 +382,10 @@ These documents were first written against the models and the package,
 before the RTL, and the model runs listed in the design document were run
 and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
-and every top-level test in ``make test-sim`` (the simulator), and
-``dv/known_failures.txt`` is empty.
+and every top-level test in ``make test-sim`` (the simulator), except those
+listed with their reason in ``dv/known_failures.txt``. test_resolve_error
+is one of them, because the home drops owner data that comes before a clean
+reply instead of writing it to memory and logs no error for it.
 
 Directed tests from the model findings
 --------------------------------------
