@@ -1278,6 +1278,17 @@ void hn_model_fwd(long long cycle, int op, int targets, int to_home,
       consume_fwd(x, &e, line, trk);
       return;
     }
+    /* An atomic's forward names its requester and txn. Two atomics of
+       different agents on one line may be allocated in either order, so the
+       named one is tried before the oldest. */
+    if (requester >= 0 && requester < hn.agents) {
+      txn_t *a = hn.amap[requester][txn & (TXN_IDS - 1)];
+      if (a && a->kind == OP_ATOMIC && a->ln == ln && a->phase == PH_PENDING &&
+          !a->bad && hn_bind(ln, a, &e, 0, NULL)) {
+        consume_fwd(a, &e, line, trk);
+        return;
+      }
+    }
     for (txn_t *c = ln->head; c; c = c->lnext) {
       if (c->phase != PH_PENDING || c->bad) continue;
       if (c->kind != OP_ATOMIC && c->kind != OP_IO_READ &&
