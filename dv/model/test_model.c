@@ -455,6 +455,29 @@ static void test_atomic_on_p(void) {
   CHECK(finish() == 0, "errors");
 }
 
+/* Two atomics of different agents on one line, the later one served first */
+static void test_atomics_either_order(void) {
+  setup(4, 16);
+  gets_on_i(3, 5, 3, 0xa8);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 1, 8, LN(0xa8), QOS0, 0, 0, 0);
+  tick(1);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 2, 9, LN(0xa8), QOS0, 0, 0, 0);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x8, 1, 2, 9, 13, LN(0xa8));
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 2, 9, 13, 0, 0, 0);
+  tick(2);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 2, HOME, 9, 13, 0, 0);
+  tick(1);
+  rsp_in(HN_RSP_RECALL_DATA, 3, 13);
+  wb_data(3, 13);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 2, 9, 13, 0, 0, 0, 0);
+  tick(1);
+  mem_write(13, 0xa8, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 2, 13);
+  CHECK(hn_model_errors() == 0, "later atomic served first: %d errors",
+        hn_model_errors());
+}
+
 static void test_atomic_on_s_early_result(void) {
   setup(4, 16);
   read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0xa1);
@@ -893,6 +916,7 @@ int main(void) {
   test_serialization();
   test_retry();
   test_atomic_on_p();
+  test_atomics_either_order();
   test_atomic_on_s_early_result();
   test_io_read();
   test_io_partial_write_on_m();
