@@ -26,8 +26,8 @@ DV_LOG := $(BUILD)/dv
 # test:seed, full build
 DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:1 \
   putx_fwd_getx:1 putx_fwd_gets:1 upgrade_lost:1 ps_late_reply:1 atomic:1 io:1 \
-  random:1 random:2 random:3 random_amo_io:1 random_amo_io:2 random_amo_io:8 random_wstall:1 set_conflict:1 \
-  retry:1 reset_mid:1 \
+  random:1 random:2 random:3 random_amo_io:1 random_amo_io:2 random_amo_io:8 random_wstall:1 \
+  set_conflict:1 retry:1 reset_mid:1 \
   throughput:1 throughput_large:1 read_bw_warm:1 read_bw_cold:1 \
   ecc_single:1 ecc_double:1 ecc_neighbour:1 poison:1 scrub:1 flush:1 irq:1 timeout:1 \
   grant_before_retry:1 grant_before_retry:2 atomic_retry:1 atomic_retry:2 \
