@@ -885,11 +885,11 @@ event, set OVF and add two to ERR_LOST.
 
 An uncorrectable directory entry is one UNCORR event, however often it is
 read before its recovery. The first read that finds it (a fill of its
-block, a look-up or RESOLVE of any entry of its word, or a scrub pass)
-counts it and leaves the entry in S with all sharers and the recover bit,
-so every later read finds a legal entry that is due for recovery and counts
-nothing. A way whose two tag copies are both uncorrectable is dropped and
-counted as exactly one FATAL event, and neither copy adds an UNCORR event.
+block, a request for any entry of its word, or a scrub pass) counts it and
+leaves the entry in S with all sharers and the recover bit, so every later
+read finds a legal entry that is due for recovery and counts nothing. A way
+whose two tag copies are both uncorrectable is dropped and counted as
+exactly one FATAL event, and neither copy adds an UNCORR event.
 
 ERR_INFO of a TIMEOUT record holds the tracker's operation in [15:12]
 (GETS 0, GET_INSTR 1, GETX 2, UPGRADE 3, PUTX 4, EJECT 5, ATOMIC 6, I/O read
