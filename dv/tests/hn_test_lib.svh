@@ -271,7 +271,10 @@ class hn_test_base;
     quiet = 0;
     while (quiet < 64 && env.now - t0 < bound) begin
       @(posedge vif.clk);
-      if (env.idle()) quiet++;
+      // A write that the home holds on AW or W while the memory model stalls
+      // AWREADY or WREADY is still owed, though no model has it yet
+      if (env.idle() && !env.mem.prev.awvalid && !env.mem.prev.wvalid && !env.mem.prev.arvalid)
+        quiet++;
       else quiet = 0;
     end
     if (quiet < 64) begin
