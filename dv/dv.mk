@@ -40,7 +40,7 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
   reset_mid:1 ecc_single:1 ecc_double:1 ecc_neighbour:1 \
   grant_before_retry:1 atomic_retry:1 eject_then_remote_write:1 park_on_installed_fill:1 \
-  posted_write_stall:1 fill_behind_writeback:1
+  posted_write_stall:1 fill_behind_writeback:1 random_wstall:15
 
 dv_name = $(firstword $(subst :, ,$(1)))-s$(lastword $(subst :, ,$(1)))
 DV_FULL := $(foreach t,$(DV_LIST),dv-$(call dv_name,$(t)))
