@@ -95,6 +95,11 @@ Tests
    * - test_maint_hash
      - a range flush and scrub recoveries with nonzero SLICE and HASH
        masks, every forward naming the full line address
+   * - test_resolve_error
+     - an owner in M answers FWD_GETS with its WB_DATA and then ACCEPTS, or
+       with its PUTX queued and then EJECT, and a third agent sends an
+       owner reply for the waiting tracker: one PROTOCOL error each, the
+       data in memory, and the acks of a later GETX show the entry
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data
@@ -459,8 +464,10 @@ These documents were first written against the models and the package,
 before the RTL, and the model runs listed in the design document were run
 and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
-and every top-level test in ``make test-sim`` (the simulator), and
-``dv/known_failures.txt`` is empty.
+and every top-level test in ``make test-sim`` (the simulator), except those
+listed with their reason in ``dv/known_failures.txt``. test_resolve_error
+is one of them, because the home drops owner data that comes before a clean
+reply instead of writing it to memory and logs no error for it.
 
 Directed tests from the model findings
 --------------------------------------

@@ -1278,6 +1278,17 @@ void hn_model_fwd(long long cycle, int op, int targets, int to_home,
       consume_fwd(x, &e, line, trk);
       return;
     }
+    /* An atomic's forward names its requester and txn. Two atomics of
+       different agents on one line may be allocated in either order, so the
+       named one is tried before the oldest. */
+    if (requester >= 0 && requester < hn.agents) {
+      txn_t *a = hn.amap[requester][txn & (TXN_IDS - 1)];
+      if (a && a->kind == OP_ATOMIC && a->ln == ln && a->phase == PH_PENDING &&
+          !a->bad && hn_bind(ln, a, &e, 0, NULL)) {
+        consume_fwd(a, &e, line, trk);
+        return;
+      }
+    }
     for (txn_t *c = ln->head; c; c = c->lnext) {
       if (c->phase != PH_PENDING || c->bad) continue;
       if (c->kind != OP_ATOMIC && c->kind != OP_IO_READ &&
@@ -1507,17 +1518,21 @@ static void resolve_owner(txn_t *x, int op, int o) {
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
       st = (dstate_t){HN_DIR_S, 0, 1 << o, 0};
   } else {
+    /* A clean reply after write-back data breaks the agent rules. The home
+       logs it and keeps the data, as if the reply had carried it. */
+    if (!data && x->wb_got) {
+      hn_bad_input("%s from agent %d after its write-back data",
+                   NAME(rsp_name, op), o);
+      data = 1;
+    }
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
       st = (dstate_t){HN_DIR_S, 0, (1 << o) | (1 << r), 0};
     else
       st = (dstate_t){HN_DIR_S, 0, 1 << r, 0};
     if (data)
       x->wb_need = 1;
-    else if (x->wb_got) {
-      hn_err(x, x->lidx, "write-back data came with a %s reply",
-             NAME(rsp_name, op));
-    }
-    if (!data) x->wb_ok = 0;
+    else
+      x->wb_ok = 0;
   }
   if (data) {
     x->wr_left = 1;
