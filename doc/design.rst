@@ -344,10 +344,12 @@ completes only when every need is met, no pass is requested or in flight,
 and nothing addressed to it can still arrive. A reply or data beat is
 checked against the source and type its tracker expects, and anything else
 is a protocol error and is dropped. Owner data that arrives on DATA in
-before the owner's RSP reply is kept, and a clean reply (ACCEPTS, EJECT,
-RECALL_ACK) after such data is a protocol error. After ACCEPTS or EJECT the
-data stays and the reply is taken as PUTS or PUTX, so the line is written
-to memory and the RESOLVE goes on as in the table above.
+before the owner's RSP reply is kept. An ACCEPTS or EJECT that answers the
+forward of a GETS or GET_INSTR after both beats of such data is a protocol
+error: the data stays and the reply is taken as PUTS or PUTX, so the line
+is written to memory and the RESOLVE goes on as in the table above.
+Forwards of home operations bring the owner's data with any reply, and a
+RECALL_ACK after data is taken as clean and its data left unused.
 
 Every tracker has a timeout counter on a shared 256-cycle prescaler. On
 expiry it logs one timeout error with the address, opcode and phase, and the

@@ -554,19 +554,20 @@ goes on waiting for the reply it expects, so a reply that never comes shows
 only as a TIMEOUT record.
 
 An owner answering FWD_GETS or FWD_GET_INSTR without to_home sends WB_DATA
-only with PUTS or PUTX. When its WB_DATA reaches the home before a clean
-reply (ACCEPTS or EJECT), the home cannot tell which of the two is wrong.
-It then keeps the data and takes the reply as the one that carries data,
-ACCEPTS as PUTS and EJECT as PUTX. One PROTOCOL error is logged with the
-line address, the line is written to memory once both beats are in, and the
-entry resolves as the reply says: S{o, r} after ACCEPTS and S{r} after
+only with PUTS or PUTX. When both beats of its WB_DATA reach the home
+before a clean reply (ACCEPTS or EJECT), or in the reply's cycle, the home
+cannot tell which of the two is wrong. It then keeps the data and takes the
+reply as the one that carries data, ACCEPTS as PUTS and EJECT as PUTX. One
+PROTOCOL error is logged with the line address, the line is written to
+memory, and the entry resolves as the reply says: S{o, r} after ACCEPTS and S{r} after
 EJECT. The requester sees nothing of this. It has its OWNER_DATA, sends
 COMP_ACK and completes as usual, and the tracker completes once the memory
 write is handed to the memory master. For example, an owner in M that
 answers FWD_GETS with two WB_DATA beats and then ACCEPTS leaves memory
 holding its dirty data and the line shared by itself and the requester, so
-a later GETX from a third agent gets DATA_E with 2 acks. WB_DATA that
-arrives after a clean reply is dropped as above.
+a later GETX from a third agent gets DATA_E with 2 acks. A clean reply
+that comes between the two beats is taken as clean, and the data is not
+written to memory.
 
 Home operations
 ~~~~~~~~~~~~~~~

@@ -465,9 +465,10 @@ before the RTL, and the model runs listed in the design document were run
 and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
 and every top-level test in ``make test-sim`` (the simulator), except those
-listed with their reason in ``dv/known_failures.txt``. test_resolve_error
-is one of them, because the home drops owner data that comes before a clean
-reply instead of writing it to memory and logs no error for it.
+listed with their reason in ``dv/known_failures.txt``, which is empty.
+test_resolve_error first failed, because the home dropped owner data that
+came before a clean reply and logged no error for it; the trackers now take
+such a reply as the one that carries data.
 
 Directed tests from the model findings
 --------------------------------------

@@ -205,6 +205,10 @@ module pvh_tt
   tvec_t rsp_hit;
   logic rsp_is_data;
   logic rsp_err;
+  logic rsp_clean;
+  tvec_t owner_fwd;
+  tvec_t datin_now;
+  logic rsp_after_data;
   line_addr_t rsp_line;
   tvec_t relook_pick;
   tvec_t amo_grant;
@@ -264,7 +268,7 @@ module pvh_tt
       .i_alloc_valid(i_alloc_valid),
       .i_head       (head),
       .o_tick       (tick),
-      .i_rsp_err    (rsp_err),
+      .i_rsp_err    (rsp_err || rsp_after_data),
       .i_rsp_op     (i_rsp_in.op),
       .i_rsp_src    (i_rsp_in.src),
       .i_rsp_trk    (i_rsp_in.trk),
@@ -272,6 +276,21 @@ module pvh_tt
       .o_err        (o_err),
       .o_err_cnt    (o_err_cnt)
   );
+
+  // An owner that answers a GETS forward with its WB_DATA and then a clean
+  // reply broke the agent rules. The data is kept and the reply taken as
+  // the one that carries data, so no dirty line is lost, and a protocol
+  // error is logged. Forwards of home operations bring data with ACCEPTS.
+  assign rsp_clean = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_EJECT);
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      owner_fwd[t] = (info[t].op == OP_GETS) || (info[t].op == OP_GET_INSTR);
+      datin_now[t] = ctl_r[t].datin || i_evt_dat_in[t];
+    end
+  end
+
+  assign rsp_after_data = rsp_clean && |(rsp_hit & owner_fwd & datin_now);
 
   // ---------------------------------------------------------------------
   // Tracker state
@@ -357,6 +376,10 @@ module pvh_tt
               c.reply = i_rsp_in.op;
             end
             c.rdata = c.rdata | rsp_is_data;
+            if (rsp_clean && owner_fwd[t] && c.datin) begin
+              c.reply = (i_rsp_in.op == RSP_ACCEPTS) ? RSP_PUTS : RSP_PUTX;
+              c.rdata = 1'b1;
+            end
           end
         end
 

@@ -321,9 +321,9 @@ module hn_cover
       bins inval_acks = {RES_INVAL_ACKS};
       bins recover_dirty = {RES_RECOVER_DIRTY};
       bins recover_clean = {RES_RECOVER_CLEAN};
-      // A RESOLVE error needs an owner that breaks the agent rules (a clean
-      // reply after its data), and the specification gives no outcome for
-      // it, so it is not a goal here
+      // A RESOLVE error needs a pass whose reply is none of the owner
+      // replies, which the trackers' reply checks are meant to stop before
+      // the pass, so it is not a goal here
       ignore_bins resolve_error = {RES_ERROR};
     }
   endgroup
