@@ -31,8 +31,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Timing repair works on every violating endpoint
+# Timing repair works on every violating endpoint. Hold is repaired to a
+# 20 ps margin, since the slack after extraction at the fast corner came
+# out a fraction of a picosecond below the repair's own estimate.
 export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 20
 
 # Setup and hold slack of each corner after extraction
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl
