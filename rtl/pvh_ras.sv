@@ -131,8 +131,9 @@ module pvh_ras
     end
   end
 
-  function automatic logic wr_at(logic [APB_ADDR_W-1:0] reg_addr);
-    return apb_wr && (paddr_r == reg_addr);
+  function automatic logic wr_at(logic [APB_ADDR_W-1:0] addr, logic [APB_ADDR_W-1:0] reg_addr,
+                                 logic wr);
+    return wr && (addr == reg_addr);
   endfunction
 
   always_comb begin
@@ -300,13 +301,15 @@ module pvh_ras
   end
 
   // Status, first error and overflow
-  assign first_clear = wr_at(REG_ERR_FIRST) && i_pwdata[FIRST_VALID];
-  assign ovf_clear   = wr_at(REG_ERR_FIRST) && (i_pwdata[FIRST_VALID] || i_pwdata[FIRST_OVF]);
-  assign first_held  = err_first_valid_r && !first_clear;
-  assign first_take  = first_r.valid && !first_held;
+  assign first_clear = wr_at(paddr_r, REG_ERR_FIRST, apb_wr) && i_pwdata[FIRST_VALID];
+  assign ovf_clear = wr_at(
+      paddr_r, REG_ERR_FIRST, apb_wr
+  ) && (i_pwdata[FIRST_VALID] || i_pwdata[FIRST_OVF]);
+  assign first_held = err_first_valid_r && !first_clear;
+  assign first_take = first_r.valid && !first_held;
 
   // More events counted than the one detail taken, if any
-  assign unrecorded  = (total_r > TOTAL_W'(first_take));
+  assign unrecorded = (total_r > TOTAL_W'(first_take));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,13 +322,13 @@ module pvh_ras
       err_info_r        <= '0;
       irq_r             <= 1'b0;
     end else begin
-      if (wr_at(REG_ERR_STATUS)) begin
+      if (wr_at(paddr_r, REG_ERR_STATUS, apb_wr)) begin
         err_status_r <= (err_status_r & ~i_pwdata[ERR_TYPES-1:0]) | type_seen;
       end else begin
         err_status_r <= err_status_r | type_seen;
       end
 
-      if (wr_at(REG_ERR_IRQ_EN)) begin
+      if (wr_at(paddr_r, REG_ERR_IRQ_EN, apb_wr)) begin
         err_irq_en_r <= i_pwdata[ERR_TYPES-1:0];
       end
 
@@ -365,7 +368,7 @@ module pvh_ras
   logic [31:0] lost_keep[2];
   logic [31:0] lost_new[2];
 
-  assign lost_clear = wr_at(REG_ERR_LOST);
+  assign lost_clear = wr_at(paddr_r, REG_ERR_LOST, apb_wr);
   assign lost_high = err_lost_r[31:HALF_W];
   assign lost_high_up = lost_high + 1'b1;
   assign lost_high_down = lost_high - 1'b1;
@@ -444,7 +447,7 @@ module pvh_ras
   pvh_ras_maint u_maint (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cmd_wr        (wr_at(REG_MAINT_CMD)),
+      .i_cmd_wr        (wr_at(paddr_r, REG_MAINT_CMD, apb_wr)),
       .i_cmd_op        (i_pwdata[0]),
       .i_cmd_range     (i_pwdata[1]),
       .i_cmd_go        (i_pwdata[MAINT_GO]),
