@@ -786,78 +786,99 @@ Timing at the slow corner
 
 The table gives the worst setup slack of each unit's endpoints after
 full-size synthesis at the slow corner with the 1,739 ps clock, from
-``make synth`` (its ``units.rpt``), before and after the pipelining above.
-The first run had to raise the synthesis memory limit to 8,192 bits,
-because the tracker information array was then 4,352 bits of flops; the
-second ran at the 4,096-bit limit. The registers column is the second run's.
+``make synth`` (its ``units.rpt``), over three rounds of pipelining. The
+first run had to raise the synthesis memory limit to 8,192 bits, because
+the tracker information array was then 4,352 bits of flops; the later runs
+ran at the 4,096-bit limit. The third column is the tree as it ships, and
+the registers column is that run's.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 42
+   :widths: 14 11 11 11 11 42
 
    * - Unit
-     - Before (ps)
-     - After (ps)
+     - First (ps)
+     - Second (ps)
+     - Third (ps)
      - Registers
-     - Worst path after, start to end
+     - Worst path in the third run, start to end
    * - pvh_req_in
      - -818
      - -639
-     - 6,685
-     - RSP credit counters in pvh_fwd, through the intake's ready, to the
-       wait-queue counters
+     - -669
+     - 6,706
+     - the intake's pending-grant counters, through the room check and
+       the RETRY and grant decision, to the wait-queue counters
    * - pvh_tt
      - -1,033
      - -474
+     - -505
      - 11,774
-     - the same credit counters, through allocation, to the new line
+     - the same counters, through allocation, to the tracker control
    * - pvh_data
      - -1,304
      - -391
-     - 19,712
-     - the same credit counters to the slot clear; memory R ID to the merge
-       stage (-347)
-   * - pvh_ras
-     - -973
-     - -319
-     - 1,294
-     - per-type event sums to the 32-bit error counters
+     - -407
+     - 19,856
+     - the same counters to the slot clear; slot valid flags to a bank's
+       read address (-275)
    * - pvh_iocoh
      - -701
      - -267
-     - 3,961
-     - the same credit counters to the operation table
-   * - pvh_atomic
-     - -1,042
-     - -255
-     - 2,337
-     - operand to the low half of the 64-bit sum
+     - -361
+     - 3,977
+     - the response engine's ready set to its beat count
    * - pvh_fwd
      - -1,130
      - -244
-     - 6,641
-     - taken forward credits to the pending vector
+     - -266
+     - 6,913
+     - the registered forward ready set, through the arbiter, to its mask
    * - pvh_axim
      - -1,177
      - -206
-     - 14,575
-     - waiting reads to the pick address
+     - -242
+     - 14,700
+     - queued reads to the pick mask
+   * - pvh_ras
+     - -973
+     - -319
+     - -230
+     - 1,308
+     - the intake's counters, through the maintenance request's ready, to
+       its outstanding count
    * - pvh_dcache
      - -469
      - -155
-     - 12,916
-     - fill install way to the free-pending flags
+     - -195
+     - 12,931
+     - a new tracker's line address, through the bad-address check, to
+       the D1 pass
    * - pvh_dmem
      - -1,075
      - -10
-     - 10,918
-     - fill output queue to the fill set register
+     - -24
+     - 10,919
+     - the fill read's valid to the fill state
+   * - pvh_atomic
+     - -1,042
+     - -255
+     - +96
+     - 2,428
+     - none failing
 
-The design had 456,466 cells before and 448,877 after. The worst paths in
-that run crossed unit boundaries: pvh_fwd's RSP-out ready came from its
-credit counters and gated pvh_req_in's RETRY and grant decision, which feeds
-allocation in the same cycle. The two-entry response queue in pvh_req_in
-(see Registered paths) has since cut that path, and the table predates it.
+The design had 456,466 cells in the first run, 448,877 in the second and
+451,406 in the third (91,476 registers). In the second run the worst paths
+started at pvh_fwd's RSP-out credit counters, whose ready gated the
+intake's RETRY and grant decision. The two-entry response queue in
+pvh_req_in cut that path, and the registered stages of pvh_fwd, pvh_axim,
+pvh_data, pvh_ras, pvh_atomic and pvh_dcache listed above came with it.
+What is left is the intake's decision itself: the room of each pool is
+worked out from the used and pending counters, and the decision feeds the
+wait queues and allocation in the same cycle. The estimate moves by a
+couple of hundred picoseconds between trees that differ in unrelated logic:
+the tree just before the last change to the trackers' reply handling gave
+-496 ps on the same path, and a rerun of one tree gives the same figures.
 
 RAMs
 ----
