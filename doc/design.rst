@@ -1055,7 +1055,7 @@ word and the CAM kill in D1.
      - Result
    * - pvh_msg.m, 3 agents, 2 lines, cut down
      - 366,375
-     - 50 s
+     - 50 to 88 s
      - no error
    * - pvh_msg.m, 3 agents, 1 line
      - 629,364
@@ -1063,11 +1063,13 @@ word and the CAM kill in D1.
      - no error
    * - pvh_pipe.m
      - 2,572,163
-     - 124 to 169 s
+     - 124 to 497 s
      - no error
 
 The times were taken on a shared 8-core machine with other jobs running
 (load average 3 to 15), and most of each run is rumur's liveness check.
+The longest of each range comes from the last run, made at a lower
+priority beside a layout run and a full check (load average about 20).
 
 To check that the models can fail, we also ran them with single faults put
 back: a requester that takes dirty owner data as clean, a tracker that
