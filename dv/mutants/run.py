@@ -18,6 +18,22 @@ WORK = ROOT / "build" / "mutants"
 TIME_LIMIT = 900
 
 
+def keep_run_logs(copy, dest):
+    """Keep the run logs of a mutant's copy and remove the copy.
+
+    Each copy holds the compiled models of its test, several hundred
+    megabytes, so copies are removed as their runs end.
+    """
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for log in (copy / "build").rglob("*.log"):
+        if "build" not in log.name and log.stat().st_size < 2_000_000:
+            name = str(log.relative_to(copy / "build")).replace("/", "_")
+            shutil.copy(log, dest / name)
+    shutil.rmtree(copy)
+
+
 def run_one(row):
     ident, unit, path, line, _kind, _op, old, new, test = row
     copy = WORK / ident
@@ -54,10 +70,12 @@ def run_one(row):
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.communicate()
+            keep_run_logs(copy, WORK / f"{ident}_logs")
             return ident, "timeout", "wall-clock limit, not a kill"
     result = subprocess.CompletedProcess(command, process.returncode, output, "")
     log = result.stdout + result.stderr
     (WORK / f"{ident}.log").write_text(log)
+    keep_run_logs(copy, WORK / f"{ident}_logs")
     if "build failed" in log or "no testbench binary" in log:
         return ident, "no-build", "the mutant did not build"
     # Unit tests close with TEST <name> FAIL, top-level tests with FAIL <name>
