@@ -457,6 +457,25 @@ testbench's edge process before those changes reach the ports. We checked
 that it does with one flip-flop cell and an inverter; another simulator
 would need the same check.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, 14 in
+control logic and 16 in data logic, each with its file, line, old text, new
+text and the test that should catch it. ``dv/mutants/draw.py`` drew the
+lines with shuf from a fixed seed and picked each fault from a fixed list
+of operators; later draws only add rows. A row follows its text when a
+split or an edit moves it, and leaves the table only when its line is gone:
+M14, the one-entry response ready of the intake, left with the response
+queue. ``make mutants`` (``dv/mutants/run.py``) applies each fault to a copy
+of the tree, builds the test without coverage and runs it, with a unit test
+stopping at its first failed seed or size. The test's own failure, an
+assertion or the cycle watchdog kills a mutant; a build error or the
+900-second wall-clock limit does not. One row is waived with its reason in
+``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass that the
+transition table reads only in RESOLVE and RECOVER passes. In the last run
+the other 29 were killed.
+
 Status
 ------
 
