@@ -55,6 +55,7 @@ def run_one(row):
                     target, lines = sibling, sibling_lines
                     break
         if not places:
+            shutil.rmtree(copy)
             return ident, "gone", f"{path}:{line} no longer holds the old text"
         index = min(places, key=lambda i: abs(i - index))
     lines[index] = lines[index].replace(old, new, 1)
@@ -72,8 +73,7 @@ def run_one(row):
             process.communicate()
             keep_run_logs(copy, WORK / f"{ident}_logs")
             return ident, "timeout", "wall-clock limit, not a kill"
-    result = subprocess.CompletedProcess(command, process.returncode, output, "")
-    log = result.stdout + result.stderr
+    log = output
     (WORK / f"{ident}.log").write_text(log)
     keep_run_logs(copy, WORK / f"{ident}_logs")
     if "build failed" in log or "no testbench binary" in log:
@@ -81,7 +81,7 @@ def run_one(row):
     # Unit tests close with TEST <name> FAIL, top-level tests with FAIL <name>
     if f"TEST {test} FAIL" in log or f"FAIL {test} (log:" in log:
         return ident, "killed", test
-    if result.returncode == 0:
+    if process.returncode == 0:
         return ident, "survived", test
     return ident, "no-build", "the mutant did not build or run"
 
