@@ -692,6 +692,77 @@ a cycle is the limit, and when trackers run out every request costs a RETRY,
 a CRD_GRANT and a resend, so saturation is measured apart from these
 targets.
 
+The eviction mixes reach only about 0.6 beats a cycle, and the pipeline is
+what holds them back. Every pass reads its word from the way's data macro in
+D1 and writes it back through that way's write buffer, and the macro has a
+single port, so one way takes at most one pass every two cycles. The
+read-bandwidth tests warm the directory by reading one line of every block
+in address order. The misses fill way 0 of all 128 sets, then way 1 and so
+on, and the measured reads walk the blocks in the same order, so nearly all
+passes in the window go to one or two ways. The warm test needs 0.44 passes
+a cycle and stays below that limit. The mixes need twice as many, and a
+pass waits on the second stall rule in about 40% of cycles. A lookup then
+waits 22 to 32 cycles for D0, the trackers live longer and run out,
+requests are retried, and the agents send fewer reads, because an agent's 4
+outstanding requests include its evictions. The budget above counted passes
+against the pipeline as a whole and assumed that they spread over the ways.
+
+Even with the passes spread, these mixes cannot reach 0.85 beats a cycle.
+In the warm test a read holds one of its agent's 4 request slots for about
+147 cycles, and an eviction needs at least 12 more, so the 64 slots of the
+16 agents carry at most 64 / 159 = 0.40 lines a cycle, which is 0.81 beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure (8,000-cycle window, seed 1)
+     - Warm
+     - Clean mix
+     - Dirty mix
+   * - Read-data cycles with a beat
+     - 0.877
+     - 0.588
+     - 0.600
+   * - Passes a cycle
+     - 0.44
+     - 0.59
+     - 0.60
+   * - Cycles in which a pass waits on a D1 hold
+     - 7%
+     - 41%
+     - 39%
+   * - Allocation to the first pass (cycles)
+     - 0.4
+     - 32
+     - 22
+   * - Read tracker life (cycles)
+     - 135
+     - 166
+     - 156
+   * - Eviction tracker life (cycles)
+     - none
+     - 44
+     - 47
+   * - Trackers in use, average of 64
+     - 59
+     - 62
+     - 61
+   * - Requests retried a cycle
+     - 0.40
+     - 0.18
+     - 0.24
+
+The read-data figures are those of ``make dv-read_bw_warm-s1``,
+``dv-read_bw_evict_clean-s1`` and ``dv-read_bw_evict_dirty-s1``. The other
+rows come from the same tests run with counters on the pipeline and the
+trackers, which were added to the testbench for this measurement only.
+Memory stays far from its limits. The dirty mix keeps about 37 writes in
+flight, and AR, AW and W never wait for ready. Note that the warm test also
+retries about 0.4 requests a cycle, so RSP out carries 0.8 messages a cycle
+there. Its agents may keep 64 reads outstanding, and the write-back and
+class reservations leave fewer trackers than that to reads.
+
 Registered paths
 ----------------
 
