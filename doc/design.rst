@@ -698,65 +698,99 @@ D1 and writes it back through that way's write buffer, and the macro has a
 single port, so one way takes at most one pass every two cycles. The
 read-bandwidth tests warm the directory by reading one line of every block
 in address order. The misses fill way 0 of all 128 sets, then way 1 and so
-on, and the measured reads walk the blocks in the same order, so nearly all
-passes in the window go to one or two ways. The warm test needs 0.44 passes
-a cycle and stays below that limit. The mixes need twice as many, and a
-pass waits on the second stall rule in about 40% of cycles. A lookup then
-waits 22 to 32 cycles for D0, the trackers live longer and run out,
-requests are retried, and the agents send fewer reads, because an agent's 4
-outstanding requests include its evictions. The budget above counted passes
-against the pipeline as a whole and assumed that they spread over the ways.
+on, and the measured reads walk the blocks in the same order, so about two
+thirds of the D1 reads go to the same way as the read before. The warm test
+needs 0.44 passes a cycle and stays below that limit. The mixes need twice
+as many, and a pass waits on a D1 hold for the write buffers in about 40% of
+cycles. A lookup then waits 22 to 32 cycles for D0, the trackers live longer
+and run out, requests are retried, and the agents send fewer reads, because
+an agent's 4 outstanding requests include its evictions. The budget above
+counted passes against the pipeline as a whole and assumed that they spread
+over the ways.
 
-Even with the passes spread, these mixes cannot reach 0.85 beats a cycle.
-In the warm test a read holds one of its agent's 4 request slots for about
-147 cycles, and an eviction needs at least 12 more, so the 64 slots of the
-16 agents carry at most 64 / 159 = 0.40 lines a cycle, which is 0.81 beats.
+Even with the passes spread, these mixes cannot reach 0.85 beats a cycle. In
+the warm test a read holds one of its agent's 4 request slots for about 147
+cycles, and an eviction needs at least 12 more, so the 64 slots of the 16
+agents carry at most 64 / 159 = 0.40 lines a cycle, which is 0.81 beats.
+Sent in random order, the same requests spread over the ways, and only 13%
+of the D1 reads go to the same way as the read before. The clean mix then
+reaches 0.801 beats a cycle, at that bound. The dirty mix reaches 0.667. Its
+PUTX trackers live 43 cycles rather than the 12 budgeted, 35 of them after
+the DBID while the data comes in and the memory write is handed over, so the
+trackers run out, about 0.24 requests a cycle are retried, and a read then
+holds its slot at the agent about 36 cycles longer than its tracker.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 30 14 14 14 14 14
 
    * - Figure (8,000-cycle window, seed 1)
      - Warm
      - Clean mix
      - Dirty mix
+     - Clean, random order
+     - Dirty, random order
    * - Read-data cycles with a beat
      - 0.877
      - 0.588
      - 0.600
+     - 0.801
+     - 0.667
    * - Passes a cycle
      - 0.44
      - 0.59
      - 0.60
+     - 0.80
+     - 0.67
    * - Cycles in which a pass waits on a D1 hold
      - 7%
      - 41%
      - 39%
+     - 9%
+     - 4%
    * - Allocation to the first pass (cycles)
      - 0.4
      - 32
      - 22
+     - 3.5
+     - 1.2
    * - Read tracker life (cycles)
      - 135
      - 166
      - 156
+     - 139
+     - 136
+   * - Read slot at the agent (cycles)
+     - 147
+     - 173
+     - 177
+     - 145
+     - 172
    * - Eviction tracker life (cycles)
      - none
      - 44
      - 47
+     - 14
+     - 43
    * - Trackers in use, average of 64
      - 59
      - 62
      - 61
+     - 61
+     - 60
    * - Requests retried a cycle
      - 0.40
      - 0.18
      - 0.24
+     - 0.10
+     - 0.24
 
-The read-data figures are those of ``make dv-read_bw_warm-s1``,
-``dv-read_bw_evict_clean-s1`` and ``dv-read_bw_evict_dirty-s1``. The other
-rows come from the same tests run with counters on the pipeline and the
-trackers, which were added to the testbench for this measurement only.
+The read-data figures of the first three columns are those of ``make
+dv-read_bw_warm-s1``, ``dv-read_bw_evict_clean-s1`` and
+``dv-read_bw_evict_dirty-s1``. The other rows come from the same tests run
+with counters on the pipeline, the trackers and the agents, which were added
+to the testbench for this measurement only. The random order is the eviction
+tests with their reads shuffled, run the same way, and is not in the suite.
 Memory stays far from its limits. The dirty mix keeps about 37 writes in
 flight, and AR, AW and W never wait for ready. Note that the warm test also
 retries about 0.4 requests a cycle, so RSP out carries 0.8 messages a cycle
