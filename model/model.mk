@@ -3,7 +3,7 @@
 MODEL_SRC := model
 MODEL_OUT := $(or $(BUILD),build)/model
 MODEL_CFLAGS := -O2 -mcx16
-MODEL_RUNS := msg msg_one_line pipe
+MODEL_RUNS := msg msg_one_line msg_stash pipe
 
 .PHONY: model
 model: $(MODEL_RUNS:%=$(MODEL_OUT)/%.log)
@@ -20,6 +20,12 @@ $(MODEL_OUT)/msg_one_line.m: $(MODEL_SRC)/pvh_msg.m | $(MODEL_OUT)
 	    -e 's/^  MAX_ACTIVE: 2;/  MAX_ACTIVE: 3;/' \
 	    -e 's/^  SILENT_DROP: false;/  SILENT_DROP: true;/' \
 	    -e 's/^  FLUSH: false;/  FLUSH: true;/' $< > $@
+
+# one line and three agents with the stashing I/O writer and flush
+$(MODEL_OUT)/msg_stash.m: $(MODEL_SRC)/pvh_msg.m | $(MODEL_OUT)
+	sed -e 's/^  NL: 2;/  NL: 1;/' \
+	    -e 's/^  FLUSH: false;/  FLUSH: true;/' \
+	    -e 's/^  STASH: false;/  STASH: true;/' $< > $@
 
 $(MODEL_OUT)/pipe.m: $(MODEL_SRC)/pvh_pipe.m | $(MODEL_OUT)
 	cp $< $@

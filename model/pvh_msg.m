@@ -13,6 +13,9 @@ const
   MAX_ACTIVE: 2;
   SILENT_DROP: false;
   FLUSH: false;
+  -- an I/O master whose writes may stash into an agent
+  STASH: false;
+  IO_CAP: 2;
 
 type
   Agent: scalarset(NA);
@@ -58,11 +61,14 @@ type
   end;
 
   -- home side
-  TOp: enum {TGETS, TGETX, TUPG, TPUTX, TEJECT, TAMO, TFLUSH};
-  Pool: enum {PO, PW, PR};
+  TOp: enum {TGETS, TGETX, TUPG, TPUTX, TEJECT, TAMO, TFLUSH, TIOW};
+  Pool: enum {PO, PW, PR, PI};
   Expect: enum {XN, XOWN, XINV, XREC};
   Reply: enum {YN, YACC, YPUTS, YEJ, YPUTX, YRDATA, YRACK};
   WrCond: enum {WN, WFULL};
+  -- stash of an I/O write: none, DATA_STASH armed, reply awaited, drop
+  -- pass due
+  StashSt: enum {SN, SSEND, SWAIT, SDROP};
   Tracker: record
     valid: boolean;
     op: TOp;
@@ -85,6 +91,14 @@ type
     wrdone: boolean;
     gotop: boolean;
     alu: boolean;
+    -- I/O write
+    part: boolean;
+    tgt: Agent;
+    memrd: boolean;
+    stored: boolean;
+    mwr: boolean;
+    bsent: boolean;
+    sst: StashSt;
   end;
 
   -- channels, at most one message per slot
@@ -101,7 +115,7 @@ type
     acks: Cnt;
     trk: Trk;
   end;
-  DatOutKind: enum {DN, DDATAS, DDATAE, DARES};
+  DatOutKind: enum {DN, DDATAS, DDATAE, DARES, DSTASH};
   DatOutMsg: record
     kind: DatOutKind;
     val: Val;
@@ -114,7 +128,8 @@ type
     dirty: boolean;
     trk: Trk;
   end;
-  RspInKind: enum {IN, IACC, IPUTS, IEJ, IPUTX, IINVACK, IRACK, IRDATA};
+  RspInKind: enum {IN, IACC, IPUTS, IEJ, IPUTX, IINVACK, IRACK, IRDATA,
+                   IKEPT, IDROP};
   RspInMsg: record
     kind: RspInKind;
     trk: Trk;
@@ -158,6 +173,9 @@ var
   wbd: array[Agent] of array[Line] of WbData;
   opnd: array[Agent] of array[Line] of TrkMsg;
 
+  -- the I/O master has a write without its B (one AWID)
+  iow: boolean;
+
 -- ---------------------------------------------------------------------
 -- helpers
 -- ---------------------------------------------------------------------
@@ -171,7 +189,8 @@ begin
   for a: Agent do
     if (home | a != w) & al[a][l].cst != CI then al[a][l].val := 1; end;
     if al[a][l].gotd then al[a][l].dval := 1; end;
-    if dato[a][l].kind = DDATAS | dato[a][l].kind = DDATAE then
+    if dato[a][l].kind = DDATAS | dato[a][l].kind = DDATAE
+       | dato[a][l].kind = DSTASH then
       dato[a][l].val := 1;
     end;
     if od[a][l].valid then od[a][l].val := 1; end;
@@ -432,6 +451,13 @@ begin
       trk[t].wrdone := false;
       trk[t].gotop := false;
       trk[t].alu := false;
+      undefine trk[t].part;
+      undefine trk[t].tgt;
+      undefine trk[t].memrd;
+      trk[t].stored := false;
+      trk[t].mwr := false;
+      trk[t].bsent := false;
+      trk[t].sst := SN;
       -- link behind the line's chain tail
       chain[l][clen[l]] := t;
       trk[t].look := (clen[l] = 0);
@@ -474,6 +500,53 @@ begin
   trk[t].rep[o] := XREC;
   trk[t].owner := o;
   trk[t].resolve := true;
+end;
+
+-- The home stores, so the writer named to store() is any agent
+function anyagent(): Agent;
+var w: Agent;
+begin
+  for a: Agent do w := a; end;
+  return w;
+end;
+
+-- An I/O write takes effect once every copy is gone and any dirty data is
+-- in the slot. This is its final pass, which writes P(target) instead of I
+-- when the write stashes.
+procedure iostore(t: Trk);
+var l: Line;
+begin
+  l := trk[t].line;
+  if trk[t].part then
+    if trk[t].slot then
+      assert trk[t].sval = 0 "partial write merged over stale owner data";
+    else
+      assert mem[l] = 0 "partial write merged over stale memory";
+    end;
+  end;
+  trk[t].memrd := trk[t].part & !trk[t].slot;
+  store(l, anyagent(), true);
+  trk[t].slot := true;
+  trk[t].sval := 0;
+  trk[t].stored := true;
+  trk[t].mwr := true;
+  if !isundefined(trk[t].tgt) then
+    setdir(l, DP);
+    dir[l].owner := trk[t].tgt;
+    trk[t].sst := SSEND;
+  else
+    undefine trk[t].memrd;
+  end;
+end;
+
+-- the slot is free once the memory write and DATA_STASH have read it
+procedure ioslot(t: Trk);
+begin
+  if !trk[t].mwr & trk[t].sst != SSEND then
+    trk[t].slot := false;
+    undefine trk[t].sval;
+    undefine trk[t].memrd;
+  end;
 end;
 
 -- LOOKUP pass: the transition table for agent requests and home operations
@@ -576,6 +649,18 @@ begin
       recall(t, l, o);
     end;
     setdir(l, DI);
+
+  case TIOW:
+    if st = DI then
+      iostore(t);
+    elsif st = DS then
+      invhome(t, l);
+      setdir(l, DI);
+      trk[t].resolve := true;
+    else
+      recall(t, l, o);
+      setdir(l, DI);
+    end;
   end;
 end;
 
@@ -584,7 +669,12 @@ procedure resolve(t: Trk);
 var l: Line; o: Agent;
 begin
   l := trk[t].line;
-  o := trk[t].owner;
+  -- an I/O write to a line in S resolves on INV acks alone
+  if isundefined(trk[t].owner) then
+    undefine o;
+  else
+    o := trk[t].owner;
+  end;
   undefine trk[t].owner;
   trk[t].resolve := false;
   switch trk[t].op
@@ -618,6 +708,13 @@ begin
     if trk[t].reply = YRDATA then
       trk[t].wr := WFULL;
     end;
+  case TIOW:
+    -- a full write discards the owner's data
+    if !trk[t].part & trk[t].slot then
+      trk[t].slot := false;
+      undefine trk[t].sval;
+    end;
+    iostore(t);
   else
     error "resolve for an operation without replies";
   end;
@@ -635,7 +732,8 @@ begin
   return trk[t].valid & ishead(t) & !trk[t].look & !trk[t].resolve & allreplied(t)
     & !trk[t].needcomp & !trk[t].wbexp & !trk[t].early
     & (trk[t].wr = WN | trk[t].wrdone)
-    & (trk[t].op != TAMO | trk[t].alu);
+    & (trk[t].op != TAMO | trk[t].alu)
+    & (trk[t].op != TIOW | (trk[t].bsent & !trk[t].mwr & trk[t].sst = SN));
 end;
 
 procedure complete(t: Trk);
@@ -687,8 +785,15 @@ begin
     if trk[t].look then
       lookup(t);
       go := true;
-    elsif trk[t].resolve & allreplied(t) then
+    elsif trk[t].resolve & allreplied(t)
+          & !(trk[t].op = TIOW & (trk[t].wbexp | trk[t].early)) then
       resolve(t);
+      go := true;
+    elsif trk[t].sst = SDROP then
+      -- the second pass of a dropped stash
+      assert dir[l].st = DP & dir[l].owner = trk[t].tgt "drop pass finds no P(target)";
+      setdir(l, DI);
+      trk[t].sst := SN;
       go := true;
     elsif amoready(t) then
       alu(t);
@@ -749,6 +854,7 @@ begin
   end;
   resvo := 0;
   resva := 0;
+  iow := false;
 end;
 
 -- An agent cache holds one line and has one request outstanding, so taking
@@ -984,7 +1090,7 @@ ruleset a: Agent; l: Line do
   end;
 
   rule "agent gets data"
-    dato[a][l].kind != DN
+    dato[a][l].kind != DN & dato[a][l].kind != DSTASH
   ==>
   var m: DatOutMsg; p: Pend;
   begin
@@ -1082,6 +1188,33 @@ ruleset a: Agent; l: Line do
     else
       error "unexpected INV_ACK";
     end;
+  end;
+
+  -- A stash is dropped whenever a request or eviction for the line is
+  -- outstanding, and may be dropped for any reason
+  rule "agent keeps stash"
+    dato[a][l].kind = DSTASH & al[a][l].pend = PN & !otherbusy(a, l)
+  ==>
+  var t: Trk;
+  begin
+    assert al[a][l].cst = CI "stash to an agent that holds the line";
+    t := dato[a][l].trk;
+    al[a][l].cst := CE;
+    al[a][l].val := dato[a][l].val;
+    undefine dato[a][l];
+    dato[a][l].kind := DN;
+    sendrspi(a, l, IKEPT, t);
+  end;
+
+  rule "agent drops stash"
+    dato[a][l].kind = DSTASH
+  ==>
+  var t: Trk;
+  begin
+    t := dato[a][l].trk;
+    undefine dato[a][l];
+    dato[a][l].kind := DN;
+    sendrspi(a, l, IDROP, t);
   end;
 
   -- a grant is used for one retried request of its kind
@@ -1201,6 +1334,63 @@ ruleset l: Line do
   end;
 end;
 
+-- I/O writes of one AWID, each allocated once the previous one has its B.
+-- A write without the hint leaves its target undefined.
+ruleset l: Line; g: Agent; part: boolean; hint: boolean do
+  rule "I/O master writes"
+    STASH & !iow & ordok() & poolcount(PI) < IO_CAP
+  ==>
+  var t: Trk;
+  begin
+    alloc(TIOW, PI, true, l, t);
+    trk[t].part := part;
+    if hint then trk[t].tgt := g; end;
+    iow := true;
+    settle(l);
+  end;
+end;
+
+ruleset t: Trk do
+  rule "home hands I/O write to memory"
+    trk[t].valid & trk[t].op = TIOW & trk[t].mwr
+  ==>
+  begin
+    mem[trk[t].line] := trk[t].sval;
+    trk[t].mwr := false;
+    ioslot(t);
+    settle(trk[t].line);
+  end;
+
+  -- B needs the memory write handed over, never the stash reply
+  rule "I/O master gets B"
+    trk[t].valid & trk[t].op = TIOW & trk[t].stored & !trk[t].mwr & !trk[t].bsent
+  ==>
+  begin
+    trk[t].bsent := true;
+    iow := false;
+    settle(trk[t].line);
+  end;
+
+  rule "home sends stash"
+    trk[t].valid & trk[t].sst = SSEND
+  ==>
+  begin
+    senddat(trk[t].tgt, trk[t].line, DSTASH, trk[t].sval, 0, t);
+    trk[t].sst := SWAIT;
+    ioslot(t);
+  end;
+
+  -- a poisoned or failed memory read sends nothing
+  rule "home drops stash after a bad read"
+    trk[t].valid & trk[t].sst = SSEND & trk[t].memrd
+  ==>
+  begin
+    trk[t].sst := SDROP;
+    ioslot(t);
+    settle(trk[t].line);
+  end;
+end;
+
 -- ---------------------------------------------------------------------
 -- home: passes, replies, data and completion
 -- ---------------------------------------------------------------------
@@ -1238,6 +1428,14 @@ ruleset a: Agent; l: Line do
       assert x = XREC "unexpected RECALL_DATA";
       trk[t].reply := YRDATA;
       dat := true;
+    case IKEPT, IDROP:
+      assert trk[t].op = TIOW & trk[t].sst = SWAIT & trk[t].tgt = a
+        "unexpected stash reply";
+      if m.kind = IKEPT then
+        trk[t].sst := SN;
+      else
+        trk[t].sst := SDROP;
+      end;
     end;
     trk[t].rep[a] := XN;
 
@@ -1350,6 +1548,19 @@ invariant "every copy holds the latest value"
     forall a: Agent do
       ((stable(a, l) | al[a][l].cst = CM) -> al[a][l].val = 0)
       & (al[a][l].gotd -> al[a][l].dval = 0)
+    end
+  end;
+
+invariant "a stash in flight has its target recorded as owner"
+  forall t: Trk do
+    (trk[t].valid & (trk[t].sst = SSEND | trk[t].sst = SWAIT))
+      -> (dir[trk[t].line].st = DP & dir[trk[t].line].owner = trk[t].tgt)
+  end;
+
+invariant "the stashed copy is the written value"
+  forall l: Line do
+    forall a: Agent do
+      dato[a][l].kind = DSTASH -> dato[a][l].val = 0
     end
   end;
 
