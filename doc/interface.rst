@@ -943,3 +943,284 @@ it walks every line index from that of MAINT_ADDR to that of MAINT_END of
 this slice, rebuilding PA[8:6] from SLICE and the HASH masks. MAINT_BUSY
 clears when the last line's operation has completed. A range whose end lies
 below its start does nothing.
+
+Stashing
+--------
+
+The RTL of this release does not implement stashing yet. It has no AWUSER
+input, the opcodes, registers and timeout phase below are still free in the
+package, and a write is handled as if its hint were clear. This section
+specifies the feature for the RTL that follows, and the messages model
+already checks it.
+
+A stashing write is an I/O write that also names an agent whose L2 should
+receive the line. Both full-line and partial writes may stash. The hint is
+advisory, so memory is written exactly as for the same write without the
+hint, the B response is the same, and the copy the agent receives is clean.
+
+.. list-table:: Stash hint on the I/O slave
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - i_s_awuser
+     - in
+     - 7
+     - [6] STASH, [5:0] TARGET, sampled with AW
+
+With STASH clear, TARGET is ignored and the write is an ordinary I/O write.
+TARGET is 6 bits wide so that a later 64-agent mode can use the same field.
+A transfer that gets SLVERR (an illegal transfer or a bad address) does
+nothing, so its hint is neither sent nor counted.
+
+Operation
+~~~~~~~~~
+
+With STASH set, the write runs as an ordinary I/O write until the home holds
+the new line: the sharers are invalidated, the owner is recalled, and a
+partial write merges its strobed bytes over the owner's dirty data. The
+write's final pass then records the target as owner, P(target), where it
+would otherwise write I, and the line goes to the target as DATA_STASH. The
+target answers STASH_KEPT once it holds the line in E, or STASH_DROPPED,
+after which the home writes the entry I. The final pass is the look-up for
+a line in I, and otherwise the pass that follows the last INV_ACK,
+RECALL_ACK or RECALL_DATA. DATA_STASH therefore leaves only once every other
+copy is gone, which matters when the target was itself a sharer or the
+owner.
+
+A partial write that stashes needs the whole line for the copy. When the
+owner returned dirty data, the copy is the merged line, which is also what
+memory gets. Otherwise the final pass reads the line from memory into the
+slot, and the written bytes win over the read ones. The memory write still
+carries only the written bytes and their strobes, exactly as without the
+hint, so the read serves the copy alone. The read and the write may reach
+memory in either order and give the same copy.
+
+The home sends nothing, and counts the stash as dropped, in these cases:
+
+* STASH_CTRL.ENABLE is clear.
+* TARGET is not an agent of this build (TARGET ≥ AGENTS).
+* The STASH_MASK bit of TARGET is clear.
+* The line is poisoned: the owner's dirty data had a poisoned beat that the
+  write did not cover, or the memory read for the copy returned poison or an
+  error response.
+
+None of these is an error. The first three are decided by the final pass
+from the register values of that cycle, and the pass writes I as without
+the hint. A poisoned line is found when DATA_STASH would be sent, after the
+final pass has written P(target), so a second pass writes I as after
+STASH_DROPPED. A poisoned or failed read is logged as POISON like any other
+read, and the memory write is not affected by it.
+
+The write's B response comes once every copy is gone and its memory write
+has been handed to the memory master, as without the hint, and never waits
+for DATA_STASH or the target's reply. The next write of the same AWID does
+not wait for them either. The tracker alone waits. It completes only after
+the target's reply (after STASH_DROPPED, also after the pass that writes I)
+and after its memory write data has been handed to the memory master,
+whichever comes last, on both paths. Until then the line stays serialized
+behind it, so no forward of a later request reaches the target ahead of the
+stashed line. The tracker counts against the I/O port's cap of 16 until it
+completes.
+
+.. list-table:: Stashing writes by entry state
+   :header-rows: 1
+   :widths: 12 10 28 22 28
+
+   * - Entry
+     - Write
+     - Before DATA_STASH
+     - Memory gets
+     - Target gets
+   * - I
+     - full
+     - nothing
+     - the written line
+     - the written line
+   * - I
+     - partial
+     - memory read
+     - the written bytes, strobed
+     - the read line with the written bytes over it
+   * - S
+     - full
+     - INV to every sharer (the target too), INV_ACK from each
+     - the written line
+     - the written line
+   * - S
+     - partial
+     - as above, then memory read
+     - the written bytes, strobed
+     - the read line with the written bytes over it
+   * - P(o), o in E
+     - full
+     - RECALL to o, RECALL_ACK
+     - the written line
+     - the written line
+   * - P(o), o in E
+     - partial
+     - RECALL to o, RECALL_ACK, memory read
+     - the written bytes, strobed
+     - the read line with the written bytes over it
+   * - P(o), o in M
+     - full
+     - RECALL to o, RECALL_DATA and two WB_DATA beats, discarded
+     - the written line
+     - the written line
+   * - P(o), o in M
+     - partial
+     - RECALL to o, RECALL_DATA and two WB_DATA beats
+     - o's line with the written bytes over it, all 64 bytes
+     - the same line
+
+The owner o may be the target itself. It is recalled like any owner and
+gets the line back in DATA_STASH. After STASH_KEPT the entry is P(target),
+and after STASH_DROPPED, or a stash the home did not send, it is I.
+
+Messages
+~~~~~~~~
+
+.. list-table:: Stashing opcodes
+   :header-rows: 1
+   :widths: 18 14 16 52
+
+   * - Opcode
+     - Channel
+     - Encoding
+     - Use
+   * - DATA_STASH
+     - DATA out
+     - dat_op_e 6
+     - the line to the target, two beats, one DATA out credit each
+   * - STASH_KEPT
+     - RSP in
+     - rsp_op_e 14
+     - answer to DATA_STASH, the target holds the line in E
+   * - STASH_DROPPED
+     - RSP in
+     - rsp_op_e 15
+     - answer to DATA_STASH, the target did not take the line
+
+DATA_STASH has src 0, dst the target, txn 0, trk the home tracker, acks 0,
+dirty 0 and poison 0 on both beats. The reply has src the target, dst 0,
+txn 0 and the trk of the DATA_STASH. A STASH_KEPT or STASH_DROPPED that
+names a tracker which does not wait for a stash reply from that agent is
+dropped and logged as one PROTOCOL error, like any unexpected reply.
+
+Every agent that can receive DATA_STASH follows one more rule beside those
+in Agent rules:
+
+8. It answers every DATA_STASH with exactly one STASH_KEPT or STASH_DROPPED,
+   after both beats. It drops the stash whenever a request or an eviction
+   for the line is outstanding (a retried request too), and it may drop one
+   for any other reason, such as no room or low priority. It sinks
+   DATA_STASH unconditionally like all data. An agent that keeps the stash
+   holds the line in E when it sends STASH_KEPT, and may then store to it,
+   evict it or send an ATOMIC for it as usual.
+
+The rule is needed because an agent that kept a stash while its own GETS
+or GETX was outstanding would be the recorded owner when its request is
+served, and the request would get ERROR.
+
+Where a stash meets other requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting point
+     - Outcome
+   * - A request from the target for the line while the stash is in flight
+     - The request is outstanding when DATA_STASH arrives, so the target
+       drops the stash. The request waits behind the stash tracker and is
+       then served from I. A request from the target allocated before the
+       write is served first, and the write then invalidates or recalls
+       the target like any other holder.
+   * - A request from another agent, allocated after the write
+     - Waits in the chain behind the stash tracker. It finds P(target)
+       after STASH_KEPT, so the target gets the forward with the line
+       already installed, or I after STASH_DROPPED.
+   * - The target evicting
+     - An eviction that is outstanding when DATA_STASH arrives makes the
+       target drop the stash. If the write recalled the line from the
+       target, the eviction later gets WB_ACK as from a non-owner. An
+       eviction of a kept line waits behind the stash tracker and is then
+       served as the owner's.
+   * - A flush, an invalidate or a recovery of the line
+     - Allocation order. One allocated after the write waits for the stash
+       tracker and then finds P(target) or I, so after STASH_KEPT the target
+       gets the RECALL. One allocated first runs first. No INV or RECALL of
+       another operation reaches the target while its stash is in flight.
+   * - Another I/O write or read of the line
+     - Handshake order, as for any I/O transfers on one line. A later
+       write, stashing or not, recalls a kept line from the target.
+   * - Two stashing writes with one AWID
+     - The second is allocated once the first has its B, which may be
+       before the first's stash reply, and it then waits in the line's chain
+       if both are for the same line.
+   * - The target holds no DATA out credit
+     - DATA_STASH waits for it, like any data. Messages to other agents are
+       not held behind it.
+   * - STASH_CTRL or STASH_MASK written while stashes are in flight
+     - A write whose final pass comes after the register write uses the new
+       value. A stash already sent goes on.
+   * - Reset in mid-stash
+     - The stash is discarded with every other transaction, STASH_CTRL
+       returns to stashing off and both counters to zero. The agents are
+       reset with the home, so no reply from before the reset arrives.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 14 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0A0
+     - STASH_CTRL
+     - RW
+     - 0
+     - [0] ENABLE, stashes may be sent
+   * - 0x0A4
+     - STASH_MASK
+     - RW
+     - 0x0000_FFFF
+     - [15:0] one bit per agent, a stash to an agent whose bit is clear is
+       not sent
+   * - 0x0B0
+     - STASH_KEPT
+     - RW
+     - 0
+     - [31:0] saturating count of STASH_KEPT replies, any write clears it
+   * - 0x0B4
+     - STASH_DROPPED
+     - RW
+     - 0
+     - [31:0] saturating count of STASH_DROPPED replies and of stashes the
+       home did not send, any write clears it
+
+Offsets 0x0A8 and 0x0AC are left free for the upper bits of the mask in a
+64-agent mode. In a reduced build the mask bits of absent agents are kept
+but have no effect, because a target beyond AGENTS is refused first.
+STASH_KEPT counts a reply when it arrives. STASH_DROPPED counts a reply
+when it arrives, a refused hint at the final pass and a poisoned line when
+DATA_STASH is cancelled. A write to a counter acts before the events of its
+cycle, as for ERR_COUNT. Every accepted write with STASH set is counted
+exactly once, so once no stash is in flight and neither counter has
+saturated, STASH_KEPT plus STASH_DROPPED equals the number of such writes
+since both were last cleared.
+
+A tracker that still waits for its stash, meaning DATA_STASH not yet sent or
+no reply yet, reports phase 14 in a TIMEOUT record, with the operation of
+its write (8 or 9). Phase 14 is checked after phase 12 and before phase 13,
+so it shows only when nothing else is outstanding. As for every timeout,
+the tracker keeps waiting.
