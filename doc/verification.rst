@@ -124,6 +124,18 @@ Tests
      - the protocol error counter, preset by the testbench three below its
        top, stops at all ones after five bad requests and starts again from
        zero after a write
+   * - test_stash
+     - not yet written: every row of the stashing tables, full and partial
+       writes to lines in I, S and P with the owner clean and dirty (the
+       target as owner too), each refused hint, poisoned owner data, the
+       counters and timeout phase 14
+   * - test_stash_target_pending, test_stash_sharer_target,
+       test_stash_chained_request, test_stash_dropped_then_read,
+       test_stash_wstall
+     - not yet written: the stashing model's counterexamples, below
+   * - test_stash_partial_bad_read
+     - not yet written: a stashing partial write whose memory read is
+       poisoned or fails
 
 Cover points
 ------------
@@ -569,3 +581,51 @@ test_read_bw_evict_clean, test_read_bw_evict_dirty
    oldest line, clean (EJECT) after loads and dirty (PUTX) after stores, so
    every read is paired with an eviction. The read-beat utilisation is
    reported beside the read-bandwidth figure, with no target.
+
+The stashing tests below are not yet written, because the RTL does not
+implement stashing yet. Each one keeps the agent models' replies to
+DATA_STASH under test control.
+
+test_stash_target_pending
+   A stashing write to a line in I names agent B while B's GETS for the
+   line is queued or retried, and the agent model must answer STASH_DROPPED.
+   The GETS then completes with DATA_E and no ERROR, STASH_DROPPED counts
+   one, and memory holds the written line. Repeat with B's GETX, with B's
+   EJECT and PUTX of a line that the write recalls, and with the GETS
+   resent after a CRD_GRANT.
+
+test_stash_sharer_target
+   A and C hold the line in S. A stashing write names A while the agent
+   model holds A's INV back and lets DATA_STASH through at once if the home
+   sends it. The home must send DATA_STASH only after both INV_ACKs. A keeps
+   the stash, and a GETX from C then gets OWNER_DATA from A with the written
+   line. Repeat with the line in P(A), clean and dirty, and the RECALL reply
+   held back.
+
+test_stash_chained_request
+   A stashing write to a line in I names A, and the agent model holds A's
+   STASH_KEPT for 200 cycles. C's GETS is allocated after the write and
+   must not get its FWD_GETS to A before STASH_KEPT has arrived. C then gets
+   OWNER_DATA with the written line. B of the write comes before the reply,
+   and a second write of the same AWID to another line completes meanwhile.
+
+test_stash_dropped_then_read
+   A drops a stash, after a delay, and C's GETS waiting behind the write
+   must then get DATA_E from memory with the written line. No forward goes
+   to A. Repeat with the drop caused by a poisoned slot.
+
+test_stash_wstall
+   Stashing full and partial writes while the memory model holds AWREADY
+   and WREADY low for 2,000 cycles and answers writes after 400 cycles,
+   with the targets keeping and dropping at random. Other lines reuse the
+   tracker ids, and a PUTX from a target that kept its line waits behind
+   the write. Memory, the reference model and the data checker must agree
+   on every line, and each stash tracker completes only after its write
+   has been handed to the memory master.
+
+test_stash_partial_bad_read
+   A stashing partial write to a line in I, once with RUSER poison (a
+   double-bit error in the memory model) and once with SLVERR on the memory
+   read for the copy. Memory must hold
+   the old bytes plus the written ones, no DATA_STASH is sent, STASH_DROPPED
+   counts one, POISON is logged, and B is OKAY.
