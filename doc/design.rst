@@ -992,6 +992,119 @@ inbound credits and accept I/O transfers. A reset in mid-traffic discards
 every transaction, so the agents and memory are reset with the home, and the
 carve-out must be swept again.
 
+Stashing
+--------
+
+The RTL of this release does not implement stashing yet. This section is
+the design that its RTL will follow, and the interface specification gives
+what is seen at the ports. The messages model checks the rows below.
+
+pvh_iocoh carries the hint (STASH and TARGET) from AW into the line
+operation, which keeps its operation code (I/O full-line or partial write).
+pvh_proto has the rows below. pvh_data sends DATA_STASH from the slot with
+the target's DATA out credits, pvh_tt waits for the reply and requests the
+pass after a drop, and pvh_ras holds STASH_CTRL, STASH_MASK and the two
+counters. The package will name the encodings DAT_DATA_STASH (3'd6),
+RSP_STASH_KEPT (4'd14) and RSP_STASH_DROPPED (4'd15), which fill rsp_op_e,
+the timeout phase 14 and the registers REG_STASH_CTRL (12'h0A0),
+REG_STASH_MASK (12'h0A4), REG_STASH_KEPT (12'h0B0) and REG_STASH_DROPPED
+(12'h0B4). It will also get an AW hint structure with the stash bit first
+and the 6-bit target below it.
+
+The write's final pass checks the hint against STASH_CTRL.ENABLE, AGENTS
+and STASH_MASK. A refused hint leaves the pass as it is without a hint and
+counts one drop. The rows assume an accepted hint, and tgt is the target.
+
+.. list-table:: Stashing writes
+   :header-rows: 1
+   :widths: 14 22 40 12 12
+
+   * - State
+     - Pass
+     - Actions
+     - Next
+     - Needs
+   * - I
+     - LOOKUP, final
+     - memory write of the I/O data (strobed for a partial write), a
+       partial write also reads the line into the slot, DATA_STASH to tgt
+       once the slot is full
+     - P(tgt)
+     - memory write, stash reply, I/O release
+   * - S
+     - LOOKUP
+     - INV to every sharer (tgt too) with acks to the home, memory write as
+       without the hint
+     - I
+     - replies, memory write, I/O release
+   * - P(o)
+     - LOOKUP
+     - RECALL to o (o may be tgt)
+     - I
+     - reply, I/O release
+   * - I, after the INV_ACKs
+     - RESOLVE, final
+     - a partial write reads the line into the slot, DATA_STASH to tgt once
+       the slot is full
+     - P(tgt)
+     - stash reply
+   * - I, after RECALL_ACK
+     - RESOLVE, final
+     - memory write of the I/O data (strobed for a partial write), a
+       partial write also reads the line into the slot, DATA_STASH to tgt
+       once the slot is full
+     - P(tgt)
+     - memory write, stash reply
+   * - I, after RECALL_DATA
+     - RESOLVE, final
+     - a full write discards o's data and writes its own, a partial write
+       merges its bytes over o's and writes all 64, DATA_STASH to tgt once
+       the slot is full
+     - P(tgt)
+     - memory write, stash reply
+   * - P(tgt)
+     - STASH_KEPT
+     - none, no pass
+     - P(tgt)
+     - none
+   * - P(tgt)
+     - RESOLVE after STASH_DROPPED, or after DATA_STASH was cancelled on a
+       poisoned slot
+     - one drop counted
+     - I
+     - the pass through D3
+
+DATA_STASH waits for every INV_ACK or the recall reply because the
+channels keep no order. A target that was a sharer could otherwise take the
+stash before its INV and then be invalidated as an owner. A line in I has
+no copies, so its look-up is the final pass. The final pass of a partial
+write that has no dirty data from an owner reads the line, and the memory
+beats fill only the bytes the write left invalid. Its memory write takes its
+strobes from the I/O write's own strobes, kept beside the slot, and never
+from the slot's valid bytes, because the read fills those in and the order
+of the read and the write at pvh_axim is free.
+
+The final pass adds one need, the stash reply, and pvh_tt reports the write
+done to the I/O port once every other need is met, so B and the next write
+of the AWID never wait for the target. The tracker completes only when the
+reply is in, the RESOLVE after a drop has left D3, and its memory write has
+been handed to pvh_axim, whichever comes last. The last condition is the
+one PUTX already uses. It matters because the next tracker with the same
+id reuses the slot, so a tracker freed before pvh_axim had taken its write
+data would let the slot be cleared and refilled with another line before
+the write read it, and a PUTX chained behind could overtake the older
+write. The slot stays with the tracker until DATA_STASH has been read out
+of it. A DATA_STASH job that finds a poisoned beat is cancelled, and
+pvh_data reports the cancel to the tracker, which then takes the same
+RESOLVE as after STASH_DROPPED. The RESOLVE of a drop carries
+RSP_STASH_DROPPED as its reply in the pass, which tells it from the final
+RESOLVE. While the tracker waits for nothing but DATA_STASH or its reply,
+its timeout reports phase 14.
+
+A STASH_KEPT or STASH_DROPPED is checked like any reply, against the
+tracker's expected source (tgt) and kind. The counters take a kept reply,
+and up to three drops a cycle (a reply, a cancel and a refused hint).
+
 Protocol models
 ---------------
 
@@ -1015,6 +1128,20 @@ is current for an idle I or S line, tracker and grant accounting, deadlock
 (rumur's default check) and, as a liveness property, that from every state
 all requests can complete.
 
+With its STASH constant set, ``pvh_msg.m`` also has an I/O master that
+writes full or partial lines on one AWID. A write is allocated once the
+previous one has its B, the I/O port may hold two trackers (IO_CAP), and
+each write carries a stash hint for any agent or none. The writes follow
+the stashing rows above: invalidations and recalls first, the final pass
+writing P(target), the memory write, B, DATA_STASH and the reply as
+separate events, a home drop after a failed read for a partial write, and
+the RESOLVE that writes I after a drop. Agents keep or drop a stash freely
+and must drop it while a request or eviction for the line is outstanding.
+Beside the checks above it checks that a partial write merges over a
+current line, that a stash in flight has its target recorded as owner, that
+DATA_STASH carries the written value, and, through the coverage and data
+invariants, the stashed copy in the target's cache.
+
 The full protocol at 3 agents and 2 lines had explored more than 30 million
 states after ten minutes when we stopped it, so the two-line run is cut
 down. In it an agent cache holds one line and has one request or eviction
@@ -1024,14 +1151,22 @@ there for trackers reused across lines, for retries and grants when trackers
 or the operand store run out, and for the write-back pool. The same file is
 also run at 3 agents and 1 line without those cuts (``msg_one_line`` in
 ``make model``), which covers flush and silent drops against every
-interleaving on one line. What neither run covers: GET_INSTR (it differs
-from GETS only in the I row), I/O operations, invalidate and recovery, QoS
-classes and age ordering (grants go to any waiting source, and a new request
-is retried while any source waits, which is stricter than pvh_req_in),
-credits on the channels, the REQ queue blocking behind a write-back of the
-same agent, and the directory cache (every lookup finds its entry at once).
-Passes, the atomic and completion are taken as soon as they are due, because
-they touch only their own line and tracker.
+interleaving on one line. A third run, ``msg_stash``, sets STASH at 3 agents
+and 1 line with flush, so the stashing writes meet agent requests,
+evictions, atomics, flushes and each other on one line. It keeps the
+two-line run's cut of two agents with requests outstanding and has no silent
+drops, which keeps it well under five minutes. What no run covers: GET_INSTR
+(it differs from GETS only in the I row), I/O reads, I/O writes and stashing
+across two lines (trackers reused by another line, and retries while I/O
+writes hold trackers), poison other than the failed read of a stashing
+partial write, the home's refusals of a hint (which look like a write
+without one), reset in mid-stash, invalidate and recovery, QoS classes and
+age ordering (grants go to any waiting source, and a new request is retried
+while any source waits, which is stricter than pvh_req_in), credits on the
+channels, the REQ queue blocking behind a write-back of the same agent, and
+the directory cache (every lookup finds its entry at once). Passes, the
+atomic and completion are taken as soon as they are due, because they touch
+only their own line and tracker.
 
 ``pvh_pipe.m`` is the pipeline cycle by cycle: D0 to D3, 2 sets of 2 ways, 4
 blocks (3 in set 0, so that set evicts), 2 entries in one word of block 0, 2
@@ -1099,6 +1234,29 @@ Decisions taken while modelling
   before parking sees installs and credit returns of the same cycle.
 * Stall rule 2 holds D1 only when D1 reads the way whose full buffer D3
   writes. Otherwise the buffer drains in that cycle.
+* A stashing write takes effect in the model at its final pass, once every
+  copy is gone and any dirty data is in the slot. Every other copy becomes
+  older there and the slot holds the new line. In the RTL the memory write
+  for a line in S may leave at the look-up, before the INV_ACKs, and the
+  final pass may come before the owner's data beats. No agent can see
+  either difference, because the line stays serialized behind the tracker
+  and only a later tracker reads memory again.
+* The final pass of a write to a line in S or P is the RESOLVE after the
+  last INV_ACK or the recall reply, never the look-up, and DATA_STASH
+  leaves only after it (finding 6 below).
+* A partial write must merge over a current line, the owner's dirty data
+  when it sent some and memory otherwise. The model asserts both, which
+  checks that a RECALL_ACK or the last INV_ACK leaves memory current.
+* The home's refusals of a hint (stashing disabled, a target outside the
+  build, a masked target) look to every agent like a write without a hint,
+  so the model's writes come with a hint or without one. A failed or
+  poisoned read is a free choice of the home for a partial write that got
+  no dirty data, and it drops the stash.
+* The I/O master uses one AWID and starts a write only after the previous
+  one's B, and the port may hold two trackers. A new write can therefore
+  meet the previous write's stash in the line's chain.
+* An agent whose one-line cache holds another line drops a stash, which is
+  one of the reasons an agent may choose.
 
 Model findings
 --------------
@@ -1132,3 +1290,40 @@ the end of the verification plan.
    post again before its earlier write has left. Fixed by giving posted
    writes a buffer credit, shared with victims. Test:
    test_posted_write_stall.
+
+The stashing run found no error with the rules as specified. The cases
+below are its counterexamples with one of those rules taken out. Case 6
+decided which pass is final for a line in S or P. The others confirm rules
+that the stashing design already had, and each becomes a directed test.
+
+5. Stash kept with a request outstanding (``pvh_msg.m``, agent rule 8
+   removed). Agent B's GETS waits in the home's request queue while a
+   stashing write to the line in I names B. B keeps the stash and replies
+   STASH_KEPT, the write completes, and B's GETS then finds B recorded as
+   owner and gets ERROR. Fixed by agent rule 8. Test:
+   test_stash_target_pending.
+6. DATA_STASH ahead of the INV (``pvh_msg.m``, final pass taken at the
+   look-up of a line in S). The line is in S{A, C}, and a stashing write
+   names A. Its look-up sends INV to A and C and DATA_STASH to A together.
+   The stash reaches A first, while A still holds S, so A would take E over
+   a copy that the INV then removes, and the entry would name an owner with
+   no copy. Fixed by taking the final pass after the last INV_ACK or recall
+   reply. Test: test_stash_sharer_target.
+7. Tracker free before the reply (``pvh_msg.m``, completion at B). A
+   stashing write to a line in I names A, sends DATA_STASH and gets its B,
+   and its tracker completes. C's GETS, waiting behind it, finds P(A) and
+   sends FWD_GETS to A before the stash arrives, so A owns nothing. Fixed by
+   the stash reply need. Test: test_stash_chained_request.
+8. No I after a drop (``pvh_msg.m``, the RESOLVE after a drop removed). A
+   drops the stash, the entry stays P(A) with no copy anywhere, and the next
+   GETS forwards to an agent that owns nothing. Fixed by the RESOLVE that
+   writes I. Test: test_stash_dropped_then_read.
+9. Memory write lost behind a stash (``pvh_msg.m``, B and completion of a
+   stashing write not waiting for the memory write). A stashing partial
+   write to a line in I gets its B, its memory read fails, the home drops
+   the stash and writes I, and the tracker completes while its memory write
+   is still queued. The slot goes with the tracker, so memory keeps the old
+   line of an idle uncached line. The kept path has the same fault, though
+   the shortest trace does not show it. Fixed by completing only after the
+   memory write has been handed to pvh_axim, on both paths. Test:
+   test_stash_wstall.

@@ -1004,9 +1004,9 @@ The home sends nothing, and counts the stash as dropped, in these cases:
 * STASH_CTRL.ENABLE is clear.
 * TARGET is not an agent of this build (TARGET ≥ AGENTS).
 * The STASH_MASK bit of TARGET is clear.
-* The line is poisoned: the owner's dirty data had a poisoned beat that the
-  write did not cover, or the memory read for the copy returned poison or an
-  error response.
+* The line is poisoned: a partial write merged over dirty data with a
+  poisoned beat, which stays poisoned, or the memory read for the copy
+  returned poison or an error response.
 
 None of these is an error. The first three are decided by the final pass
 from the register values of that cycle, and the pass writes I as without
@@ -1017,7 +1017,7 @@ read, and the memory write is not affected by it.
 
 The write's B response comes once every copy is gone and its memory write
 has been handed to the memory master, as without the hint, and never waits
-for DATA_STASH or the target's reply. The next write of the same AWID does
+for the memory read for the copy, DATA_STASH or the target's reply. The next write of the same AWID does
 not wait for them either. The tracker alone waits. It completes only after
 the target's reply (after STASH_DROPPED, also after the pass that writes I)
 and after its memory write data has been handed to the memory master,
