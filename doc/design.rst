@@ -1155,18 +1155,21 @@ interleaving on one line. A third run, ``msg_stash``, sets STASH at 3 agents
 and 1 line with flush, so the stashing writes meet agent requests,
 evictions, atomics, flushes and each other on one line. It keeps the
 two-line run's cut of two agents with requests outstanding and has no silent
-drops, which keeps it well under five minutes. What no run covers: GET_INSTR
-(it differs from GETS only in the I row), I/O reads, I/O writes and stashing
-across two lines (trackers reused by another line, and retries while I/O
-writes hold trackers), poison other than the failed read of a stashing
-partial write, the home's refusals of a hint (which look like a write
-without one), reset in mid-stash, invalidate and recovery, QoS classes and
-age ordering (grants go to any waiting source, and a new request is retried
-while any source waits, which is stricter than pvh_req_in), credits on the
-channels, the REQ queue blocking behind a write-back of the same agent, and
-the directory cache (every lookup finds its entry at once). Passes, the
-atomic and completion are taken as soon as they are due, because they touch
-only their own line and tracker.
+drops, which keeps it well under five minutes. The same stashing writer on
+the two-line run's cuts, with one I/O tracker, had explored 2.46 million
+states without an error, its queue still growing, when we stopped it after
+seven minutes, so it is not part of ``make model``. What no run covers:
+GET_INSTR (it differs from GETS only in the I row), I/O reads, I/O writes
+and stashing across two lines (trackers reused by another line, and retries
+while I/O writes hold trackers), poison other than the failed read of a
+stashing partial write, the home's refusals of a hint (which look like a
+write without one), reset in mid-stash, invalidate and recovery, QoS classes
+and age ordering (grants go to any waiting source, and a new request is
+retried while any source waits, which is stricter than pvh_req_in), credits
+on the channels, the REQ queue blocking behind a write-back of the same
+agent, and the directory cache (every lookup finds its entry at once).
+Passes, the atomic and completion are taken as soon as they are due, because
+they touch only their own line and tracker.
 
 ``pvh_pipe.m`` is the pipeline cycle by cycle: D0 to D3, 2 sets of 2 ways, 4
 blocks (3 in set 0, so that set evicts), 2 entries in one word of block 0, 2
@@ -1189,12 +1192,16 @@ word and the CAM kill in D1.
      - Time
      - Result
    * - pvh_msg.m, 3 agents, 2 lines, cut down
-     - 366,375
-     - 50 to 88 s
+     - 366,306
+     - 50 to 128 s
      - no error
    * - pvh_msg.m, 3 agents, 1 line
-     - 629,364
-     - 57 to 105 s
+     - 629,303
+     - 57 to 154 s
+     - no error
+   * - pvh_msg.m, 3 agents, 1 line, stashing
+     - 443,422
+     - 80 to 155 s
      - no error
    * - pvh_pipe.m
      - 2,572,163
@@ -1203,15 +1210,23 @@ word and the CAM kill in D1.
 
 The times were taken on a shared 8-core machine with other jobs running
 (load average 3 to 15), and most of each run is rumur's liveness check.
-The longest of each range comes from the last run, made at a lower
+The longest pvh_pipe.m time comes from its last run, made at a lower
 priority beside a layout run and a full check (load average about 20).
+The stashing run and the last runs of the other two messages runs were made
+beside synthesis runs at a load average of 55 to 75, and they give the
+upper ends of the messages rows. Adding the stash fields, which stay idle without STASH, moved the
+two older counts slightly (from 366,375 and 629,364). We take this to be
+rumur's heuristic symmetry reduction, whose choice of representative
+depends on the state's layout, and did not check it further.
 
 To check that the models can fail, we also ran them with single faults put
 back: a requester that takes dirty owner data as clean, a tracker that
 completes before the owner's reply, an atomic grant that reserves no operand
 entry, an UPGRADE from a non-sharer answered with UPG_ACK, a fill that
 ignores a queued write of its block, no first stall rule, and no re-check
-before parking. Every one gave a counterexample.
+before parking. Every one gave a counterexample. The stashing run was
+checked the same way with five faults, listed with their counterexamples
+as findings 5 to 9 below.
 
 Decisions taken while modelling
 -------------------------------

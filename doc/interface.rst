@@ -1017,14 +1017,14 @@ read, and the memory write is not affected by it.
 
 The write's B response comes once every copy is gone and its memory write
 has been handed to the memory master, as without the hint, and never waits
-for the memory read for the copy, DATA_STASH or the target's reply. The next write of the same AWID does
-not wait for them either. The tracker alone waits. It completes only after
-the target's reply (after STASH_DROPPED, also after the pass that writes I)
-and after its memory write data has been handed to the memory master,
-whichever comes last, on both paths. Until then the line stays serialized
-behind it, so no forward of a later request reaches the target ahead of the
-stashed line. The tracker counts against the I/O port's cap of 16 until it
-completes.
+for the memory read for the copy, DATA_STASH or the target's reply. The next
+write of the same AWID does not wait for them either. The tracker alone
+waits. It completes only after the target's reply (after STASH_DROPPED, also
+after the pass that writes I) and after its memory write data has been
+handed to the memory master, whichever comes last, on both paths. Until then
+the line stays serialized behind it, so no forward of a later request
+reaches the target ahead of the stashed line. The tracker counts against the
+I/O port's cap of 16 until it completes.
 
 .. list-table:: Stashing writes by entry state
    :header-rows: 1
