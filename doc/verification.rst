@@ -124,6 +124,13 @@ Tests
      - the protocol error counter, preset by the testbench three below its
        top, stops at all ones after five bad requests and starts again from
        zero after a write
+   * - test_bad_addr_chain
+     - bad-address requests that meet on one line: two agents (three in
+       some rounds) send for a carve-out line and for a line past
+       DIR_BLOCKS with 0, 1 and 2 idle cycles between their REQ
+       handshakes, alone and beside a bad I/O transfer. Every one gets
+       ERROR (or SLVERR) and one PROTOCOL error, and memory and the entries
+       of the lines below stay as they were
 
 Cover points
 ------------
@@ -553,6 +560,29 @@ test_saturation
    RETRY gets one grant, and no agent that has a retried request waits more
    than 1,024 cycles (four times the default AGE_LIMIT) for a grant. The
    longest time an agent completes nothing is reported as well.
+
+test_bad_addr_chain
+   A request for a bad line must never wait behind another bad request as
+   if the line were ordinary, or an agent could read a directory block
+   through a carve-out line and then write it back. With 4,096 blocks, the
+   carve-out line chosen has its data where the directory block of lines
+   592 to 607 sits, and the line past DIR_BLOCKS would meet line 600 if its
+   index wrapped. Agents first hold lines of that block in E, M and S, and
+   a stride of ten blocks through its set evicts the block, so the next
+   look-up reads it from memory. Then, for each of the two bad lines, nine
+   pairs of requests (GETS, GET_INSTR, GETX, UPGRADE, PUTX, EJECT and
+   ATOMIC in turn) come from two agents with 0, 1 and 2 idle cycles
+   between their REQ handshakes, three agents send at those spacings, and
+   two agents send back to back while a bad I/O read or write is pushed
+   from four cycles before to four cycles after them. The test checks the
+   handshake spacing it asked for. Every request must get ERROR and no
+   data, forward or memory write may go out. The line's two memory beats
+   and those of the block its entry would sit in must not change, and the
+   error log must show exactly one PROTOCOL event a request, the first
+   recorded with the line's address and the rest in ERR_LOST. Afterwards
+   the held lines are taken by other agents, with the owner data, acks
+   and states that their history gives, and random traffic runs on the
+   block with nothing logged.
 
 test_fill_behind_writeback
    The model run with the fill ordering removed gave this counterexample.
