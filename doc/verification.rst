@@ -559,7 +559,11 @@ test_saturation
    trackers are full and reported as rates. Every request completes, every
    RETRY gets one grant, and no agent that has a retried request waits more
    than 1,024 cycles (four times the default AGE_LIMIT) for a grant. The
-   longest time an agent completes nothing is reported as well.
+   agents fail the test when a resend made with a grant is answered with
+   RETRY, and the model fails it when one tracker is named to two requests
+   at once. Nothing may be logged, because a resend whose grant the home
+   has lost would count as a protocol error. The longest time an agent
+   completes nothing is reported as well.
 
 test_bad_addr_chain
    A request for a bad line must never wait behind another bad request as

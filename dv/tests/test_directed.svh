@@ -789,6 +789,8 @@ class hn_test_directed extends hn_test_perf;
                 worst_wait,
                 GRANT_WAIT_BOUND
                 ));
+    // Nothing is logged, so no granted resend was taken for one without a grant
+    check_no_error_logged("saturation");
     finish_test();
   endtask
 
