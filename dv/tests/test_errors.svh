@@ -334,7 +334,8 @@ class hn_test_errors extends hn_test_base;
       wait_idle();
       expect_count(ERR_CORRECTED, 1, 2, "single-bit error in a tag");
       expect_count(ERR_UNCORR, 0, 0, "single-bit error in a tag");
-      expect_that(hn_sram_inject::vif.peek(KIND_TAG, 0, row) == was,
+      // ways never filled hold unknown bits in a four-state simulation
+      expect_that(hn_sram_inject::vif.peek(KIND_TAG, 0, row) === was,
                   "the tag copy with the error was rewritten");
     end
 
@@ -490,7 +491,8 @@ class hn_test_errors extends hn_test_base;
       wait_idle();
       expect_count(ERR_UNCORR, 1, 2, "double-bit error in one tag copy");
       expect_count(ERR_FATAL, 0, 0, "double-bit error in one tag copy");
-      expect_that(hn_sram_inject::vif.peek(KIND_TAG, 0, row) == was,
+      // ways never filled hold unknown bits in a four-state simulation
+      expect_that(hn_sram_inject::vif.peek(KIND_TAG, 0, row) === was,
                   "the bad tag copy was rewritten from the good one");
     end
 
