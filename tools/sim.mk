@@ -49,3 +49,31 @@ test-sim:
 	echo "known failures: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+# The same tests in poppy's four-state mode (poppy sim), which compiles the
+# testbench again at every run and starts every variable and SRAM row at X.
+# One thread a run, so several can share the machine.
+SIM4_DIR := $(BUILD)/sim4
+SIM4_TESTS := $(foreach t,$(DV_LIST),sim4-dv-$(call dv_name,$(t))) \
+  $(foreach t,$(DV_LIST_R),sim4-dvr-$(call dv_name,$(t)))
+
+.PHONY: test-sim4 $(SIM4_TESTS)
+
+$(SIM4_TESTS): sim4-%:
+	@stem=$*; case $$stem in dvr-*) def=-DPVH_REDUCED;; *) def=;; esac; \
+	run=$${stem#*-}; test=$${run%-s*}; seed=$${run##*-s}; log=$(SIM4_DIR)/logs/$@.log; \
+	mkdir -p $(SIM4_DIR)/logs; start=$$(date +%s); \
+	$(POPPY) sim --threads 1 $$def $(DV_RTL) -f $(DV_TB_F) $(SIM_MODEL) --top tb_top \
+	  --seed $$seed +TEST=$$test +SEED=$$seed > $$log 2>&1; rc=$$?; \
+	secs=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$log; then echo "PASS $@ ($$secs s)"; \
+	else echo "FAIL $@ ($$secs s, log: $$log)"; exit 1; fi
+
+# Every test of both lists, TEST_JOBS at a time
+test-sim4:
+	@mkdir -p $(SIM4_DIR)/logs
+	@printf '%s\n' $(SIM4_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} 2>&1 | tee $(SIM4_DIR)/logs/{}.out' ; \
+	pass=$$(cat $(SIM4_DIR)/logs/*.out | grep -c '^PASS'); \
+	fail=$$(cat $(SIM4_DIR)/logs/*.out | grep -c '^FAIL'); \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
