@@ -244,6 +244,7 @@ txn_t *hn_txn_new(int kind, uint64_t line) {
   x->rsp_op = -1;
   x->dat_op = -1;
   x->io_id = -1;
+  x->clean_src = -1;
   x->gnext = hn.all;
   hn.all = x;
   return x;
@@ -335,6 +336,12 @@ void hn_check_done(txn_t *x) {
   if (x->phase != PH_BOUND) return;
   if (x->in_amap && agent_side_done(x)) release_amap(x);
   if (outputs_left(x) || hn_inputs_left(x)) return;
+  /* DATA in is reported after RSP in, so a transaction ended by a clean
+     reply stays open until the cycle is over */
+  if (x->clean_src >= 0 && x->clean_at == hn.now) {
+    hn.held = x;
+    return;
+  }
   x->phase = PH_DONE;
   x->t_done = hn.now;
   hn_unlink_line(x);
@@ -950,6 +957,7 @@ int hn_rebind(txn_t *y, txn_t *x) {
   int reply_kind = y->reply_kind;
   int any_data = y->any_data;
   int wb_got = y->wb_got;
+  int wb_src = y->wb_src;
   int poison = y->poison;
   plan_t px;
 
@@ -982,6 +990,8 @@ int hn_rebind(txn_t *y, txn_t *x) {
   y->wb_ok = 0;
   y->wb_need = 0;
   y->wb_got = 0;
+  y->wb_src = 0;
+  y->clean_src = -1;
   y->operand_need = 0;
   y->data_need = 0;
   y->io_left = 0;
@@ -997,12 +1007,24 @@ int hn_rebind(txn_t *y, txn_t *x) {
   x->reply_from = reply_from;
   x->any_data = any_data;
   x->wb_got = wb_got;
+  x->wb_src = wb_src;
   x->poison = poison;
   if (any_data) x->wb_need = 1;
   if (trk >= 0) hn_note_trk(x, trk);
   if (reply_kind == RK_RECALL && !reply_from) resolve_recall(x);
   hn_check_done(x);
   return 1;
+}
+
+/* Every call starts here with its cycle */
+void hn_at(long long cycle) {
+  txn_t *x = hn.held;
+
+  hn.now = cycle;
+  if (!x || cycle <= x->clean_at) return;
+  hn.held = NULL;
+  hn_check_done(x);
+  if (x->phase == PH_DONE) x->t_done = x->clean_at;
 }
 
 /* ------------------------------------------------------------------ */
@@ -1019,6 +1041,7 @@ static void clear_state(void) {
   }
   free(hn.lines);
   hn.lines = NULL;
+  hn.held = NULL;
   hn.n_buckets = 0;
   hn.n_lines = 0;
   while (hn.all) {
@@ -1097,7 +1120,7 @@ void hn_model_set_option(int option, int value) {
 }
 
 void hn_model_reset(long long cycle) {
-  hn.now = cycle;
+  hn_at(cycle);
   clear_state();
   TRACE("reset");
 }
@@ -1134,7 +1157,7 @@ static void take_out_credit(int ch, int vec, const char *what) {
 }
 
 void hn_model_credit(long long cycle, int channel, int vec) {
-  hn.now = cycle;
+  hn_at(cycle);
   if (channel < 0 || channel > HN_CH_DAT_OUT) {
     hn_err(NULL, 0, "credit pulse on unknown channel %d", channel);
     return;
@@ -1164,7 +1187,7 @@ void hn_model_req(long long cycle, int op, int src, int txn, long long addr,
   txn_t *old;
   uint64_t line = (uint64_t)addr & ((1ULL << 42) - 1);
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("REQ %s src %d txn %d line 0x%llx qos %d granted %d",
         NAME(req_name, op), src, txn, (unsigned long long)line, qos, granted);
   if (!agent_ok(src, "REQ")) return;
@@ -1243,7 +1266,7 @@ void hn_model_fwd(long long cycle, int op, int targets, int to_home,
   ev_t e = {EV_FWD, op, targets & 0xffff, to_home ? 1 : 0, 0, 0, trk};
   txn_t *x;
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("FWD %s to 0x%04x home %d req %d txn %d trk %d line 0x%llx",
         NAME(fwd_name, op), targets, to_home, requester, txn, trk,
         (unsigned long long)line);
@@ -1384,7 +1407,7 @@ void hn_model_rsp_out(long long cycle, int op, int src, int dst, int txn,
   txn_t *x;
 
   (void)src;
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("RSP out %s to %d txn %d trk %d qos %d amo %d acks %d",
         NAME(rsp_name, op), dst, txn, trk, qos, amo, acks);
   if (!agent_ok(dst, "RSP out")) return;
@@ -1448,7 +1471,7 @@ void hn_model_dat_out(long long cycle, int op, int src, int dst, int txn,
 
   (void)src;
   (void)dirty;
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("DATA out %s to %d txn %d trk %d acks %d beat %d poison %d",
         NAME(dat_name, op), dst, txn, trk, acks, beat, poison);
   if (!agent_ok(dst, "DATA out")) return;
@@ -1518,12 +1541,17 @@ static void resolve_owner(txn_t *x, int op, int o) {
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
       st = (dstate_t){HN_DIR_S, 0, 1 << o, 0};
   } else {
-    /* A clean reply after write-back data breaks the agent rules. The home
-       logs it and keeps the data, as if the reply had carried it. */
-    if (!data && x->wb_got) {
+    /* A clean reply after one or both beats of write-back data breaks the
+       agent rules. The home logs it and keeps the data, as if the reply had
+       carried it. */
+    if (!data && (x->wb_src & (1 << o))) {
       hn_bad_input("%s from agent %d after its write-back data",
                    NAME(rsp_name, op), o);
       data = 1;
+    }
+    if (!data) {
+      x->clean_at = hn.now;
+      x->clean_src = o;
     }
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
       st = (dstate_t){HN_DIR_S, 0, (1 << o) | (1 << r), 0};
@@ -1578,7 +1606,7 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
   int bit = 1 << (src & 15);
 
   (void)dst;
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("RSP in %s from %d txn %d trk %d", NAME(rsp_name, op), src, txn, trk);
   if (!agent_ok(src, "RSP in")) return;
   if (!take_in_credit(HN_CH_RSP_IN, src, "RSP")) return;
@@ -1614,9 +1642,17 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
     case HN_RSP_RECALL_DATA:
       if (x->reply_kind != RK_RECALL || !(x->reply_from & bit)) break;
       x->reply_from &= ~bit;
+      /* RECALL_ACK after write-back data is taken as RECALL_DATA */
+      if (op == HN_RSP_RECALL_ACK && (x->wb_src & bit)) {
+        hn_bad_input("RECALL_ACK from agent %d after its write-back data", src);
+        op = HN_RSP_RECALL_DATA;
+      }
       if (op == HN_RSP_RECALL_DATA) {
         x->any_data = 1;
         x->wb_need = 1;
+      } else {
+        x->clean_at = hn.now;
+        x->clean_src = src;
       }
       if (!x->reply_from) resolve_recall(x);
       hn_check_done(x);
@@ -1631,13 +1667,40 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
 /* ------------------------------------------------------------------ */
 /* DATA in */
 
+/* The testbench reports RSP in before DATA in, so a first write-back beat
+   in the cycle of a clean reply from the same agent shows up after that
+   reply. The beat counts as ahead of it, so the reply is taken as the one
+   that carries data, as it would be for a beat a cycle earlier. */
+static void data_with_clean_reply(txn_t *x, int src) {
+  x->clean_src = -1;
+  if (x->reply_kind == RK_OWNER && x->kind != OP_IO_READ) {
+    hn_bad_input("clean reply from agent %d in the cycle of its write-back data",
+                 src);
+    x->wb_ok = 1;
+    x->wb_need = 1;
+    x->wr_left = 1;
+    x->wr_cond = WR_FULL;
+  } else if (x->reply_kind == RK_RECALL) {
+    hn_bad_input("RECALL_ACK from agent %d in the cycle of its write-back data",
+                 src);
+    x->any_data = 1;
+    x->wb_ok = 1;
+    x->wb_need = 1;
+    if (!x->reply_from) {
+      /* the memory read an atomic wanted without data is owed no longer */
+      if (x->kind == OP_ATOMIC && !x->mr) x->ar_left = 0;
+      resolve_recall(x);
+    }
+  }
+}
+
 void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
                      int trk, int beat, int poison) {
   txn_t *x;
 
   (void)dst;
   (void)txn;
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("DATA in %s from %d trk %d beat %d poison %d", NAME(dat_name, op), src,
         trk, beat, poison);
   if (!agent_ok(src, "DATA in")) return;
@@ -1648,9 +1711,13 @@ void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
                  NAME(dat_name, op), beat, src, trk);
     return;
   }
+  if (op == HN_DAT_WB_DATA && x->clean_src == src && x->clean_at == hn.now &&
+      !x->wb_got)
+    data_with_clean_reply(x, src);
   if (op == HN_DAT_WB_DATA && x->wb_ok && !((x->wb_got >> beat) & 1) &&
       (x->kind == OP_PUTX ? src == x->src : 1)) {
     x->wb_got |= 1 << beat;
+    x->wb_src |= 1 << src;
     if (poison) x->poison |= 1 << beat;
     hn_check_done(x);
     return;
@@ -1699,7 +1766,7 @@ static void report_open(txn_t *x) {
 }
 
 int hn_model_finish(long long cycle) {
-  hn.now = cycle;
+  hn_at(cycle);
   for (mrange_t *r = hn.ranges; r; r = r->next)
     if (r->open) hn_maint_close(r);
   for (txn_t *x = hn.all; x; x = x->gnext)
@@ -1720,6 +1787,8 @@ int hn_model_finish(long long cycle) {
 }
 
 int hn_model_errors(void) { return hn.errors; }
+
+int hn_model_bad_inputs(void) { return hn.bad_inputs; }
 
 static line_t *query_line(long long line_addr) {
   return hn_line(hn_lidx((uint64_t)line_addr), 0);

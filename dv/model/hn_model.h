@@ -204,6 +204,7 @@ int hn_model_line_busy(long long line_addr);   /* 1: requests open on it */
 int hn_model_open(void);                       /* requests not finished */
 long long hn_model_oldest_age(long long cycle); /* cycles, 0 if none */
 int hn_model_retries(void);                    /* RETRY messages seen */
+int hn_model_bad_inputs(void); /* inbound transfers that broke the rules */
 
 #ifdef __cplusplus
 }

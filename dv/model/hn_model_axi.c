@@ -130,7 +130,7 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
   mread_t **pp;
   line_t *ln;
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("AR id 0x%02x addr 0x%llx", id, (unsigned long long)a);
   check_burst("AR", id, a, len, size, burst);
 
@@ -192,7 +192,7 @@ void hn_model_m_r(long long cycle, int id, int resp, int last, int user) {
   mread_t *m;
   int beat;
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("R id 0x%02x resp %d last %d user %d", id, resp, last, user);
   m = hn.ar_by_id[id & (AXI_IDS - 1)];
   if (!m) {
@@ -260,7 +260,7 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
   line_t *ln;
   txn_t *x = NULL;
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("AW id 0x%02x addr 0x%llx", id, (unsigned long long)a);
   check_burst("AW", id, a, len, size, burst);
   hn.aw_open[id & (AXI_IDS - 1)]++;
@@ -318,7 +318,7 @@ void hn_model_m_w(long long cycle, long long strb, int last, int user) {
   wbeat_t *b = (wbeat_t *)calloc(1, sizeof *b);
 
   (void)user;
-  hn.now = cycle;
+  hn_at(cycle);
   b->strb = (uint64_t)strb;
   b->last = last;
   b->cycle = cycle;
@@ -332,7 +332,7 @@ void hn_model_m_w(long long cycle, long long strb, int last, int user) {
 
 void hn_model_m_b(long long cycle, int id, int resp) {
   (void)resp;
-  hn.now = cycle;
+  hn_at(cycle);
   if (hn.aw_open[id & (AXI_IDS - 1)] == 0) {
     hn_err(NULL, 0, "memory B on id 0x%02x with no write outstanding", id);
     return;
@@ -427,7 +427,7 @@ void hn_model_s_aw(long long cycle, int id, long long addr, int len, int size,
                    int burst) {
   txn_t *x;
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("I/O AW id %d addr 0x%llx len %d size %d", id,
         (unsigned long long)addr, len, size);
   x = io_txn(OP_IO_WRITE, id, (uint64_t)addr, len, size, burst);
@@ -438,7 +438,7 @@ void hn_model_s_aw(long long cycle, int id, long long addr, int len, int size,
 }
 
 void hn_model_s_w(long long cycle, long long strb, int last) {
-  hn.now = cycle;
+  hn_at(cycle);
   if (!hn.s_w_head) {
     wbeat_t *b = (wbeat_t *)calloc(1, sizeof *b);
     b->strb = (uint64_t)strb;
@@ -458,7 +458,7 @@ void hn_model_s_b(long long cycle, int id, int resp) {
   txn_t *x;
   ev_t e = {EV_SB, 0, 0, 0, 0, 0, -1};
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("I/O B id %d resp %d", id, resp);
   x = hn.s_b_head[id & (IO_IDS - 1)];
   if (!x) {
@@ -492,7 +492,7 @@ void hn_model_s_ar(long long cycle, int id, long long addr, int len, int size,
                    int burst) {
   txn_t *x;
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("I/O AR id %d addr 0x%llx len %d size %d", id,
         (unsigned long long)addr, len, size);
   x = io_txn(OP_IO_READ, id, (uint64_t)addr, len, size, burst);
@@ -511,7 +511,7 @@ void hn_model_s_r(long long cycle, int id, int resp, int last) {
   int beat;
   int poisoned;
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("I/O R id %d resp %d last %d", id, resp, last);
   x = hn.s_r_head[id & (IO_IDS - 1)];
   if (!x) {
@@ -562,7 +562,7 @@ void hn_model_maint(long long cycle, int inval, long long first_index,
   mrange_t *r = (mrange_t *)calloc(1, sizeof *r);
   mrange_t **pp = &hn.ranges;
 
-  hn.now = cycle;
+  hn_at(cycle);
   TRACE("maintenance %s 0x%llx..0x%llx", inval ? "invalidate" : "flush",
         (unsigned long long)first_index, (unsigned long long)last_index);
   r->first = (uint64_t)first_index;
@@ -622,7 +622,7 @@ void hn_maint_close(mrange_t *r) {
 }
 
 void hn_model_maint_done(long long cycle) {
-  hn.now = cycle;
+  hn_at(cycle);
   for (mrange_t *r = hn.ranges; r; r = r->next) {
     if (r->open) {
       hn_maint_close(r);

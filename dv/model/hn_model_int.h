@@ -161,6 +161,9 @@ struct txn {
   int wb_ok;
   int wb_need;
   int wb_got;
+  int wb_src;         /* agents whose WB_DATA was taken */
+  long long clean_at; /* cycle of a clean reply taken with no data before */
+  int clean_src;      /* its agent, -1 none */
   int operand_need;
   int operand_got;
   int data_need;
@@ -255,6 +258,7 @@ typedef struct {
   int retries;
   long long now;
   int serial;
+  txn_t *held; /* done but for a write-back beat in its clean reply's cycle */
 
   /* state */
   line_t **lines;
@@ -307,6 +311,7 @@ void hn_attach_mread(txn_t *x, mread_t *m);
 void hn_unlink_line(txn_t *x);
 int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p);
 void hn_check_done(txn_t *x);
+void hn_at(long long cycle);
 int hn_inputs_left(const txn_t *x);
 int hn_data_in(const txn_t *x);
 int hn_write_ready(const txn_t *x);

@@ -698,6 +698,161 @@ static void test_clean_reply_after_data(void) {
   clean_after_data(HN_RSP_EJECT, 0x4);
 }
 
+/* A clean reply between the owner's two WB_DATA beats, or in the cycle of
+   its first beat, counts as the data reply too */
+static void clean_between_beats(int reply, int sharers, int same_cycle) {
+  const char *name = reply == HN_RSP_ACCEPTS ? "ACCEPTS" : "EJECT";
+
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x11c);
+  req(HN_REQ_GETS, 2, 9, LN(0x11c));
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x11c));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  if (same_cycle) {
+    hn_model_rsp_in(cyc, reply, 1, HOME, 0, 4);
+    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 0, 0);
+    tick(1);
+  } else {
+    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 0, 0);
+    tick(1);
+    rsp_in(reply, 1, 4);
+  }
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(hn_model_open() == 1, "%s between the beats: the tracker waits", name);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 1, 0);
+  tick(1);
+  CHECK(hn_model_open() == 1, "%s between the beats: the memory write is owed",
+        name);
+  mem_write(4, 0x11c, ALL_STRB, ALL_STRB);
+  CHECK(hn_model_open() == 0, "%s between the beats: done", name);
+  CHECK(hn_model_bad_inputs() == 1, "%s between the beats: %d bad inputs",
+        name, hn_model_bad_inputs());
+  CHECK(hn_model_dir_sharers(LN(0x11c)) == sharers, "sharers 0x%x",
+        hn_model_dir_sharers(LN(0x11c)));
+  CHECK(finish() == 0, "errors");
+}
+
+static void test_clean_reply_between_beats(void) {
+  clean_between_beats(HN_RSP_ACCEPTS, 0x6, 0);
+  clean_between_beats(HN_RSP_EJECT, 0x4, 0);
+  clean_between_beats(HN_RSP_ACCEPTS, 0x6, 1);
+  clean_between_beats(HN_RSP_EJECT, 0x4, 1);
+
+  /* a clean reply before any beat stays clean, and the beats are dropped */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x11c);
+  req(HN_REQ_GETS, 2, 9, LN(0x11c));
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x11c));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  wb_data(1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(hn_model_open() == 0, "ACCEPTS before the data: no memory write");
+  CHECK(hn_model_bad_inputs() == 2, "two dropped beats, %d bad inputs",
+        hn_model_bad_inputs());
+  CHECK(finish() == 0, "errors");
+}
+
+/* RECALL_ACK after one or both beats of the recalled owner's data counts as
+   RECALL_DATA: beats before the ack, then the rest */
+static void recall_ack_flush(int before, int same_cycle) {
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x124);
+  hn_model_maint(cyc, 0, 0x124, 0x124);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x2, 1, 0, 0, 10, LN(0x124));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  for (int b = 0; b < 2; b++) {
+    if (b == before) {
+      hn_model_rsp_in(cyc, HN_RSP_RECALL_ACK, 1, HOME, 0, 10);
+      if (!same_cycle) tick(1);
+    }
+    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 10, b, 0);
+    tick(1);
+  }
+  if (before == 2) rsp_in(HN_RSP_RECALL_ACK, 1, 10);
+  CHECK(hn_model_open() == 1, "flush, RECALL_ACK after %d beats: write owed",
+        before);
+  mem_write(10, 0x124, ALL_STRB, ALL_STRB);
+  hn_model_maint_done(cyc);
+  CHECK(hn_model_open() == 0, "flush, RECALL_ACK after %d beats: done", before);
+  CHECK(hn_model_bad_inputs() == 1, "flush, RECALL_ACK after %d beats: %d bad "
+        "inputs", before, hn_model_bad_inputs());
+  CHECK(hn_model_dir_state(LN(0x124)) == HN_DIR_I, "state");
+  CHECK(finish() == 0, "errors");
+}
+
+static void recall_ack_io_partial(int before) {
+  setup(4, 16);
+  gets_on_i(3, 5, 3, 0xc4);
+  hn_model_s_aw(cyc, 1, PA(0xc4) + 8, 0, 3, 1);
+  hn_model_s_w(cyc, 0xffLL << 8, 1);
+  tick(2);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x8, 1, 0, 0, 12, LN(0xc4));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  for (int b = 0; b < 2; b++) {
+    if (b == before) rsp_in(HN_RSP_RECALL_ACK, 3, 12);
+    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 3, HOME, 0, 12, b, 0);
+    tick(1);
+  }
+  if (before == 2) rsp_in(HN_RSP_RECALL_ACK, 3, 12);
+  mem_write(12, 0xc4, ALL_STRB, ALL_STRB);
+  hn_model_s_b(cyc, 1, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1, "I/O write, RECALL_ACK after %d beats: %d "
+        "bad inputs", before, hn_model_bad_inputs());
+  CHECK(hn_model_dir_state(LN(0xc4)) == HN_DIR_I, "state");
+  CHECK(finish() == 0, "errors");
+}
+
+static void test_recall_ack_after_data(void) {
+  recall_ack_flush(1, 0);
+  recall_ack_flush(2, 0);
+  recall_ack_flush(0, 1);
+  recall_ack_io_partial(1);
+  recall_ack_io_partial(2);
+
+  /* the atomic uses the owner's data and reads no memory */
+  setup(4, 16);
+  gets_on_i(2, 5, 3, 0xa4);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 1, 8, LN(0xa4), QOS0, 0, 2, 3);
+  tick(1);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 1, 8, 13, 0, 0, 0);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x4, 1, 0, 0, 13, LN(0xa4));
+  tick(2);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, 13, 0, 0);
+  tick(1);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  hn_model_rsp_in(cyc, HN_RSP_RECALL_ACK, 2, HOME, 0, 13);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 13, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 13, 1, 0);
+  tick(1);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, 13, 0, 0, 0, 0);
+  tick(1);
+  mem_write(13, 0xa4, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 1, 13);
+  CHECK(hn_model_bad_inputs() == 1, "atomic: %d bad inputs",
+        hn_model_bad_inputs());
+  CHECK(finish() == 0, "errors");
+
+  /* RECALL_ACK with no data before it stays clean */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x124);
+  hn_model_maint(cyc, 0, 0x124, 0x124);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x2, 1, 0, 0, 10, LN(0x124));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_ACK, 1, 10);
+  hn_model_maint_done(cyc);
+  CHECK(hn_model_open() == 0, "flush with a clean RECALL_ACK: no write");
+  CHECK(finish() == 0, "errors");
+}
+
 static void test_tracker_mismatch(void) {
   setup(4, 16);
   req(HN_REQ_GETS, 1, 5, LN(0x120));
@@ -927,6 +1082,8 @@ int main(void) {
   test_recovery();
   test_unexpected_reply();
   test_clean_reply_after_data();
+  test_clean_reply_between_beats();
+  test_recall_ack_after_data();
   test_tracker_mismatch();
   test_never_answered();
   test_wb_ack_trails_getx();

@@ -168,6 +168,7 @@ import "DPI-C" function int hn_model_line_busy(longint line_addr);
 import "DPI-C" function int hn_model_open();
 import "DPI-C" function longint hn_model_oldest_age(longint cycle);
 import "DPI-C" function int hn_model_retries();
+import "DPI-C" function int hn_model_bad_inputs();
 
 // Channel and option numbers of the model
 localparam int HN_CH_REQ = 0;
