@@ -126,6 +126,25 @@ class hn_agent;
   longint hold_rsp_until;
   rsp_msg_t held_rsp[$];
 
+  // Tests may have the next answer of this agent as an owner break the
+  // agent rules: a clean reply between the two write-back beats of a
+  // FWD_GETS or FWD_GET_INSTR answer in M, or RECALL_ACK after this many
+  // beats of its dirty data (-1 keeps the rules). Each is used once.
+  bit clean_between_beats;
+  int recall_ack_after = -1;
+  int order_gap = 4;  // cycles between two ordered messages
+
+  // Messages to the home that must reach it in order across the RSP and
+  // DATA channels, each queued once the one before it has been taken
+  typedef struct {
+    bit is_rsp;
+    rsp_msg_t rsp;
+    dat_msg_t dat;
+  } ordered_t;
+  ordered_t ordered[$];
+  ordered_t ordered_last;
+  bit ordered_sent;
+
   function new(int i, hn_cfg c, hn_checker k, longint unsigned seed);
     id  = i;
     cfg = c;
@@ -178,6 +197,10 @@ class hn_agent;
     hold_req = 0;
     hold_rsp_until = 0;
     held_rsp.delete();
+    clean_between_beats = 0;
+    recall_ack_after = -1;
+    ordered.delete();
+    ordered_sent = 0;
   endfunction
 
   // Outbound credits granted to the home once reset has ended
@@ -209,7 +232,7 @@ class hn_agent;
     return ops.size() == 0 && by_txn.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 &&
         dat_q.size() == 0 && a2a_rsp_q.size() == 0 && a2a_dat_q.size() == 0 &&
         fwd_in.size() == 0 && rsp_in.size() == 0 && dat_in.size() == 0 && held_rsp.size() == 0 &&
-        a2a_rsp_in.size() == 0 && a2a_dat_in.size() == 0;
+        a2a_rsp_in.size() == 0 && a2a_dat_in.size() == 0 && ordered.size() == 0;
   endfunction
 
   function void push(hn_op op);
@@ -277,6 +300,66 @@ class hn_agent;
   function void send_wb_line(int txn, trk_t trk, line_data_t d);
     send_dat(DAT_WB_DATA, txn, trk, 1'b0, d[0+:BEAT_W]);
     send_dat(DAT_WB_DATA, txn, trk, 1'b1, d[BEAT_W+:BEAT_W]);
+  endfunction
+
+  // Ordered sends
+  function void order_rsp(rsp_op_e op, int txn, trk_t trk);
+    ordered_t o;
+    o = '{default: '0};
+    o.is_rsp = 1;
+    o.rsp.op = op;
+    o.rsp.src = agent_t'(id);
+    o.rsp.txn = txn_t'(txn);
+    o.rsp.trk = trk;
+    ordered.push_back(o);
+  endfunction
+
+  function void order_wb_beat(int txn, trk_t trk, line_data_t d, int beat);
+    ordered_t o;
+    o = '{default: '0};
+    o.dat.op = DAT_WB_DATA;
+    o.dat.src = agent_t'(id);
+    o.dat.txn = txn_t'(txn);
+    o.dat.trk = trk;
+    o.dat.beat = beat[0];
+    o.dat.data = d[beat*BEAT_W+:BEAT_W];
+    ordered.push_back(o);
+  endfunction
+
+  // The last ordered message is taken once it left its queue
+  function bit ordered_taken();
+    if (!ordered_sent) return 1;
+    if (ordered_last.is_rsp) begin
+      foreach (rsp_q[i]) if (rsp_q[i] == ordered_last.rsp) return 0;
+    end else begin
+      foreach (dat_q[i]) if (dat_q[i] == ordered_last.dat) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void send_ordered();
+    ordered_t o;
+    if (ordered.size() == 0 || !ordered_taken()) return;
+    o = ordered.pop_front();
+    if (o.is_rsp) begin
+      rsp_q.push_back(o.rsp);
+      rsp_q_t.push_back(now + 64'(order_gap));
+    end else begin
+      dat_q.push_back(o.dat);
+      dat_q_t.push_back(now + 64'(order_gap));
+    end
+    ordered_last = o;
+    ordered_sent = 1;
+  endfunction
+
+  // Beats of the write-back, the reply, then the rest of the beats
+  function void order_reply_in_data(rsp_op_e op, int txn, trk_t trk, line_data_t d, int ahead);
+    for (int b = 0; b < BEATS; b++) begin
+      if (b == ahead) order_rsp(op, txn, trk);
+      order_wb_beat(txn, trk, d, b);
+    end
+    if (ahead >= BEATS) order_rsp(op, txn, trk);
+    chk.note($sformatf("%s sends %s after %0d write-back beats", name(), op.name(), ahead));
   endfunction
 
   function void send_owner_data(int dst, int txn, trk_t trk, line_data_t d, bit dirty);
@@ -859,6 +942,13 @@ class hn_agent;
         end
         if (f.to_home) send_wb_line(int'(f.txn), f.trk, dat[line]);
         else send_owner_data(int'(f.requester), int'(f.txn), f.trk, dat[line], 1'b0);
+        if (clean_between_beats && !f.to_home && (cs == CS_M || cs == CS_EVICT_M)) begin
+          clean_between_beats = 0;
+          order_reply_in_data(cs == CS_M ? RSP_ACCEPTS : RSP_EJECT, int'(f.txn), f.trk, dat[line],
+                              1);
+          set_st(line, cs == CS_M ? CS_S : CS_I);
+          return;
+        end
         case (cs)
           CS_M: begin
             send_rsp(RSP_PUTS, int'(f.txn), f.trk);
@@ -907,7 +997,10 @@ class hn_agent;
       end
       FWD_RECALL: begin
         if (!f.to_home) chk.error($sformatf("%s: RECALL without to_home", name()));
-        if (cs == CS_M || cs == CS_EVICT_M) begin
+        if (recall_ack_after >= 0 && (cs == CS_M || cs == CS_EVICT_M)) begin
+          order_reply_in_data(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line], recall_ack_after);
+          recall_ack_after = -1;
+        end else if (cs == CS_M || cs == CS_EVICT_M) begin
           send_rsp(RSP_RECALL_DATA, int'(f.txn), f.trk);
           send_wb_line(int'(f.txn), f.trk, dat[line]);
         end else begin
@@ -963,6 +1056,7 @@ class hn_agent;
       on_fwd(fwd_in.pop_front());
       n++;
     end
+    send_ordered();
     issue_ops();
     if (now % 64 == 0) watchdog();
   endfunction
