@@ -100,6 +100,17 @@ Tests
        with its PUTX queued and then EJECT, and a third agent sends an
        owner reply for the waiting tracker: one PROTOCOL error each, the
        data in memory, and the acks of a later GETX show the entry
+   * - test_clean_between_beats
+     - an owner answers FWD_GETS or FWD_GET_INSTR with one WB_DATA beat,
+       then ACCEPTS (it held M) or EJECT (its PUTX was queued), then the
+       second beat: one PROTOCOL error, the line written to memory, and the
+       model's entry and the acks of a later GETX show S{owner, reader} or
+       S{reader}
+   * - test_recall_ack_after_data
+     - a recalled owner in M sends one or both WB_DATA beats before
+       RECALL_ACK for a flush, an I/O partial write, an atomic and an
+       invalidate: one PROTOCOL error each, and the data is used as
+       RECALL_DATA's would be (dropped by the invalidate)
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data

@@ -22,5 +22,6 @@ package hn_tb_pkg;
   `include "test_checks.svh"
   `include "test_phase.svh"
   `include "test_cover.svh"
+  `include "test_replies.svh"
   `include "hn_tests.svh"
 endpackage

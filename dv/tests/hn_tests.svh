@@ -12,6 +12,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_checks t_checks;
   hn_test_phase t_phase;
   hn_test_cover t_cover;
+  hn_test_replies t_replies;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
   t_table = new(c, e, v, name, s);
@@ -34,6 +35,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_phase.knows(name)) return t_phase;
   t_cover = new(c, e, v, name, s);
   if (t_cover.knows(name)) return t_cover;
+  t_replies = new(c, e, v, name, s);
+  if (t_replies.knows(name)) return t_replies;
   // nobody knows it, so the base reports it and fails
   return t_basic;
 endfunction
