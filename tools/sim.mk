@@ -71,7 +71,7 @@ $(SIM4_TESTS): sim4-%:
 
 # Every test of both lists, TEST_JOBS at a time
 test-sim4:
-	@mkdir -p $(SIM4_DIR)/logs
+	@mkdir -p $(SIM4_DIR)/logs; rm -f $(SIM4_DIR)/logs/*.out
 	@printf '%s\n' $(SIM4_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory {} 2>&1 | tee $(SIM4_DIR)/logs/{}.out' ; \
 	pass=$$(cat $(SIM4_DIR)/logs/*.out | grep -c '^PASS'); \
