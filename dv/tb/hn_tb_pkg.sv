@@ -23,5 +23,6 @@ package hn_tb_pkg;
   `include "test_phase.svh"
   `include "test_cover.svh"
   `include "test_bad_addr.svh"
+  `include "test_replies.svh"
   `include "hn_tests.svh"
 endpackage
