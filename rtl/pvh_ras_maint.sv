@@ -50,6 +50,7 @@ module pvh_ras_maint
   line_addr_t maint_cur_r;
   lidx_t maint_last_r;
   logic [OUT_W-1:0] outstanding_r;
+  logic fire_r;
   logic req_valid_r;
   int_req_t req_r;
 
@@ -118,6 +119,7 @@ module pvh_ras_maint
       maint_start_r <= 1'b0;
       maint_issue_r <= 1'b0;
       req_valid_r   <= 1'b0;
+      fire_r        <= 1'b0;
       outstanding_r <= '0;
     end else begin
       if (i_cmd_wr && !maint_busy_r) begin
@@ -133,7 +135,8 @@ module pvh_ras_maint
         maint_issue_r <= !maint_range_r || (line_index(i_maint_end) >= line_index(i_maint_addr));
       end else if (load_maint && maint_at_end) begin
         maint_issue_r <= 1'b0;
-      end else if (maint_busy_r && !maint_issue_r && !req_valid_r && (outstanding_r == '0)) begin
+      end else if (maint_busy_r && !maint_issue_r && !req_valid_r && !fire_r &&
+                   (outstanding_r == '0)) begin
         maint_busy_r <= 1'b0;
       end
 
@@ -143,7 +146,10 @@ module pvh_ras_maint
         req_valid_r <= 1'b0;
       end
 
-      outstanding_r <= outstanding_r + OUT_W'(req_fire) - OUT_W'(i_op_done);
+      // A sent request is counted a cycle late, which keeps the intake's
+      // ready off the adder. The idle check above looks at both.
+      fire_r        <= req_fire;
+      outstanding_r <= outstanding_r + OUT_W'(fire_r) - OUT_W'(i_op_done);
     end
   end
 
@@ -180,7 +186,8 @@ module pvh_ras_maint
   ));
   a_outstanding_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (outstanding_r <= OUT_W'(RAS_TRK_CAP)) && !(i_op_done && (outstanding_r == '0)));
+    (outstanding_r + OUT_W'(fire_r) <= OUT_W'(RAS_TRK_CAP)) &&
+    !(i_op_done && (outstanding_r == '0) && !fire_r));
   a_ueq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ueq_count) <= UEQ_DEPTH);
   a_next_line :
