@@ -530,6 +530,12 @@ package pvh_pkg;
 
   localparam logic [31:0] HN_ID = 32'h5048_0100;
 
+  // Write to one register in the APB access phase
+  function automatic logic wr_at(logic [APB_ADDR_W-1:0] addr, logic [APB_ADDR_W-1:0] reg_addr,
+                                 logic wr);
+    return wr && (addr == reg_addr);
+  endfunction
+
   // CTRL bits
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_SWEEP = 1;

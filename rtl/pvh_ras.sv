@@ -131,11 +131,6 @@ module pvh_ras
     end
   end
 
-  function automatic logic wr_at(logic [APB_ADDR_W-1:0] addr, logic [APB_ADDR_W-1:0] reg_addr,
-                                 logic wr);
-    return wr && (addr == reg_addr);
-  endfunction
-
   always_comb begin
     rd_data   = '0;
     rd_mapped = 1'b1;

@@ -51,11 +51,6 @@ module pvh_ras_regs
   line_addr_t maint_end_r;
   logic [15:0] scrub_rate_r;
 
-  function automatic logic wr_at(logic [APB_ADDR_W-1:0] addr, logic [APB_ADDR_W-1:0] reg_addr,
-                                 logic wr);
-    return wr && (addr == reg_addr);
-  endfunction
-
   logic sweep_go;
 
   assign sweep_go = wr_at(i_addr, REG_CTRL, i_wr) && i_wdata[CTRL_SWEEP];
