@@ -103,7 +103,7 @@ module pvh_dmem_fill
   logic chk_hold;
   logic chk_go;
   logic chk_park;
-  logic ar_free;
+  logic ar_free_r;
 
   logic s1_valid_r;
   fill_idx_t s1_idx_r;
@@ -171,8 +171,7 @@ module pvh_dmem_fill
   assign o_chk_blk = chk_blk_r;
   assign chk_hold  = i_chk_busy;
   assign s1_move   = s1_valid_r && !ar_valid_r;
-  assign ar_free   = !s1_valid_r || s1_move;
-  assign chk_go    = chk_valid_r && !chk_hold && ar_free;
+  assign chk_go    = chk_valid_r && !chk_hold && ar_free_r;
   assign chk_park  = chk_valid_r && chk_hold;
 
   // The pick is registered before its block is read for the check
@@ -218,26 +217,40 @@ module pvh_dmem_fill
   pvh_dmem_addr u_addr (
       .i_clk (i_clk),
       .i_base(i_cfg.dir_base),
-      .i_load(ar_free),
+      .i_load(ar_free_r),
       .i_blk (chk_blk_r),
       .o_addr(s1_addr)
   );
 
+  logic s1_valid_nxt;
+  logic ar_valid_nxt;
+
+  always_comb begin
+    s1_valid_nxt = s1_valid_r;
+    if (chk_go) begin
+      s1_valid_nxt = 1'b1;
+    end else if (s1_move) begin
+      s1_valid_nxt = 1'b0;
+    end
+    ar_valid_nxt = ar_valid_r;
+    if (s1_move) begin
+      ar_valid_nxt = 1'b1;
+    end else if (i_rd_ready) begin
+      ar_valid_nxt = 1'b0;
+    end
+  end
+
+  // Whether the first step can take a block next cycle, kept as a register
+  // because it fans out to the address halves and to every fill slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       ar_valid_r <= 1'b0;
+      ar_free_r  <= 1'b1;
     end else begin
-      if (chk_go) begin
-        s1_valid_r <= 1'b1;
-      end else if (s1_move) begin
-        s1_valid_r <= 1'b0;
-      end
-      if (s1_move) begin
-        ar_valid_r <= 1'b1;
-      end else if (i_rd_ready) begin
-        ar_valid_r <= 1'b0;
-      end
+      s1_valid_r <= s1_valid_nxt;
+      ar_valid_r <= ar_valid_nxt;
+      ar_free_r  <= !s1_valid_nxt || !ar_valid_nxt;
     end
   end
 
@@ -498,18 +511,21 @@ module pvh_dmem_fill
   set_t out_set_r;
   way_t out_way_r;
   logic out_dirty_r;
+  logic out_head_dirty;
 
+  // The block's dirty bit is final with its last beat, so it is queued
+  // beside the slot rather than looked up behind the queue's read
   pvh_fifo #(
-      .WIDTH(FILL_W),
+      .WIDTH(FILL_W + 1),
       .DEPTH(FILLS)
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (cb_last_r),
-      .i_data (cb_slot_r),
+      .i_data ({fill_dirty_r[cb_slot_r] || cb_error_r, cb_slot_r}),
       .o_full (out_full),
       .i_pop  (out_read),
-      .o_data (out_head),
+      .o_data ({out_head_dirty, out_head}),
       .o_empty(out_empty),
       .o_count(out_count)
   );
@@ -532,7 +548,7 @@ module pvh_dmem_fill
       out_slot_r  <= out_head;
       out_set_r   <= fill_set_r[out_head];
       out_way_r   <= fill_way_r[out_head];
-      out_dirty_r <= fill_dirty_r[out_head];
+      out_dirty_r <= out_head_dirty;
     end
   end
 
@@ -594,6 +610,9 @@ module pvh_dmem_fill
   a_out_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_read |-> (fill_state_r[out_head] == FILL_DONE));
+  a_out_dirty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_read |-> (out_head_dirty == fill_dirty_r[out_head]));
   a_read_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_move |-> (s1_addr == dir_block_addr(
       i_cfg, fill_blk_r[s1_idx_r]
@@ -606,6 +625,9 @@ module pvh_dmem_fill
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_hold |=> o_fill_valid && $stable(
       o_fill
   ));
+  a_ar_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_free_r == (!s1_valid_r || !ar_valid_r));
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> $onehot(arb_grant));
 `endif
