@@ -106,22 +106,33 @@ module pvh_data
   // ---------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------
-  mask_t      [TRACKERS-1:0]            valid_r;
-  logic       [TRACKERS-1:0][BEATS-1:0] poison_r;
-  logic       [TRACKERS-1:0]            io_loaded_r;
-  alu_e       [TRACKERS-1:0]            alu_r;
-  logic       [TRACKERS-1:0]            full_seen_r;
-  logic       [TRACKERS-1:0]            gen_r;  // flips at allocation
-  logic       [TRACKERS-1:0]            gen_now;
-  line_addr_t [TRACKERS-1:0]            addr_r;
+  mask_t      [TRACKERS-1:0]               valid_r;
+  logic       [TRACKERS-1:0][   BEATS-1:0] poison_r;
+  logic       [TRACKERS-1:0]               io_loaded_r;
+  alu_e       [TRACKERS-1:0]               alu_r;
+  logic       [TRACKERS-1:0]               full_seen_r;
+  logic       [TRACKERS-1:0]               gen_r;  // flips at allocation
+  logic       [TRACKERS-1:0]               gen_now;
+  line_addr_t [TRACKERS-1:0]               addr_r;
 
-  logic       [TRACKERS-1:0]            inflight;
-  logic       [TRACKERS-1:0]            full_now;
-  logic       [TRACKERS-1:0]            line_valid;
-  logic       [TRACKERS-1:0]            alu_written;
-  logic       [TRACKERS-1:0]            alu_poisoned;
+  logic       [TRACKERS-1:0]               inflight;
+  logic       [TRACKERS-1:0]               full_now;
+  logic       [TRACKERS-1:0]               line_valid;
+  logic       [TRACKERS-1:0]               alu_written;
+  logic       [TRACKERS-1:0]               alu_poisoned;
 
-  slot_t                                act_slot;
+  // Beats with every byte valid, kept beside the byte masks
+  logic       [   BEATS-1:0][TRACKERS-1:0] bank_full_r;
+
+  // Slot state of the next cycle, for the memory write pick
+  logic       [   BEATS-1:0][TRACKERS-1:0] bank_full_nxt;
+  logic       [TRACKERS-1:0]               line_valid_nxt;
+  logic       [TRACKERS-1:0]               io_loaded_nxt;
+  alu_e       [TRACKERS-1:0]               alu_nxt;
+  logic       [TRACKERS-1:0]               alu_written_nxt;
+  logic       [TRACKERS-1:0]               inflight_nxt;
+
+  slot_t                                   act_slot;
 
   assign act_slot = i_act.trk[SLOT_W-1:0];
 
@@ -143,7 +154,10 @@ module pvh_data
     clear_slot_r <= i_alloc_trk[SLOT_W-1:0];
   end
 
-  assign gen_now = gen_r ^ (clear_valid_r ? (TRACKERS'(1) << clear_slot_r) : '0);
+  logic [TRACKERS-1:0] clear_onehot;
+
+  assign clear_onehot = clear_valid_r ? (TRACKERS'(1) << clear_slot_r) : '0;
+  assign gen_now = gen_r ^ clear_onehot;
 
   // ---------------------------------------------------------------------
   // Write sources
@@ -216,6 +230,7 @@ module pvh_data
   // ---------------------------------------------------------------------
   logic       [BEATS-1:0]               x_go;
   logic       [BEATS-1:0]               x_claim;
+  logic       [BEATS-1:0]               x_full;
   logic       [BEATS-1:0]               x_merge_take;
   logic       [BEATS-1:0]               x_stale;
   logic       [BEATS-1:0]               x_from_memory;
@@ -304,6 +319,7 @@ module pvh_data
         .o_port_used    (port_used[bank]),
         .o_x_go         (x_go[bank]),
         .o_x_claim      (x_claim[bank]),
+        .o_x_full       (x_full[bank]),
         .o_x_merge_take (x_merge_take[bank]),
         .o_x_stale      (x_stale[bank]),
         .o_x_from_memory(x_from_memory[bank]),
@@ -360,35 +376,45 @@ module pvh_data
   // job picks do not wait for the decode of the merge stages
   logic [TRACKERS-1:0] inflight_r;
 
+  always_comb begin
+    inflight_nxt = '0;
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      if (x_merge_take[bank]) begin
+        inflight_nxt[x_slot[bank]] = 1'b1;
+      end
+      if (rd_merge[bank]) begin
+        inflight_nxt[rd_slot[bank]] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= '0;
     end else begin
-      inflight_r <= '0;
-      for (int unsigned bank = 0; bank < BEATS; bank++) begin
-        if (x_merge_take[bank]) begin
-          inflight_r[x_slot[bank]] <= 1'b1;
-        end
-        if (rd_merge[bank]) begin
-          inflight_r[rd_slot[bank]] <= 1'b1;
-        end
-      end
+      inflight_r <= inflight_nxt;
     end
   end
 
   assign inflight = inflight_r;
 
+  // A slot is full when both beats are, so the byte masks stay out of the
+  // send and memory write picks
   always_comb begin
-    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      full_now[slot]   = (valid_r[slot] == '1) && !inflight[slot];
-      line_valid[slot] = (valid_r[slot] == '1);
+    line_valid     = '1;
+    line_valid_nxt = '1;
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      line_valid     = line_valid & bank_full_r[bank];
+      line_valid_nxt = line_valid_nxt & bank_full_nxt[bank];
     end
+    full_now = line_valid & ~inflight;
   end
 
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      alu_written[slot]  = (alu_r[slot] == ALU_WRITTEN);
-      alu_poisoned[slot] = (alu_r[slot] == ALU_POISONED);
+      alu_written[slot]     = (alu_r[slot] == ALU_WRITTEN);
+      alu_poisoned[slot]    = (alu_r[slot] == ALU_POISONED);
+      alu_written_nxt[slot] = (alu_nxt[slot] == ALU_WRITTEN);
     end
   end
 
@@ -504,46 +530,81 @@ module pvh_data
   pvh_data_lw #(
       .TRACKERS(TRACKERS)
   ) u_lw (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_act         (i_act),
-      .i_clear_valid (clear_valid_r),
-      .i_clear_slot  (clear_slot_r),
-      .i_line_valid  (line_valid),
-      .i_io_loaded   (io_loaded_r),
-      .i_alu_written (alu_written),
-      .i_alu_poisoned(alu_poisoned),
-      .i_inflight    (inflight),
-      .i_addr        (addr_r),
-      .i_port_used   (port_used),
-      .o_lw_take     (lw_take),
-      .o_lw_slot     (lw_slot),
-      .i_rd_slot     (rd_slot[0]),
-      .i_rd_live     (rd_live),
-      .i_rd_poison   (rd_poison),
-      .i_rd_data     (dec_data),
-      .o_lw_valid    (o_lw_valid),
-      .i_lw_ready    (i_lw_ready),
-      .o_lw          (o_lw),
-      .o_done_valid  (lw_done),
-      .o_done_slot   (lw_done_slot),
-      .o_skip_valid  (skip_any),
-      .o_skip_slot   (skip_slot)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_act            (i_act),
+      .i_clear_valid    (clear_valid_r),
+      .i_clear_slot     (clear_slot_r),
+      .i_line_valid     (line_valid),
+      .i_io_loaded      (io_loaded_r),
+      .i_alu_written    (alu_written),
+      .i_alu_poisoned   (alu_poisoned),
+      .i_inflight       (inflight),
+      .i_line_valid_nxt (line_valid_nxt),
+      .i_io_loaded_nxt  (io_loaded_nxt),
+      .i_alu_written_nxt(alu_written_nxt),
+      .i_inflight_nxt   (inflight_nxt),
+      .i_addr           (addr_r),
+      .i_port_used      (port_used),
+      .o_lw_take        (lw_take),
+      .o_lw_slot        (lw_slot),
+      .i_rd_slot        (rd_slot[0]),
+      .i_rd_live        (rd_live),
+      .i_rd_poison      (rd_poison),
+      .i_rd_data        (dec_data),
+      .o_lw_valid       (o_lw_valid),
+      .i_lw_ready       (i_lw_ready),
+      .o_lw             (o_lw),
+      .o_done_valid     (lw_done),
+      .o_done_slot      (lw_done_slot),
+      .o_skip_valid     (skip_any),
+      .o_skip_slot      (skip_slot)
   );
 
   // ---------------------------------------------------------------------
   // Slot state updates
   // ---------------------------------------------------------------------
+  always_comb begin
+    io_loaded_nxt = io_loaded_r;
+    alu_nxt       = alu_r;
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      bank_full_nxt[bank] = bank_full_r[bank] | ((x_claim[bank] && x_full[bank]) ? x_onehot[bank] : '0);
+      if (x_go[bank] && !x_stale[bank] && x_last[bank]) begin
+        io_loaded_nxt[x_slot[bank]] = 1'b1;
+      end
+
+      // The atomic's write carries whether it was poisoned
+      if (x_go[bank] && !x_stale[bank] && x_amo[bank]) begin
+        alu_nxt[x_slot[bank]] = x_en[bank] ? ALU_WRITTEN : ALU_POISONED;
+      end
+      bank_full_nxt[bank] = bank_full_nxt[bank] & ~clear_onehot;
+    end
+    io_loaded_nxt = io_loaded_nxt & ~clear_onehot;
+    if (clear_valid_r) begin
+      alu_nxt[clear_slot_r] = ALU_WAIT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_full_r <= '0;
+      io_loaded_r <= '0;
+      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+        alu_r[slot] <= ALU_WAIT;
+      end
+    end else begin
+      bank_full_r <= bank_full_nxt;
+      io_loaded_r <= io_loaded_nxt;
+      alu_r       <= alu_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r     <= '0;
       poison_r    <= '0;
-      io_loaded_r <= '0;
       full_seen_r <= '0;
       gen_r       <= '0;
-      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-        alu_r[slot] <= ALU_WAIT;
-      end
     end else begin
       full_seen_r <= full_seen_r | full_now;
 
@@ -556,14 +617,6 @@ module pvh_data
             poison_r[x_slot[bank]][bank] <= 1'b1;
           end
         end
-        if (x_go[bank] && !x_stale[bank] && x_last[bank]) begin
-          io_loaded_r[x_slot[bank]] <= 1'b1;
-        end
-
-        // The atomic's write carries whether it was poisoned
-        if (x_go[bank] && !x_stale[bank] && x_amo[bank]) begin
-          alu_r[x_slot[bank]] <= x_en[bank] ? ALU_WRITTEN : ALU_POISONED;
-        end
         if (rd_unc[bank]) begin
           poison_r[rd_slot[bank]][bank] <= 1'b1;
         end
@@ -573,8 +626,6 @@ module pvh_data
       if (clear_valid_r) begin
         valid_r[clear_slot_r]     <= '0;
         poison_r[clear_slot_r]    <= '0;
-        io_loaded_r[clear_slot_r] <= 1'b0;
-        alu_r[clear_slot_r]       <= ALU_WAIT;
         full_seen_r[clear_slot_r] <= 1'b0;
         gen_r[clear_slot_r]       <= !gen_r[clear_slot_r];
       end
@@ -599,9 +650,8 @@ module pvh_data
       evt_full_r <= '0;
       evt_wr_r   <= '0;
     end else begin
-      evt_full_r <= full_now & ~full_seen_r &
-          ~(clear_valid_r ? (TRACKERS'(1) << clear_slot_r) : '0);
-      evt_wr_r <= '0;
+      evt_full_r <= full_now & ~full_seen_r & ~clear_onehot;
+      evt_wr_r   <= '0;
       if (lw_done) begin
         evt_wr_r[lw_done_slot] <= 1'b1;
       end
@@ -651,8 +701,20 @@ module pvh_data
     end
   end
 
+  logic [BEATS-1:0][TRACKERS-1:0] bank_full_bytes;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+        bank_full_bytes[bank][slot] = (valid_r[slot][bank*STRB_W+:STRB_W] == '1);
+      end
+    end
+  end
+
   a_inflight_register :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r == inflight_now);
+  a_full_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_full_r == bank_full_bytes);
   a_queues_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == '0);
   a_alloc_idle_slot :

@@ -2,7 +2,9 @@
 // that makes the slot ready (both beats in, the I/O data complete, or the
 // atomic's result written); a ready slot reads both banks in one cycle and
 // the line goes to the memory master from an output register. A poisoned
-// atomic ends its job without a write.
+// atomic ends its job without a write. The round-robin pick is made a cycle
+// ahead from the next slot state, so the banks' read address comes from a
+// register.
 module pvh_data_lw
   import pvh_pkg::*;
 #(
@@ -25,6 +27,12 @@ module pvh_data_lw
     input logic       [TRACKERS-1:0] i_alu_poisoned,
     input logic       [TRACKERS-1:0] i_inflight,
     input line_addr_t [TRACKERS-1:0] i_addr,
+
+    // The same conditions in the next cycle
+    input logic [TRACKERS-1:0] i_line_valid_nxt,
+    input logic [TRACKERS-1:0] i_io_loaded_nxt,
+    input logic [TRACKERS-1:0] i_alu_written_nxt,
+    input logic [TRACKERS-1:0] i_inflight_nxt,
 
     // Bank read ports and their data one cycle later
     input  logic  [           BEATS-1:0] i_port_used,
@@ -52,7 +60,10 @@ module pvh_data_lw
   typedef logic [SLOT_W-1:0] slot_t;
 
   wr_cond_e [TRACKERS-1:0] wr_cond_r;
-  logic     [TRACKERS-1:0] lw_ready;
+  wr_cond_e [TRACKERS-1:0] wr_cond_nxt;
+  wr_cond_e [TRACKERS-1:0] wr_cond_armed;
+  logic                    act_arm;
+  logic     [TRACKERS-1:0] lw_ready_nxt;
   logic     [TRACKERS-1:0] skip_ready;
   logic     [TRACKERS-1:0] skip_pick;
   logic                    skip_any;
@@ -69,16 +80,28 @@ module pvh_data_lw
 
   assign act_slot = i_act.trk[SLOT_W-1:0];
 
+  function automatic logic cond_met(wr_cond_e cond, logic line_valid, logic io_loaded,
+                                    logic alu_written, logic inflight);
+    logic met;
+    case (cond)
+      WR_NONE: met = 1'b0;
+      WR_FULL: met = line_valid;
+      WR_IO:   met = io_loaded;
+      WR_ALU:  met = alu_written;
+      default: met = 1'b0;
+    endcase
+    return met && !inflight;
+  endfunction
+
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      case (wr_cond_r[slot])
-        WR_NONE: lw_ready[slot] = 1'b0;
-        WR_FULL: lw_ready[slot] = i_line_valid[slot];
-        WR_IO:   lw_ready[slot] = i_io_loaded[slot];
-        WR_ALU:  lw_ready[slot] = i_alu_written[slot];
-        default: lw_ready[slot] = 1'b0;
-      endcase
-      lw_ready[slot]   = lw_ready[slot] && !i_inflight[slot];
+      lw_ready_nxt[slot] = cond_met(
+        wr_cond_armed[slot],
+        i_line_valid_nxt[slot],
+        i_io_loaded_nxt[slot],
+        i_alu_written_nxt[slot],
+        i_inflight_nxt[slot]
+      );
       skip_ready[slot] = (wr_cond_r[slot] == WR_ALU) && i_alu_poisoned[slot] && !i_inflight[slot];
     end
   end
@@ -97,17 +120,42 @@ module pvh_data_lw
     end
   end
 
-  pvh_arb_rr #(
-      .N(TRACKERS)
-  ) u_lw_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (lw_ready),
-      .i_advance(lw_take),
-      .o_grant  (lw_grant),
-      .o_index  (lw_slot),
-      .o_valid  (lw_any)
-  );
+  // Round robin over the ready slots of the next cycle, with the pointer
+  // that this cycle's take leaves
+  logic  [TRACKERS-1:0] rr_mask_r;
+  logic  [TRACKERS-1:0] rr_mask_nxt;
+  logic  [TRACKERS-1:0] rr_above_r;
+  logic  [TRACKERS-1:0] rr_masked;
+  logic  [TRACKERS-1:0] pick_nxt;
+  logic                 pick_valid_r;
+  logic  [TRACKERS-1:0] pick_onehot_r;
+  slot_t                pick_slot_r;
+
+  assign rr_mask_nxt = lw_take ? rr_above_r : rr_mask_r;
+  assign rr_masked = lw_ready_nxt & rr_mask_nxt;
+  assign pick_nxt = TRACKERS'(lowest_onehot(PICK_W'((rr_masked != '0) ? rr_masked : lw_ready_nxt)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_mask_r     <= '1;
+      rr_above_r    <= '1;
+      pick_valid_r  <= 1'b0;
+      pick_onehot_r <= '0;
+    end else begin
+      rr_mask_r     <= rr_mask_nxt;
+      rr_above_r    <= TRACKERS'(prefix_or(PICK_W'(pick_nxt)) << 1);
+      pick_valid_r  <= (lw_ready_nxt != '0);
+      pick_onehot_r <= pick_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_slot_r <= slot_t'(onehot_index(PICK_W'(pick_nxt)));
+  end
+
+  assign lw_any = pick_valid_r;
+  assign lw_grant = pick_onehot_r;
+  assign lw_slot = pick_slot_r;
 
   // Both banks in one cycle, into a free output register
   assign lw_take = i_rst_n && lw_any && !i_port_used[0] && !i_port_used[1] && !lw_ret_r &&
@@ -148,27 +196,40 @@ module pvh_data_lw
   assign o_skip_valid = skip_any;
   assign o_skip_slot = skip_slot;
 
-  // Job state
+  // Job state. A slot that the skip ends holds a poisoned atomic and is not
+  // ready either way, so the next cycle's pick uses the jobs before the skip
+  // and stays clear of the skip's own pick.
+  assign act_arm = i_act.valid && (i_act.wr_cond != WR_NONE);
+
+  always_comb begin
+    wr_cond_armed = wr_cond_r;
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      if (lw_take && lw_grant[slot]) begin
+        wr_cond_armed[slot] = WR_NONE;
+      end
+    end
+
+    // A decision in the clearing cycle is for the new tracker
+    if (i_clear_valid) begin
+      wr_cond_armed[i_clear_slot] = WR_NONE;
+    end
+    if (act_arm) begin
+      wr_cond_armed[act_slot] = i_act.wr_cond;
+    end
+
+    wr_cond_nxt = wr_cond_armed;
+    if (skip_any && !(act_arm && (act_slot == skip_slot))) begin
+      wr_cond_nxt[skip_slot] = WR_NONE;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
         wr_cond_r[slot] <= WR_NONE;
       end
     end else begin
-      if (lw_take) begin
-        wr_cond_r[lw_slot] <= WR_NONE;
-      end
-      if (skip_any) begin
-        wr_cond_r[skip_slot] <= WR_NONE;
-      end
-
-      // A decision in the clearing cycle is for the new tracker
-      if (i_clear_valid) begin
-        wr_cond_r[i_clear_slot] <= WR_NONE;
-      end
-      if (i_act.valid && (i_act.wr_cond != WR_NONE)) begin
-        wr_cond_r[act_slot] <= i_act.wr_cond;
-      end
+      wr_cond_r <= wr_cond_nxt;
     end
   end
 
@@ -176,11 +237,41 @@ module pvh_data_lw
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The pick made a cycle ahead equals a round robin over this cycle's
+  // ready slots
+  logic [TRACKERS-1:0] lw_ready_now;
+  logic [TRACKERS-1:0] rr_masked_now;
+  logic [TRACKERS-1:0] pick_now;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      lw_ready_now[slot] = cond_met(
+        wr_cond_r[slot],
+        i_line_valid[slot],
+        i_io_loaded[slot],
+        i_alu_written[slot],
+        i_inflight[slot]
+      );
+    end
+  end
+
+  assign rr_masked_now = lw_ready_now & rr_mask_r;
+  assign pick_now = TRACKERS'(lowest_onehot(
+      PICK_W'((rr_masked_now != '0) ? rr_masked_now : lw_ready_now)
+  ));
+
+  a_pick_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pick_valid_r == (lw_ready_now != '0)) && (pick_onehot_r == pick_now) &&
+      (!pick_valid_r || (pick_onehot_r == (TRACKERS'(1'b1) << pick_slot_r))));
   a_lw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lw_valid && !i_lw_ready |=> o_lw_valid && $stable(
       o_lw
   ));
+  a_skip_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skip_any |-> !lw_ready_nxt[skip_slot] && !pick_onehot_r[skip_slot]);
   a_wr_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_act.valid && (i_act.wr_cond != WR_NONE) |->

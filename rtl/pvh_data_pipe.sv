@@ -47,6 +47,7 @@ module pvh_data_pipe
     // Write stage
     output logic                         o_x_go,
     output logic                         o_x_claim,
+    output logic                         o_x_full,
     output logic                         o_x_merge_take,
     output logic                         o_x_stale,
     output logic                         o_x_from_memory,
@@ -270,6 +271,7 @@ module pvh_data_pipe
 
   assign o_x_go = x_go;
   assign o_x_claim = x_go && !x_nop;
+  assign o_x_full = ((x_old | x_eff) == '1);
   assign o_x_merge_take = x_go && x_merge;
   assign o_x_stale = x_stale;
   assign o_x_from_memory = x_from_memory_r;
@@ -287,8 +289,10 @@ module pvh_data_pipe
   // ---------------------------------------------------------------------
   assign o_port_used = i_io_take || i_amo_take || (x_go && x_merge);
 
+  // The send slot is the default address, so the send decision, which
+  // waits for the credit check, drives only the read enable
   always_comb begin
-    o_raddr = x_r.slot;
+    o_raddr = i_send_slot;
     if (i_io_take) begin
       o_raddr = i_io_slot;
     end else if (i_amo_take) begin
@@ -297,8 +301,6 @@ module pvh_data_pipe
       o_raddr = x_r.slot;
     end else if (i_lw_take) begin
       o_raddr = i_lw_slot;
-    end else if (i_send_take) begin
-      o_raddr = i_send_slot;
     end
   end
 
