@@ -50,7 +50,8 @@ module pvh_ras_maint
   line_addr_t maint_cur_r;
   lidx_t maint_last_r;
   logic [OUT_W-1:0] outstanding_r;
-  logic fire_r;
+  logic offered_r;
+  logic ready_r;
   logic req_valid_r;
   int_req_t req_r;
 
@@ -85,7 +86,7 @@ module pvh_ras_maint
   logic req_free;
   logic load_rec;
   logic load_maint;
-  logic req_fire;
+  logic sent;
   lidx_t cur_idx;
   lidx_t next_idx;
   logic [STEP_LOW_W-1:0] cur_low;
@@ -99,7 +100,7 @@ module pvh_ras_maint
   assign load_rec = req_free && !ueq_empty;
   assign load_maint = req_free && ueq_empty && maint_issue_r;
   assign ueq_pop = load_rec;
-  assign req_fire = req_valid_r && i_req_ready;
+  assign sent = offered_r && ready_r;
   assign cur_idx = line_index(maint_cur_r);
   assign maint_at_end = !maint_range_r || (cur_idx == maint_last_r);
 
@@ -119,7 +120,8 @@ module pvh_ras_maint
       maint_start_r <= 1'b0;
       maint_issue_r <= 1'b0;
       req_valid_r   <= 1'b0;
-      fire_r        <= 1'b0;
+      offered_r     <= 1'b0;
+      ready_r       <= 1'b0;
       outstanding_r <= '0;
     end else begin
       if (i_cmd_wr && !maint_busy_r) begin
@@ -135,7 +137,7 @@ module pvh_ras_maint
         maint_issue_r <= !maint_range_r || (line_index(i_maint_end) >= line_index(i_maint_addr));
       end else if (load_maint && maint_at_end) begin
         maint_issue_r <= 1'b0;
-      end else if (maint_busy_r && !maint_issue_r && !req_valid_r && !fire_r &&
+      end else if (maint_busy_r && !maint_issue_r && !req_valid_r && !sent &&
                    (outstanding_r == '0)) begin
         maint_busy_r <= 1'b0;
       end
@@ -146,10 +148,12 @@ module pvh_ras_maint
         req_valid_r <= 1'b0;
       end
 
-      // A sent request is counted a cycle late, which keeps the intake's
-      // ready off the adder. The idle check above looks at both.
-      fire_r        <= req_fire;
-      outstanding_r <= outstanding_r + OUT_W'(fire_r) - OUT_W'(i_op_done);
+      // A sent request is counted a cycle late, from the registered valid
+      // and ready, so the intake's ready reaches no adder. The idle check
+      // above looks at that registered handshake too.
+      offered_r     <= req_valid_r;
+      ready_r       <= i_req_ready;
+      outstanding_r <= outstanding_r + OUT_W'(sent) - OUT_W'(i_op_done);
     end
   end
 
@@ -186,8 +190,8 @@ module pvh_ras_maint
   ));
   a_outstanding_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (outstanding_r + OUT_W'(fire_r) <= OUT_W'(RAS_TRK_CAP)) &&
-    !(i_op_done && (outstanding_r == '0) && !fire_r));
+    (outstanding_r + OUT_W'(sent) <= OUT_W'(RAS_TRK_CAP)) &&
+    !(i_op_done && (outstanding_r == '0) && !sent));
   a_ueq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ueq_count) <= UEQ_DEPTH);
   a_next_line :
