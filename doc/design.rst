@@ -732,6 +732,27 @@ loads of the AR and FWD registers keep their one cycle.
        leave the counters a cycle later, and the credit check subtracts
        that take.
      - None at the ports.
+   * - pvh_data
+     - Each beat of a slot has a full flag beside its byte mask, so the
+       send and memory write picks no longer reduce the masks. The memory
+       write pick is made a cycle ahead, a round robin over the slots that
+       will be ready in the next cycle, and the banks read the picked slot
+       from a register. The send slot is the read address whenever no
+       other read has the port, so the send decision drives only the read
+       enable.
+     - None at the ports.
+   * - pvh_ras
+     - A maintenance request is added to the outstanding count a cycle
+       after its handshake, and BUSY also waits for that registered
+       handshake, so the intake's ready reaches no adder.
+     - None. BUSY clears in the same cycle as before.
+   * - pvh_dmem
+     - Whether the fill read's first step is free in the next cycle is kept
+       in a register, which enables the address halves and the check
+       stage's go. A block's dirty bit is queued with its slot in
+       completion order, so the output register does not look it up
+       behind the queue's read.
+     - None at the ports.
    * - pvh_fwd
      - FWD and RSP credit pulses are registered on entry, and the credits a
        message takes leave the counters a cycle later. The credit check adds
