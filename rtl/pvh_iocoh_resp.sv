@@ -148,7 +148,9 @@ module pvh_iocoh_resp
   logic eng_good_r;
   logic eng_err_r;
   logic eng_beat_r;
-  logic [8:0] eng_left_r;
+  logic [7:0] eng_len_r;
+  logic [7:0] eng_sent_r;
+  logic eng_last;
   logic [IO_ID_W-1:0] eng_id_r;
   trk_t eng_trk_r;
   logic pend_r;
@@ -191,12 +193,17 @@ module pvh_iocoh_resp
   // Rejected reads answer with zero data and no slot read
   assign zero_push = eng_busy_r && !eng_good_r && rq_space && !pend_r;
 
+  // The picked length is registered as it is and the beats are counted up
+  // from zero, so no arithmetic follows the arbiter. A good two-beat read
+  // starts at beat 0, which lets the offset alone give the first beat.
+  assign eng_last = (eng_sent_r == eng_len_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eng_busy_r <= 1'b0;
     end else if (r_load) begin
       eng_busy_r <= 1'b1;
-    end else if ((rd_fire || zero_push) && (eng_left_r == 9'd1)) begin
+    end else if ((rd_fire || zero_push) && eng_last) begin
       eng_busy_r <= 1'b0;
     end
   end
@@ -205,13 +212,14 @@ module pvh_iocoh_resp
     if (r_load) begin
       eng_good_r <= !i_op_bad[r_slot];
       eng_err_r  <= i_op_bad[r_slot] || i_op_err[r_slot];
-      eng_beat_r <= (i_op_len[r_slot] == '0) && i_op_off[r_slot][5];
-      eng_left_r <= {1'b0, i_op_len[r_slot]} + 9'd1;
+      eng_beat_r <= i_op_off[r_slot][5];
+      eng_len_r  <= i_op_len[r_slot];
+      eng_sent_r <= '0;
       eng_id_r   <= i_op_id[r_slot];
       eng_trk_r  <= i_op_trk[r_slot];
     end else if (rd_fire || zero_push) begin
       eng_beat_r <= 1'b1;
-      eng_left_r <= eng_left_r - 9'd1;
+      eng_sent_r <= eng_sent_r + 1'b1;
     end
   end
 
@@ -228,7 +236,7 @@ module pvh_iocoh_resp
   always_ff @(posedge i_clk) begin
     if (rd_fire) begin
       pend_err_r  <= eng_err_r;
-      pend_last_r <= (eng_left_r == 9'd1);
+      pend_last_r <= eng_last;
       pend_good_r <= eng_good_r;
       pend_id_r   <= eng_id_r;
       pend_trk_r  <= eng_trk_r;
@@ -248,7 +256,7 @@ module pvh_iocoh_resp
       rq_push = 1'b1;
       rq_in.id = eng_id_r;
       rq_in.resp = AXI_RESP_SLVERR;
-      rq_in.last = (eng_left_r == 9'd1);
+      rq_in.last = eng_last;
     end
   end
 
@@ -322,6 +330,11 @@ module pvh_iocoh_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid |-> pend_r);
   a_rq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full);
+  a_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_load && !i_op_bad[r_slot] |-> (i_op_len[r_slot] == '0) || !i_op_off[r_slot][5]);
+  a_engine_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eng_busy_r |-> eng_sent_r <= eng_len_r);
   a_ready_still_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((b_rdy_r | r_rdy_r) & ~(i_op_valid & (i_op_bad | i_op_done) & head_of_id)) == '0);
