@@ -42,6 +42,7 @@ rtl/pvh_data_send.sv
 rtl/pvh_data_lw.sv
 rtl/pvh_data_err.sv
 rtl/pvh_data.sv
+rtl/pvh_fwd_pick.sv
 rtl/pvh_fwd.sv
 rtl/pvh_atomic.sv
 rtl/pvh_iocoh_resp.sv

@@ -138,15 +138,10 @@ module pvh_fwd
   txn_t       [TRACKERS-1:0] fwd_txn_r;
   line_addr_t [TRACKERS-1:0] fwd_addr_r;
 
-  logic       [TRACKERS-1:0] fwd_ready_r;
-  logic       [TRACKERS-1:0] fwd_ready_now;
-  logic                      fwd_busy_r;
-  logic       [TRACKERS-1:0] fwd_grant;
-  logic       [  SLOT_W-1:0] fwd_pick;
-  logic                      fwd_any;
-  logic                      fwd_cand_r;
-  logic       [TRACKERS-1:0] fwd_cand_onehot_r;
-  logic       [  SLOT_W-1:0] fwd_cand_slot_r;
+  logic                      fwd_busy;
+  logic                      fwd_cand;
+  logic       [TRACKERS-1:0] fwd_cand_onehot;
+  logic       [  SLOT_W-1:0] fwd_cand_slot;
   logic                      fwd_cand_free;
   logic                      fwd_out_free;
   logic                      fwd_load_job;
@@ -168,53 +163,23 @@ module pvh_fwd
     end
   end
 
-  assign fwd_ready_now = fwd_pend_r & ~fwd_cand_onehot_r & fwd_slot_send;
-
-  // Ready jobs are registered and may be a cycle stale; the candidate is
-  // checked against the credits again when it loads. The present and the
-  // next candidate are left out, since their targets change as they load.
-  // The busy flag keeps the next candidate, which blocks the bypass by
-  // itself, so the flag does not wait for the pick.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_ready_r <= '0;
-      fwd_busy_r  <= 1'b0;
-    end else begin
-      fwd_ready_r <= fwd_ready_now & ~({TRACKERS{fwd_cand_free}} & fwd_grant);
-      fwd_busy_r  <= (fwd_ready_now != '0);
-    end
-  end
-
-  pvh_arb_rr #(
-      .N(TRACKERS)
-  ) u_fwd_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (fwd_ready_r),
-      .i_advance(fwd_cand_free),
-      .o_grant  (fwd_grant),
-      .o_index  (fwd_pick),
-      .o_valid  (fwd_any)
+  // The candidate is checked against the credits again when it loads
+  pvh_fwd_pick #(
+      .SLOTS(TRACKERS)
+  ) u_fwd_pick (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_pend       (fwd_pend_r),
+      .i_send_ok    (fwd_slot_send),
+      .i_advance    (fwd_cand_free),
+      .o_cand_valid (fwd_cand),
+      .o_cand_onehot(fwd_cand_onehot),
+      .o_cand_slot  (fwd_cand_slot),
+      .o_busy       (fwd_busy)
   );
 
   assign fwd_out_free  = !o_fwd_valid || i_fwd_ready;
-  assign fwd_cand_free = !fwd_cand_r || fwd_out_free;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_cand_r        <= 1'b0;
-      fwd_cand_onehot_r <= '0;
-    end else if (fwd_cand_free) begin
-      fwd_cand_r        <= fwd_any;
-      fwd_cand_onehot_r <= fwd_grant;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fwd_cand_free) begin
-      fwd_cand_slot_r <= fwd_pick;
-    end
-  end
+  assign fwd_cand_free = !fwd_cand || fwd_out_free;
 
   // One-hot select of the candidate, a reduction per target
   always_comb begin
@@ -223,21 +188,21 @@ module pvh_fwd
       for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
         column[slot] = fwd_left_r[slot][agent];
       end
-      fwd_cand_left[agent] = |(column & fwd_cand_onehot_r);
+      fwd_cand_left[agent] = |(column & fwd_cand_onehot);
     end
   end
 
   // A candidate whose targets lost their credits is dropped and picked again
   // later
   assign fwd_cand_send = fwd_cand_left & fwd_has_crd;
-  assign fwd_cand_sends = |(fwd_cand_onehot_r & fwd_slot_send);
-  assign fwd_job_done = |(fwd_cand_onehot_r & fwd_slot_done);
+  assign fwd_cand_sends = |(fwd_cand_onehot & fwd_slot_send);
+  assign fwd_job_done = |(fwd_cand_onehot & fwd_slot_done);
 
   // The candidate goes first; the decision bypasses only an idle table, so
   // a steady stream of decisions cannot starve a split multicast.
   assign fwd_act_empty = act_fwd && (act_targets == '0);
   assign fwd_load_job = fwd_out_free && fwd_cand_sends;
-  assign fwd_load_act = fwd_out_free && !fwd_cand_r && !fwd_busy_r && act_fwd && !fwd_act_empty &&
+  assign fwd_load_act = fwd_out_free && !fwd_cand && !fwd_busy && act_fwd && !fwd_act_empty &&
       ((act_targets & ~fwd_has_crd) == '0);
   assign fwd_act_to_table = act_fwd && !fwd_act_empty && !fwd_load_act;
   assign fwd_take = fwd_load_job ? fwd_cand_send : fwd_load_act ? act_targets : '0;
@@ -246,7 +211,7 @@ module pvh_fwd
     if (!i_rst_n) begin
       fwd_pend_r <= '0;
     end else begin
-      fwd_pend_r <= fwd_pend_r & ~({TRACKERS{fwd_load_job}} & fwd_cand_onehot_r & fwd_slot_done);
+      fwd_pend_r <= fwd_pend_r & ~({TRACKERS{fwd_load_job}} & fwd_cand_onehot & fwd_slot_done);
       if (fwd_act_to_table) begin
         fwd_pend_r[act_slot] <= 1'b1;
       end
@@ -256,7 +221,7 @@ module pvh_fwd
   // Job fields hold no control state
   always_ff @(posedge i_clk) begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      if (fwd_load_job && fwd_cand_onehot_r[slot]) begin
+      if (fwd_load_job && fwd_cand_onehot[slot]) begin
         fwd_left_r[slot] <= fwd_left_r[slot] & ~fwd_has_crd;
       end
     end
@@ -288,13 +253,13 @@ module pvh_fwd
 
   always_ff @(posedge i_clk) begin
     if (fwd_load_job) begin
-      fwd_msg_r.op        <= fwd_op_r[fwd_cand_slot_r];
+      fwd_msg_r.op        <= fwd_op_r[fwd_cand_slot];
       fwd_msg_r.targets   <= agent_vec_t'(fwd_cand_send);
-      fwd_msg_r.to_home   <= fwd_to_home_r[fwd_cand_slot_r];
-      fwd_msg_r.requester <= fwd_req_r[fwd_cand_slot_r];
-      fwd_msg_r.txn       <= fwd_txn_r[fwd_cand_slot_r];
-      fwd_msg_r.trk       <= trk_t'(fwd_cand_slot_r);
-      fwd_msg_r.addr      <= fwd_addr_r[fwd_cand_slot_r];
+      fwd_msg_r.to_home   <= fwd_to_home_r[fwd_cand_slot];
+      fwd_msg_r.requester <= fwd_req_r[fwd_cand_slot];
+      fwd_msg_r.txn       <= fwd_txn_r[fwd_cand_slot];
+      fwd_msg_r.trk       <= trk_t'(fwd_cand_slot);
+      fwd_msg_r.addr      <= fwd_addr_r[fwd_cand_slot];
     end else if (fwd_load_act) begin
       fwd_msg_r.op        <= i_act.fwd_op;
       fwd_msg_r.targets   <= agent_vec_t'(act_targets);
@@ -319,15 +284,10 @@ module pvh_fwd
   txn_t     [TRACKERS-1:0] rsp_txn_r;
   ack_cnt_t [TRACKERS-1:0] rsp_acks_r;
 
-  logic     [TRACKERS-1:0] rsp_ready_r;
-  logic     [TRACKERS-1:0] rsp_ready_now;
-  logic                    rsp_busy_r;
-  logic     [TRACKERS-1:0] rsp_grant;
-  logic     [  SLOT_W-1:0] rsp_pick;
-  logic                    rsp_any;
-  logic                    rsp_cand_r;
-  logic     [TRACKERS-1:0] rsp_cand_onehot_r;
-  logic     [  SLOT_W-1:0] rsp_cand_slot_r;
+  logic                    rsp_busy;
+  logic                    rsp_cand;
+  logic     [TRACKERS-1:0] rsp_cand_onehot;
+  logic     [  SLOT_W-1:0] rsp_cand_slot;
   logic                    rsp_cand_free;
   logic                    rsp_cand_ok;
   logic                    rsp_rin_ok;
@@ -347,28 +307,18 @@ module pvh_fwd
     end
   end
 
-  assign rsp_ready_now = rsp_pend_r & ~rsp_cand_onehot_r & rsp_dst_ok;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_ready_r <= '0;
-      rsp_busy_r  <= 1'b0;
-    end else begin
-      rsp_ready_r <= rsp_ready_now & ~({TRACKERS{rsp_cand_free}} & rsp_grant);
-      rsp_busy_r  <= (rsp_ready_now != '0);
-    end
-  end
-
-  pvh_arb_rr #(
-      .N(TRACKERS)
-  ) u_rsp_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rsp_ready_r),
-      .i_advance(rsp_cand_free),
-      .o_grant  (rsp_grant),
-      .o_index  (rsp_pick),
-      .o_valid  (rsp_any)
+  pvh_fwd_pick #(
+      .SLOTS(TRACKERS)
+  ) u_rsp_pick (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_pend       (rsp_pend_r),
+      .i_send_ok    (rsp_dst_ok),
+      .i_advance    (rsp_cand_free),
+      .o_cand_valid (rsp_cand),
+      .o_cand_onehot(rsp_cand_onehot),
+      .o_cand_slot  (rsp_cand_slot),
+      .o_busy       (rsp_busy)
   );
 
   // pvh_req_in's message is not picked: it takes turns with the candidate
@@ -376,38 +326,24 @@ module pvh_fwd
   // candidate moves on without waiting for the credit check. A message
   // without a credit passes its turn on.
   assign rsp_out_free = !o_rsp_valid || i_rsp_ready;
-  assign rsp_cand_ok = |(rsp_cand_onehot_r & rsp_dst_ok);
+  assign rsp_cand_ok = |(rsp_cand_onehot & rsp_dst_ok);
   assign rsp_rin_ok = live_r && i_rin_valid && rsp_has_crd_all[i_rin.dst];
-  assign rsp_cand_go = rsp_cand_r && !(rsp_rin_turn_r && live_r && i_rin_valid);
+  assign rsp_cand_go = rsp_cand && !(rsp_rin_turn_r && live_r && i_rin_valid);
   assign rsp_load_rin = rsp_out_free && !rsp_cand_go && rsp_rin_ok;
   assign rsp_load_job = rsp_out_free && rsp_cand_go && rsp_cand_ok;
-  assign rsp_load_act = rsp_out_free && !rsp_cand_r && !rsp_busy_r && !rsp_rin_ok && act_rsp &&
+  assign rsp_load_act = rsp_out_free && !rsp_cand && !rsp_busy && !rsp_rin_ok && act_rsp &&
       rsp_has_crd_all[i_act.src];
   assign rsp_act_to_table = act_rsp && !rsp_load_act;
   assign o_rin_ready = rsp_load_rin;
 
   // A candidate that lost its credit is dropped and picked again later
-  assign rsp_cand_free = !rsp_cand_r || (rsp_out_free && rsp_cand_go);
+  assign rsp_cand_free = !rsp_cand || (rsp_out_free && rsp_cand_go);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_cand_r        <= 1'b0;
-      rsp_cand_onehot_r <= '0;
-      rsp_rin_turn_r    <= 1'b0;
-    end else begin
-      if (rsp_cand_free) begin
-        rsp_cand_r        <= rsp_any;
-        rsp_cand_onehot_r <= rsp_grant;
-      end
-      if (rsp_out_free && rsp_cand_r) begin
-        rsp_rin_turn_r <= rsp_cand_go;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rsp_cand_free) begin
-      rsp_cand_slot_r <= rsp_pick;
+      rsp_rin_turn_r <= 1'b0;
+    end else if (rsp_out_free && rsp_cand) begin
+      rsp_rin_turn_r <= rsp_cand_go;
     end
   end
 
@@ -416,7 +352,7 @@ module pvh_fwd
     if (rsp_load_rin) begin
       rsp_load_dst = i_rin.dst;
     end else if (rsp_load_job) begin
-      rsp_load_dst = rsp_dst_r[rsp_cand_slot_r];
+      rsp_load_dst = rsp_dst_r[rsp_cand_slot];
     end
   end
 
@@ -426,7 +362,7 @@ module pvh_fwd
     if (!i_rst_n) begin
       rsp_pend_r <= '0;
     end else begin
-      rsp_pend_r <= rsp_pend_r & ~({TRACKERS{rsp_load_job}} & rsp_cand_onehot_r);
+      rsp_pend_r <= rsp_pend_r & ~({TRACKERS{rsp_load_job}} & rsp_cand_onehot);
       if (rsp_act_to_table) begin
         rsp_pend_r[act_slot] <= 1'b1;
       end
@@ -463,11 +399,11 @@ module pvh_fwd
       rsp_msg_r <= i_rin;
     end else if (rsp_load_job) begin
       rsp_msg_r      <= '0;
-      rsp_msg_r.op   <= rsp_op_r[rsp_cand_slot_r];
-      rsp_msg_r.dst  <= rsp_dst_r[rsp_cand_slot_r];
-      rsp_msg_r.txn  <= rsp_txn_r[rsp_cand_slot_r];
-      rsp_msg_r.trk  <= trk_t'(rsp_cand_slot_r);
-      rsp_msg_r.acks <= rsp_acks_r[rsp_cand_slot_r];
+      rsp_msg_r.op   <= rsp_op_r[rsp_cand_slot];
+      rsp_msg_r.dst  <= rsp_dst_r[rsp_cand_slot];
+      rsp_msg_r.txn  <= rsp_txn_r[rsp_cand_slot];
+      rsp_msg_r.trk  <= trk_t'(rsp_cand_slot);
+      rsp_msg_r.acks <= rsp_acks_r[rsp_cand_slot];
     end else if (rsp_load_act) begin
       rsp_msg_r      <= '0;
       rsp_msg_r.op   <= i_act.rsp_op;
@@ -570,30 +506,16 @@ module pvh_fwd
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         rsp_in_r[agent] && !rsp_took_r[agent] |-> rsp_crd_r[agent] != CRD_MAX);
   end
-  a_fwd_cand_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_cand_r == (fwd_cand_onehot_r != '0));
-  a_rsp_cand_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_cand_r == (rsp_cand_onehot_r != '0));
-  a_fwd_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !fwd_cand_r |-> fwd_busy_r == (fwd_ready_r != '0));
-  a_rsp_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !rsp_cand_r |-> rsp_busy_r == (rsp_ready_r != '0));
-  a_fwd_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fwd_grant & ~fwd_ready_r) == '0);
-  a_rsp_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rsp_grant & ~rsp_ready_r) == '0);
   a_fwd_cand_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_cand_r |-> fwd_pend_r[fwd_cand_slot_r] && $onehot(
-      fwd_cand_onehot_r
-  ) && fwd_cand_onehot_r[fwd_cand_slot_r]);
+      fwd_cand |-> fwd_pend_r[fwd_cand_slot] && $onehot(
+      fwd_cand_onehot
+  ) && fwd_cand_onehot[fwd_cand_slot]);
   a_rsp_cand_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_cand_r |-> rsp_pend_r[rsp_cand_slot_r] && $onehot(
-      rsp_cand_onehot_r
-  ) && rsp_cand_onehot_r[rsp_cand_slot_r]);
+      rsp_cand |-> rsp_pend_r[rsp_cand_slot] && $onehot(
+      rsp_cand_onehot
+  ) && rsp_cand_onehot[rsp_cand_slot]);
 `endif
 
 endmodule

@@ -19,7 +19,7 @@ UNIT_DATA_SRC := $(UNIT_DFA_COMMON) $(UNIT_DFA_RAM) rtl/pvh_data_in.sv rtl/pvh_d
   dv/unit/data/tb_data.sv
 unit_data: TB_SRC := $(UNIT_DATA_SRC)
 unit_fwd: TB_TOP := tb_fwd
-unit_fwd: TB_SRC := $(UNIT_DFA_COMMON) rtl/pvh_fwd.sv dv/unit/fwd/tb_fwd.sv
+unit_fwd: TB_SRC := $(UNIT_DFA_COMMON) rtl/pvh_fwd_pick.sv rtl/pvh_fwd.sv dv/unit/fwd/tb_fwd.sv
 unit_atomic: TB_TOP := tb_atomic
 unit_atomic: TB_SRC := $(UNIT_DFA_COMMON) rtl/pvh_atomic.sv dv/unit/atomic/tb_atomic.sv
 

@@ -124,15 +124,17 @@ module tb_fwd;
   rsp_msg_t r_pred_rin_msg;
 
   // Candidates, picked round-robin from the jobs that were ready in the
-  // previous cycle. The request side's message takes turns with the
-  // response candidate.
+  // previous cycle, above the candidate of the previous cycle. The request
+  // side's message takes turns with the response candidate.
   bit       f_cand_valid;
   int       f_cand;
   int       f_rr_last;
+  int       f_rr_next;
   bit       f_ready_last    [TRACKERS];
   bit       r_cand_valid;
   int       r_cand;
   int       r_rr_last;
+  int       r_rr_next;
   bit       r_ready_last    [TRACKERS];
   bit       r_rin_turn;
   bit       rin_taken;
@@ -457,11 +459,13 @@ module tb_fwd;
       f_pred_load = LOAD_ACT;
       f_pred_trk  = act.trk;
     end
+    // The pointer follows the candidate a cycle late
+    f_rr_next = f_cand_valid ? f_cand : f_rr_last;
     if (!f_cand_valid || fwd_free) begin
       f_cand = rr_pick(f_ready_last, f_rr_last);
       f_cand_valid = (f_cand >= 0);
-      if (f_cand_valid) f_rr_last = f_cand;
     end
+    f_rr_last = f_rr_next;
     if (f_cand_valid) f_ready[f_cand] = 0;
     f_ready_last = f_ready;
 
@@ -497,11 +501,12 @@ module tb_fwd;
     // The turn passes at every contest. A candidate that waits for its turn
     // stays.
     if (rsp_free && r_cand_valid) r_rin_turn = cand_go;
+    r_rr_next = r_cand_valid ? r_cand : r_rr_last;
     if (!r_cand_valid || (rsp_free && cand_go)) begin
       r_cand = rr_pick(r_ready_last, r_rr_last);
       r_cand_valid = (r_cand >= 0);
-      if (r_cand_valid) r_rr_last = r_cand;
     end
+    r_rr_last = r_rr_next;
     if (r_cand_valid) r_ready[r_cand] = 0;
     r_ready_last = r_ready;
 
