@@ -203,7 +203,9 @@ module pvh_axim_rd
   id_t pick_id;
   maddr_t pick_addr;
 
-  assign ar_cand    = rd_queued_r & ~rd_wait_r;
+  // A picked entry leaves the queue a cycle after the pick, from the
+  // registered grant, so it is left out here until then
+  assign ar_cand    = rd_queued_r & ~rd_wait_r & ~pick_grant_r;
   assign cand_above = ar_cand & pick_mask_r;
 
   pvh_axim_first #(
@@ -258,12 +260,14 @@ module pvh_axim_rd
       !act_near_wr;
   assign pick_load = ar_cand_any && (!pick_valid_r || ar_take);
 
-  // Pointer: every entry above the one picked
+  // Pointer: every entry above the one picked, taken from the pick register
+  // a cycle late. A pick in the next cycle still sees the older pointer, but
+  // the entry just picked is no longer a candidate.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_mask_r <= '1;
-    end else if (pick_load) begin
-      pick_mask_r <= above_any ? mask_above : mask_any;
+    end else if (pick_valid_r) begin
+      pick_mask_r <= RD_ENTRIES'(prefix_or(PICK_W'(pick_grant_r))) << 1;
     end
   end
 
@@ -432,7 +436,7 @@ module pvh_axim_rd
         rd_beat_r[e]   <= 1'b0;
         rd_pois_r[e]   <= 1'b0;
       end else begin
-        if (pick_load && ar_grant[e]) begin
+        if (pick_valid_r && pick_grant_r[e]) begin
           rd_queued_r[e] <= 1'b0;
         end
         if (i_b_valid && rd_wait_r[e] && (rd_wait_slot_r[e] == i_b_slot)) begin
@@ -487,7 +491,7 @@ module pvh_axim_rd
   // Fields of the decision that this unit does not use
   logic unused_rd;
   assign unused_rd = ^{i_act, i_rlast, i_br_addr[5:0], blk_alloc, unused_blk_above,
-                       unused_above_idx, unused_any_idx};
+                       unused_above_idx, unused_any_idx, mask_above, mask_any};
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -516,7 +520,15 @@ module pvh_axim_rd
   a_pick_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot(
       pick_grant_r
-  ) && ((pick_grant_r & rd_valid_r & ~rd_queued_r) == pick_grant_r));
+  ) && ((pick_grant_r & rd_valid_r) == pick_grant_r));
+  a_pick_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_load |-> (ar_grant & pick_grant_r) == '0);
+  a_pick_dequeued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |=> ($past(
+      pick_grant_r
+  ) & rd_queued_r) == '0);
+  a_pick_no_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_hit & pick_grant_r) == '0);
 `endif
 
 endmodule
