@@ -65,7 +65,8 @@ Units
        writes and handed out as credits, block CAM for fill ordering
    * - pvh_fwd
      - FWD and RSP out with per-target credits, multicast split by target
-     - job table indexed by tracker
+     - job tables indexed by tracker, each with its candidate pick
+       (pvh_fwd_pick)
    * - pvh_data
      - 64 line slots (slot = tracker), byte merge, poison, send and write
        jobs, cut-through of memory data
@@ -711,9 +712,12 @@ loads of the AR and FWD registers keep their one cycle.
    * - pvh_axim
      - A queued read is picked round-robin into a one-hot pick register,
        and the picked entry's ID and address are selected from it as AR
-       loads. A D3 read loads AR directly only when no read is queued and
-       no write to its line is outstanding or on offer.
-     - A queued read reaches AR one cycle later.
+       loads. The entry leaves the queue and moves the round-robin pointer
+       in the next cycle, from the pick register, and the pick leaves it
+       out until then. A D3 read loads AR directly only when no read is
+       queued and no write to its line is outstanding or on offer.
+     - A queued read reaches AR one cycle later. A pick in the cycle after
+       another sees the older pointer.
    * - pvh_axim
      - An offered write is checked against the read table, the write slots
        and the accesses that join them in the same cycle, and is taken on
@@ -742,11 +746,15 @@ loads of the AR and FWD registers keep their one cycle.
        picked round-robin from that set into a candidate register. The
        candidate loads the output register in the next cycle with the
        targets that hold credits then, or is dropped, to be picked again
-       later, if none does. The present and the next candidate are left out
-       of the registered set. A decision loads the output register directly
+       later, if none does. The candidate is left out of the registered set
+       and of the pick. The round-robin pointer follows the candidate
+       register a cycle later, and the candidate's slot is encoded from its
+       one-hot register. A decision loads the output register directly
        only when there is no candidate and the registered set is empty.
+       Both tables use the same pick (pvh_fwd_pick).
      - A job from the table reaches the output two cycles later than
-       before. The zero-load path through the direct load is unchanged.
+       before. The zero-load path through the direct load is unchanged. A
+       pick in the cycle after another sees the older pointer.
    * - pvh_fwd
      - The RETRY or CRD_GRANT message from pvh_req_in is not picked. It
        takes turns with the response candidate: whenever both are present
@@ -770,7 +778,9 @@ loads of the AR and FWD registers keep their one cycle.
      - None. The winners are those of the full round robin.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
-       the oldest write still owed W data, which WREADY follows.
+       the oldest write still owed W data, which WREADY follows. The read
+       engine registers the picked transfer's length as it is and counts
+       its beats up from zero, so no adder follows the R pick.
      - B and R are picked one cycle later.
    * - pvh_axim, pvh_iocoh
      - Error counts for the register block are registered where the events
