@@ -748,8 +748,8 @@ loads of the AR and FWD registers keep their one cycle.
        targets that hold credits then, or is dropped, to be picked again
        later, if none does. The candidate is left out of the registered set
        and of the pick. The round-robin pointer follows the candidate
-       register a cycle later, and the candidate's slot is encoded from its
-       one-hot register. A decision loads the output register directly
+       register a cycle later, and the candidate's fields are selected by
+       its one-hot register. A decision loads the output register directly
        only when there is no candidate and the registered set is empty.
        Both tables use the same pick (pvh_fwd_pick).
      - A job from the table reaches the output two cycles later than

@@ -235,6 +235,25 @@ module pvh_fwd
     end
   end
 
+  // Candidate's fields, an AND-OR select by its one-hot register, which
+  // is faster than a mux on the encoded slot
+  fwd_msg_t fwd_cand_msg;
+
+  always_comb begin
+    fwd_cand_msg = '0;
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      if (fwd_cand_onehot[slot]) begin
+        fwd_cand_msg.op        = fwd_op_e'(fwd_cand_msg.op | fwd_op_r[slot]);
+        fwd_cand_msg.to_home   = fwd_cand_msg.to_home | fwd_to_home_r[slot];
+        fwd_cand_msg.requester = fwd_cand_msg.requester | fwd_req_r[slot];
+        fwd_cand_msg.txn       = fwd_cand_msg.txn | fwd_txn_r[slot];
+        fwd_cand_msg.addr      = fwd_cand_msg.addr | fwd_addr_r[slot];
+      end
+    end
+    fwd_cand_msg.targets = agent_vec_t'(fwd_cand_send);
+    fwd_cand_msg.trk     = trk_t'(fwd_cand_slot);
+  end
+
   // FWD output register
   logic     fwd_valid_r;
   logic     fwd_last_r;
@@ -253,13 +272,7 @@ module pvh_fwd
 
   always_ff @(posedge i_clk) begin
     if (fwd_load_job) begin
-      fwd_msg_r.op        <= fwd_op_r[fwd_cand_slot];
-      fwd_msg_r.targets   <= agent_vec_t'(fwd_cand_send);
-      fwd_msg_r.to_home   <= fwd_to_home_r[fwd_cand_slot];
-      fwd_msg_r.requester <= fwd_req_r[fwd_cand_slot];
-      fwd_msg_r.txn       <= fwd_txn_r[fwd_cand_slot];
-      fwd_msg_r.trk       <= trk_t'(fwd_cand_slot);
-      fwd_msg_r.addr      <= fwd_addr_r[fwd_cand_slot];
+      fwd_msg_r <= fwd_cand_msg;
     end else if (fwd_load_act) begin
       fwd_msg_r.op        <= i_act.fwd_op;
       fwd_msg_r.targets   <= agent_vec_t'(act_targets);
@@ -347,12 +360,28 @@ module pvh_fwd
     end
   end
 
+  // Candidate's fields, selected as on the FWD side
+  rsp_msg_t rsp_cand_msg;
+
+  always_comb begin
+    rsp_cand_msg = '0;
+    for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+      if (rsp_cand_onehot[slot]) begin
+        rsp_cand_msg.op   = rsp_op_e'(rsp_cand_msg.op | rsp_op_r[slot]);
+        rsp_cand_msg.dst  = rsp_cand_msg.dst | rsp_dst_r[slot];
+        rsp_cand_msg.txn  = rsp_cand_msg.txn | rsp_txn_r[slot];
+        rsp_cand_msg.acks = rsp_cand_msg.acks | rsp_acks_r[slot];
+      end
+    end
+    rsp_cand_msg.trk = trk_t'(rsp_cand_slot);
+  end
+
   always_comb begin
     rsp_load_dst = i_act.src;
     if (rsp_load_rin) begin
       rsp_load_dst = i_rin.dst;
     end else if (rsp_load_job) begin
-      rsp_load_dst = rsp_dst_r[rsp_cand_slot];
+      rsp_load_dst = rsp_cand_msg.dst;
     end
   end
 
@@ -398,12 +427,7 @@ module pvh_fwd
     if (rsp_load_rin) begin
       rsp_msg_r <= i_rin;
     end else if (rsp_load_job) begin
-      rsp_msg_r      <= '0;
-      rsp_msg_r.op   <= rsp_op_r[rsp_cand_slot];
-      rsp_msg_r.dst  <= rsp_dst_r[rsp_cand_slot];
-      rsp_msg_r.txn  <= rsp_txn_r[rsp_cand_slot];
-      rsp_msg_r.trk  <= trk_t'(rsp_cand_slot);
-      rsp_msg_r.acks <= rsp_acks_r[rsp_cand_slot];
+      rsp_msg_r <= rsp_cand_msg;
     end else if (rsp_load_act) begin
       rsp_msg_r      <= '0;
       rsp_msg_r.op   <= i_act.rsp_op;
