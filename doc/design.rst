@@ -779,8 +779,9 @@ loads of the AR and FWD registers keep their one cycle.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
        the oldest write still owed W data, which WREADY follows. The read
-       engine registers the picked transfer's length as it is and counts
-       its beats up from zero, so no adder follows the R pick.
+       engine selects the picked transfer by its one-hot grant, registers
+       its length as it is and counts its beats up from zero, so neither an
+       encoder nor an adder follows the R pick.
      - B and R are picked one cycle later.
    * - pvh_axim, pvh_iocoh
      - Error counts for the register block are registered where the events

@@ -142,6 +142,12 @@ module pvh_iocoh_resp
   // ---------------------------------------------------------------------
   op_vec_t r_grant;
   logic [OP_W-1:0] r_slot;
+  logic r_pick_bad;
+  logic r_pick_err;
+  logic r_pick_beat;
+  logic [7:0] r_pick_len;
+  logic [IO_ID_W-1:0] r_pick_id;
+  trk_t r_pick_trk;
   logic r_any;
   logic r_load;
   logic eng_busy_r;
@@ -182,6 +188,27 @@ module pvh_iocoh_resp
   );
 
   assign r_load = r_any && !eng_busy_r;
+
+  // Picked transfer, an AND-OR select by the one-hot grant, which is faster
+  // than a mux on the encoded slot
+  always_comb begin
+    r_pick_bad  = 1'b0;
+    r_pick_err  = 1'b0;
+    r_pick_beat = 1'b0;
+    r_pick_len  = '0;
+    r_pick_id   = '0;
+    r_pick_trk  = '0;
+    for (int unsigned op = 0; op < OPS; op++) begin
+      if (r_grant[op]) begin
+        r_pick_bad  = r_pick_bad | i_op_bad[op];
+        r_pick_err  = r_pick_err | i_op_err[op];
+        r_pick_beat = r_pick_beat | i_op_off[op][5];
+        r_pick_len  = r_pick_len | i_op_len[op];
+        r_pick_id   = r_pick_id | i_op_id[op];
+        r_pick_trk  = r_pick_trk | i_op_trk[op];
+      end
+    end
+  end
   assign rq_space = ({1'b0, rq_count} + (RQ_CNT_W + 1)'(pend_r)) < (RQ_CNT_W + 1)'(RQ_DEPTH);
 
   // One slot read outstanding; the next may go in the cycle its data returns
@@ -210,13 +237,13 @@ module pvh_iocoh_resp
 
   always_ff @(posedge i_clk) begin
     if (r_load) begin
-      eng_good_r <= !i_op_bad[r_slot];
-      eng_err_r  <= i_op_bad[r_slot] || i_op_err[r_slot];
-      eng_beat_r <= i_op_off[r_slot][5];
-      eng_len_r  <= i_op_len[r_slot];
+      eng_good_r <= !r_pick_bad;
+      eng_err_r  <= r_pick_bad || r_pick_err;
+      eng_beat_r <= r_pick_beat;
+      eng_len_r  <= r_pick_len;
       eng_sent_r <= '0;
-      eng_id_r   <= i_op_id[r_slot];
-      eng_trk_r  <= i_op_trk[r_slot];
+      eng_id_r   <= r_pick_id;
+      eng_trk_r  <= r_pick_trk;
     end else if (rd_fire || zero_push) begin
       eng_beat_r <= 1'b1;
       eng_sent_r <= eng_sent_r + 1'b1;
@@ -330,6 +357,10 @@ module pvh_iocoh_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid |-> pend_r);
   a_rq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full);
+  a_pick_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_any |-> (r_pick_len == i_op_len[r_slot]) && (r_pick_trk == i_op_trk[r_slot]) &&
+      (r_pick_id == i_op_id[r_slot]) && (r_pick_bad == i_op_bad[r_slot]));
   a_first_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r_load && !i_op_bad[r_slot] |-> (i_op_len[r_slot] == '0) || !i_op_off[r_slot][5]);
