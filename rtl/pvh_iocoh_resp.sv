@@ -142,13 +142,21 @@ module pvh_iocoh_resp
   // ---------------------------------------------------------------------
   op_vec_t r_grant;
   logic [OP_W-1:0] r_slot;
+  logic r_pick_bad;
+  logic r_pick_err;
+  logic r_pick_beat;
+  logic [7:0] r_pick_len;
+  logic [IO_ID_W-1:0] r_pick_id;
+  trk_t r_pick_trk;
   logic r_any;
   logic r_load;
   logic eng_busy_r;
   logic eng_good_r;
   logic eng_err_r;
   logic eng_beat_r;
-  logic [8:0] eng_left_r;
+  logic [7:0] eng_len_r;
+  logic [7:0] eng_sent_r;
+  logic eng_last;
   logic [IO_ID_W-1:0] eng_id_r;
   trk_t eng_trk_r;
   logic pend_r;
@@ -180,6 +188,27 @@ module pvh_iocoh_resp
   );
 
   assign r_load = r_any && !eng_busy_r;
+
+  // Picked transfer, an AND-OR select by the one-hot grant, which is faster
+  // than a mux on the encoded slot
+  always_comb begin
+    r_pick_bad  = 1'b0;
+    r_pick_err  = 1'b0;
+    r_pick_beat = 1'b0;
+    r_pick_len  = '0;
+    r_pick_id   = '0;
+    r_pick_trk  = '0;
+    for (int unsigned op = 0; op < OPS; op++) begin
+      if (r_grant[op]) begin
+        r_pick_bad  = r_pick_bad | i_op_bad[op];
+        r_pick_err  = r_pick_err | i_op_err[op];
+        r_pick_beat = r_pick_beat | i_op_off[op][5];
+        r_pick_len  = r_pick_len | i_op_len[op];
+        r_pick_id   = r_pick_id | i_op_id[op];
+        r_pick_trk  = r_pick_trk | i_op_trk[op];
+      end
+    end
+  end
   assign rq_space = ({1'b0, rq_count} + (RQ_CNT_W + 1)'(pend_r)) < (RQ_CNT_W + 1)'(RQ_DEPTH);
 
   // One slot read outstanding; the next may go in the cycle its data returns
@@ -191,27 +220,33 @@ module pvh_iocoh_resp
   // Rejected reads answer with zero data and no slot read
   assign zero_push = eng_busy_r && !eng_good_r && rq_space && !pend_r;
 
+  // The picked length is registered as it is and the beats are counted up
+  // from zero, so no arithmetic follows the arbiter. A good two-beat read
+  // starts at beat 0, which lets the offset alone give the first beat.
+  assign eng_last = (eng_sent_r == eng_len_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eng_busy_r <= 1'b0;
     end else if (r_load) begin
       eng_busy_r <= 1'b1;
-    end else if ((rd_fire || zero_push) && (eng_left_r == 9'd1)) begin
+    end else if ((rd_fire || zero_push) && eng_last) begin
       eng_busy_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (r_load) begin
-      eng_good_r <= !i_op_bad[r_slot];
-      eng_err_r  <= i_op_bad[r_slot] || i_op_err[r_slot];
-      eng_beat_r <= (i_op_len[r_slot] == '0) && i_op_off[r_slot][5];
-      eng_left_r <= {1'b0, i_op_len[r_slot]} + 9'd1;
-      eng_id_r   <= i_op_id[r_slot];
-      eng_trk_r  <= i_op_trk[r_slot];
+      eng_good_r <= !r_pick_bad;
+      eng_err_r  <= r_pick_bad || r_pick_err;
+      eng_beat_r <= r_pick_beat;
+      eng_len_r  <= r_pick_len;
+      eng_sent_r <= '0;
+      eng_id_r   <= r_pick_id;
+      eng_trk_r  <= r_pick_trk;
     end else if (rd_fire || zero_push) begin
       eng_beat_r <= 1'b1;
-      eng_left_r <= eng_left_r - 9'd1;
+      eng_sent_r <= eng_sent_r + 1'b1;
     end
   end
 
@@ -228,7 +263,7 @@ module pvh_iocoh_resp
   always_ff @(posedge i_clk) begin
     if (rd_fire) begin
       pend_err_r  <= eng_err_r;
-      pend_last_r <= (eng_left_r == 9'd1);
+      pend_last_r <= eng_last;
       pend_good_r <= eng_good_r;
       pend_id_r   <= eng_id_r;
       pend_trk_r  <= eng_trk_r;
@@ -248,7 +283,7 @@ module pvh_iocoh_resp
       rq_push = 1'b1;
       rq_in.id = eng_id_r;
       rq_in.resp = AXI_RESP_SLVERR;
-      rq_in.last = (eng_left_r == 9'd1);
+      rq_in.last = eng_last;
     end
   end
 
@@ -322,6 +357,15 @@ module pvh_iocoh_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid |-> pend_r);
   a_rq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full);
+  a_pick_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_any |-> (r_pick_len == i_op_len[r_slot]) && (r_pick_trk == i_op_trk[r_slot]) &&
+      (r_pick_id == i_op_id[r_slot]) && (r_pick_bad == i_op_bad[r_slot]));
+  a_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_load && !i_op_bad[r_slot] |-> (i_op_len[r_slot] == '0) || !i_op_off[r_slot][5]);
+  a_engine_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eng_busy_r |-> eng_sent_r <= eng_len_r);
   a_ready_still_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((b_rdy_r | r_rdy_r) & ~(i_op_valid & (i_op_bad | i_op_done) & head_of_id)) == '0);
