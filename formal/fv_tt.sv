@@ -39,6 +39,9 @@ module fv_tt
     input logic [TRACKERS-1:0] i_evt_io,
     input logic [TRACKERS-1:0] i_evt_dat_in,
 
+    input logic   [TRACKERS-1:0] i_evt_dat_beat,
+    input agent_t                i_dat_beat_src,
+
     input logic [15:0] i_timeout
 );
 
@@ -134,6 +137,8 @@ module fv_tt
       .i_evt_alu       (i_evt_alu),
       .i_evt_io        (i_evt_io),
       .i_evt_dat_in    (i_evt_dat_in),
+      .i_evt_dat_beat  (i_evt_dat_beat),
+      .i_dat_beat_src  (i_dat_beat_src),
       .o_dat_expect    (),
       .o_amo_go_valid  (amo_go_valid),
       .o_amo_go        (amo_go),

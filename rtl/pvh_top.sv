@@ -191,6 +191,7 @@ module pvh_top
   logic [TRACKERS-1:0] evt_alu;
   logic [TRACKERS-1:0] evt_io;
   logic [TRACKERS-1:0] evt_dat_in;
+  logic [TRACKERS-1:0] evt_dat_beat;
   logic [TRACKERS-1:0] dat_expect;
 
   // Atomics and I/O completion
@@ -294,10 +295,11 @@ module pvh_top
   // so no beat can reach the slot after the tracker is reused. The slot may
   // already be full (an I/O full-line write), so its full event can't tell.
   always_comb begin
-    evt_dat_in = '0;
-    if (dat_in_fire && (i_dat_in.op == DAT_WB_DATA) && i_dat_in.beat &&
-        (32'(i_dat_in.trk) < TRACKERS)) begin
-      evt_dat_in[i_dat_in.trk[$clog2(TRACKERS)-1:0]] = 1'b1;
+    evt_dat_in   = '0;
+    evt_dat_beat = '0;
+    if (dat_in_fire && (i_dat_in.op == DAT_WB_DATA) && (32'(i_dat_in.trk) < TRACKERS)) begin
+      evt_dat_in[i_dat_in.trk[$clog2(TRACKERS)-1:0]]   = i_dat_in.beat;
+      evt_dat_beat[i_dat_in.trk[$clog2(TRACKERS)-1:0]] = 1'b1;
     end
   end
 
@@ -383,6 +385,8 @@ module pvh_top
       .i_evt_alu       (evt_alu),
       .i_evt_io        (evt_io),
       .i_evt_dat_in    (evt_dat_in),
+      .i_evt_dat_beat  (evt_dat_beat),
+      .i_dat_beat_src  (i_dat_in.src),
       .o_dat_expect    (dat_expect),
       .o_amo_go_valid  (amo_go_valid),
       .o_amo_go        (amo_go),

@@ -59,6 +59,10 @@ module pvh_tt
     input logic [TRACKERS-1:0] i_evt_io,
     input logic [TRACKERS-1:0] i_evt_dat_in,
 
+    // Any WB_DATA beat and its source
+    input logic   [TRACKERS-1:0] i_evt_dat_beat,
+    input agent_t                i_dat_beat_src,
+
     // Trackers that accept DATA in beats
     output logic [TRACKERS-1:0] o_dat_expect,
 
@@ -203,12 +207,9 @@ module pvh_tt
   // Replies, completion, atomic start and I/O release
   // ---------------------------------------------------------------------
   tvec_t rsp_hit;
+  rsp_op_e rsp_op;
   logic rsp_is_data;
   logic rsp_err;
-  logic rsp_clean;
-  tvec_t owner_fwd;
-  tvec_t datin_now;
-  logic rsp_after_data;
   line_addr_t rsp_line;
   tvec_t relook_pick;
   tvec_t amo_grant;
@@ -227,7 +228,10 @@ module pvh_tt
       .i_alloc_valid  (i_alloc_valid),
       .i_rsp_in_valid (i_rsp_in_valid),
       .i_rsp_in       (i_rsp_in),
+      .i_evt_dat_beat (i_evt_dat_beat),
+      .i_dat_beat_src (i_dat_beat_src),
       .o_rsp_hit      (rsp_hit),
+      .o_rsp_op       (rsp_op),
       .o_rsp_is_data  (rsp_is_data),
       .o_rsp_err      (rsp_err),
       .o_rsp_line     (rsp_line),
@@ -268,7 +272,7 @@ module pvh_tt
       .i_alloc_valid(i_alloc_valid),
       .i_head       (head),
       .o_tick       (tick),
-      .i_rsp_err    (rsp_err || rsp_after_data),
+      .i_rsp_err    (rsp_err),
       .i_rsp_op     (i_rsp_in.op),
       .i_rsp_src    (i_rsp_in.src),
       .i_rsp_trk    (i_rsp_in.trk),
@@ -276,21 +280,6 @@ module pvh_tt
       .o_err        (o_err),
       .o_err_cnt    (o_err_cnt)
   );
-
-  // An owner that answers a GETS forward with its WB_DATA and then a clean
-  // reply broke the agent rules. The data is kept and the reply taken as
-  // the one that carries data, so no dirty line is lost, and a protocol
-  // error is logged. Forwards of home operations bring data with ACCEPTS.
-  assign rsp_clean = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_EJECT);
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      owner_fwd[t] = (info[t].op == OP_GETS) || (info[t].op == OP_GET_INSTR);
-      datin_now[t] = ctl_r[t].datin || i_evt_dat_in[t];
-    end
-  end
-
-  assign rsp_after_data = rsp_clean && |(rsp_hit & owner_fwd & datin_now);
 
   // ---------------------------------------------------------------------
   // Tracker state
@@ -363,6 +352,10 @@ module pvh_tt
         c.datin = c.datin | i_evt_dat_in[t];
         c.fwd_done = c.fwd_done | i_evt_fwd[t];
         c.rsp_done = c.rsp_done | i_evt_rsp[t];
+        if (i_evt_dat_beat[t]) begin
+          c.beat_in  = 1'b1;
+          c.beat_src = i_dat_beat_src;
+        end
 
         // Replies
         if (rsp_hit[t]) begin
@@ -373,13 +366,9 @@ module pvh_tt
             c.acked[i_rsp_in.src]   = 1'b1;
             if (i_rsp_in.op != RSP_INV_ACK && (rsp_is_data || !c.rdata)) begin
               c.owner = i_rsp_in.src;
-              c.reply = i_rsp_in.op;
+              c.reply = rsp_op;
             end
             c.rdata = c.rdata | rsp_is_data;
-            if (rsp_clean && owner_fwd[t] && c.datin) begin
-              c.reply = (i_rsp_in.op == RSP_ACCEPTS) ? RSP_PUTS : RSP_PUTX;
-              c.rdata = 1'b1;
-            end
           end
         end
 
@@ -414,6 +403,7 @@ module pvh_tt
               c.owner   = '0;
               c.reply   = RSP_RETRY;
               c.rdata   = 1'b0;
+              c.beat_in = 1'b0;
               c.recover = i_act.recover;
               if (i_act.recover || (i_act.fwd_op == FWD_RECALL)) begin
                 c.rkind = RK_RECALL;

@@ -44,6 +44,8 @@ package pvh_tt_pkg;
     logic        io;
     logic        opnd;
     logic        datin;     // last DATA in beat of a reply with data arrived
+    logic        beat_in;   // a WB_DATA beat arrived in this reply phase
+    agent_t      beat_src;  // and the agent that sent it
     logic        fwd_need;  // FWD or RSP job armed and not yet sent
     logic        fwd_done;
     logic        rsp_need;
