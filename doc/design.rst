@@ -344,12 +344,17 @@ completes only when every need is met, no pass is requested or in flight,
 and nothing addressed to it can still arrive. A reply or data beat is
 checked against the source and type its tracker expects, and anything else
 is a protocol error and is dropped. Owner data that arrives on DATA in
-before the owner's RSP reply is kept. An ACCEPTS or EJECT that answers the
-forward of a GETS or GET_INSTR after both beats of such data is a protocol
-error: the data stays and the reply is taken as PUTS or PUTX, so the line
-is written to memory and the RESOLVE goes on as in the table above.
-Forwards of home operations bring the owner's data with any reply, and a
-RECALL_ACK after data is taken as clean and its data left unused.
+before the owner's RSP reply is kept. Each tracker notes whether a WB_DATA
+beat has come in its reply phase and which agent sent the latest one. A
+clean reply (ACCEPTS, EJECT or RECALL_ACK) from that agent after one or
+both of its beats, or in the cycle of a beat, is a protocol error, and
+pvh_tt_done takes it as the reply that carries data (PUTS, PUTX or
+RECALL_DATA). The tracker then waits for the last beat, and its RESOLVE or
+RECOVER pass uses the data as in the tables above. Replies to the forward
+of an I/O read carry data anyway and are exempt. One source per tracker is
+enough, because only one agent can hold dirty data. If two agents send
+data in one phase, only a clean reply from the agent of the latest beat is
+caught.
 
 Every tracker has a timeout counter on a shared 256-cycle prescaler. On
 expiry it logs one timeout error with the address, opcode and phase, and the

@@ -553,21 +553,28 @@ kind or by source, is dropped and logged as one PROTOCOL error. The tracker
 goes on waiting for the reply it expects, so a reply that never comes shows
 only as a TIMEOUT record.
 
-An owner answering FWD_GETS or FWD_GET_INSTR without to_home sends WB_DATA
-only with PUTS or PUTX. When both beats of its WB_DATA reach the home
-before a clean reply (ACCEPTS or EJECT), or in the reply's cycle, the home
+An agent answering a forward sends WB_DATA only with a reply that carries
+data (PUTS, PUTX or RECALL_DATA). The exception is the FWD_GETS with
+to_home of an I/O read, which brings data with every reply. When a clean
+reply (ACCEPTS, EJECT or RECALL_ACK) comes from an agent after one or both
+beats of its WB_DATA for that tracker, or in the cycle of a beat, the home
 cannot tell which of the two is wrong. It then keeps the data and takes the
-reply as the one that carries data, ACCEPTS as PUTS and EJECT as PUTX. One
-PROTOCOL error is logged with the line address, the line is written to
-memory, and the entry resolves as the reply says: S{o, r} after ACCEPTS and S{r} after
-EJECT. The requester sees nothing of this. It has its OWNER_DATA, sends
-COMP_ACK and completes as usual, and the tracker completes once the memory
-write is handed to the memory master. For example, an owner in M that
-answers FWD_GETS with two WB_DATA beats and then ACCEPTS leaves memory
-holding its dirty data and the line shared by itself and the requester, so
-a later GETX from a third agent gets DATA_E with 2 acks. A clean reply
-that comes between the two beats is taken as clean, and the data is not
-written to memory.
+reply as the one that carries data, ACCEPTS as PUTS, EJECT as PUTX and
+RECALL_ACK as RECALL_DATA. One PROTOCOL error is logged with the line
+address, the tracker waits for the second beat if it has not come yet, and
+the operation ends exactly as after the reply that it is taken as.
+
+After FWD_GETS or FWD_GET_INSTR the line is written to memory and the entry
+resolves to S{o, r} after ACCEPTS and to S{r} after EJECT. The requester
+sees nothing of this. It has its OWNER_DATA, sends COMP_ACK and completes as
+usual, and the tracker completes once the memory write is handed to the
+memory master. For example, an owner in M that answers FWD_GETS with one
+WB_DATA beat, then ACCEPTS, then the second beat leaves memory holding its
+dirty data and the line shared by itself and the requester, so a later GETX
+from a third agent gets DATA_E with 2 acks. After a RECALL the data is used
+as RECALL_DATA's would be. It is written back by a flush or a recovery,
+fills the bytes that a partial I/O write leaves, is the old value of an
+atomic, and is discarded by a full-line I/O write or an invalidate.
 
 Home operations
 ~~~~~~~~~~~~~~~
