@@ -50,6 +50,8 @@ module tb_tt;
   logic [TRACKERS-1:0] evt_alu;
   logic [TRACKERS-1:0] evt_io;
   logic [TRACKERS-1:0] evt_dat_in;
+  logic [TRACKERS-1:0] evt_dat_beat;
+  agent_t dat_beat_src;
   logic [TRACKERS-1:0] dat_expect;
   logic amo_go_valid;
   amo_go_t amo_go;
@@ -98,6 +100,8 @@ module tb_tt;
     .i_evt_alu       (evt_alu),
     .i_evt_io        (evt_io),
     .i_evt_dat_in    (evt_dat_in),
+    .i_evt_dat_beat  (evt_dat_beat),
+    .i_dat_beat_src  (dat_beat_src),
     .o_dat_expect    (dat_expect),
     .o_amo_go_valid  (amo_go_valid),
     .o_amo_go        (amo_go),
@@ -160,6 +164,7 @@ module tb_tt;
     bit         io;
     bit         opnd;
     bit         datin;
+    agent_vec_t beat_from;    // agents with a WB_DATA beat in this reply phase
     bit         fwd_need;
     bit         fwd_done;
     bit         rsp_need;
@@ -230,6 +235,11 @@ module tb_tt;
   int n_timeout_multi = 0;
   int n_relook = 0;
   int n_bad = 0;
+  int n_late_owner_one = 0;   // clean reply taken as data, by forward and beats in
+  int n_late_owner_both = 0;
+  int n_late_recall_one = 0;
+  int n_late_recall_both = 0;
+  int n_io_data_clean = 0;
 
   function automatic longint tick_at(longint c);
     return (c - rst_cycle) / longint'(PRESCALE);
@@ -343,7 +353,6 @@ module tb_tt;
     EV_OPND,
     EV_ALU,
     EV_IO,
-    EV_DATIN,
     EV_INSTALL,
     EV_WAYFREE,
     EV_VCRD
@@ -368,8 +377,17 @@ module tb_tt;
     longint taken;
   } pipe_t;
 
+  // WB_DATA beats, one a cycle on DATA in
+  typedef struct {
+    longint at;
+    int     trk;
+    int     src;
+    bit     last;
+  } beat_ev_t;
+
   ev_t ev_q[$];
   rsp_ev_t rsp_q[$];
+  beat_ev_t beat_q[$];
   pipe_t pipe_q[$];
 
   line_addr_t lines[N_LINES];
@@ -377,6 +395,7 @@ module tb_tt;
   bit w_opnd[TRACKERS];
   bit w_cack[TRACKERS];
   bit w_recovered[TRACKERS];
+  agent_vec_t w_beats[TRACKERS];
   bit gen_on = 1;
   int alloc_pct = 40;
   int ready_pct = 80;
@@ -387,12 +406,14 @@ module tb_tt;
   function automatic void env_reset();
     ev_q.delete();
     rsp_q.delete();
+    beat_q.delete();
     pipe_q.delete();
     for (int k = 0; k < TRACKERS; k++) begin
       w_full[k] = 0;
       w_opnd[k] = 0;
       w_cack[k] = 0;
       w_recovered[k] = 0;
+      w_beats[k] = '0;
     end
   endfunction
 
@@ -409,6 +430,21 @@ module tb_tt;
     rsp_q.push_back('{at: at, msg: r});
   endfunction
 
+  function automatic void sched_beats(longint first, longint second, int src, int trk);
+    beat_q.push_back('{at: first, trk: trk, src: src, last: 0});
+    beat_q.push_back('{at: second, trk: trk, src: src, last: 1});
+    w_beats[trk][src] = 1;
+  endfunction
+
+  function automatic void drop_beats(int trk);
+    for (int i = 0; i < beat_q.size(); i++) begin
+      if (beat_q[i].trk == trk) begin
+        beat_q.delete(i);
+        i--;
+      end
+    end
+  endfunction
+
   function automatic agent_vec_t some_agents(int max_n);
     agent_vec_t v;
     int n;
@@ -418,19 +454,59 @@ module tb_tt;
     return v;
   endfunction
 
-  // Replies to a forward that wants them
+  // Replies to a forward that wants them, and some of their WB_DATA beats
+  // ahead of the reply. Now and then one agent breaks the rules with a
+  // clean reply after one or both of its beats, and the other agents then
+  // send no data. The forward of an I/O read brings data with every reply.
   function automatic void plan_replies(act_t a, longint sent);
+    int k;
+    int bad;
+    bit recall;
+    bit io_read;
+    k = int'(a.trk);
+    recall = a.recover || (a.fwd_op == FWD_RECALL);
+    io_read = (a.op == OP_IO_READ);
+    w_beats[k] = '0;
+    bad = -1;
+    if (a.fwd_op != FWD_INV && !io_read && $urandom_range(99) < 15) begin
+      bad = $urandom_range(AGENTS - 1);
+      while (!a.reply_from[bad]) bad = (bad + 1) % AGENTS;
+    end
     for (int s = 0; s < AGENTS; s++) begin
       if (a.reply_from[s]) begin
         rsp_op_e op;
-        if (a.recover || a.fwd_op == FWD_RECALL) begin
-          op = ($urandom_range(99) < 30) ? RSP_RECALL_DATA : RSP_RECALL_ACK;
+        longint  at;
+        longint  first;
+        longint  second;
+        at = sent + longint'($urandom_range(25, 1));
+        if (recall) begin
+          op = (bad < 0 && $urandom_range(99) < 30) ? RSP_RECALL_DATA : RSP_RECALL_ACK;
         end else if (a.fwd_op == FWD_INV) begin
           op = RSP_INV_ACK;
+        end else if (s == bad) begin
+          op = ($urandom_range(1) == 0) ? RSP_ACCEPTS : RSP_EJECT;
         end else begin
           op = rsp_op_e'(4'(RSP_ACCEPTS) + 4'($urandom_range(3)));
         end
-        sched_rsp(sent + longint'($urandom_range(25, 1)), op, s, int'(a.trk));
+        if (s == bad) begin
+          at = sent + longint'($urandom_range(25, 8));
+          if ($urandom_range(1) == 0) begin
+            // Between the beats, or with the first beat in the reply's cycle
+            first  = at - longint'($urandom_range(4));
+            second = at + longint'($urandom_range(10, 1));
+          end else begin
+            // After both beats, or with the second in the reply's cycle
+            second = at - longint'($urandom_range(3));
+            first  = second - longint'($urandom_range(3, 1));
+          end
+          sched_beats(first, second, s, k);
+        end else if ((io_read || op inside {RSP_PUTS, RSP_PUTX, RSP_RECALL_DATA}) &&
+                     $urandom_range(99) < 50) begin
+          first  = sent + 1 + longint'($urandom_range(int'(at - sent - 1)));
+          second = first + longint'($urandom_range(8, 1));
+          sched_beats(first, second, s, k);
+        end
+        sched_rsp(at, op, s, k);
       end
     end
   endfunction
@@ -642,6 +718,8 @@ module tb_tt;
     evt_alu = '0;
     evt_io = '0;
     evt_dat_in = '0;
+    evt_dat_beat = '0;
+    dat_beat_src = '0;
     if (!rst_n) return;
 
     // D3 decision of the pass taken three cycles ago
@@ -688,8 +766,6 @@ module tb_tt;
  else evt_alu[k] = 1;
           EV_IO:   if (evt_io[k]) used = 0;
  else evt_io[k] = 1;
-          EV_DATIN: if (evt_dat_in[k]) used = 0;
- else evt_dat_in[k] = 1;
           EV_INSTALL: begin
             if (install_valid) used = 0;
             else begin
@@ -712,6 +788,21 @@ module tb_tt;
           ev_q.delete(i);
           i--;
         end
+      end
+    end
+
+    // One WB_DATA beat, the oldest due
+    begin
+      int pick;
+      pick = -1;
+      for (int i = 0; i < beat_q.size(); i++) begin
+        if (beat_q[i].at <= cycle && (pick < 0 || beat_q[i].at < beat_q[pick].at)) pick = i;
+      end
+      if (pick >= 0) begin
+        evt_dat_beat[beat_q[pick].trk] = 1;
+        evt_dat_in[beat_q[pick].trk] = beat_q[pick].last;
+        dat_beat_src = agent_t'(beat_q[pick].src);
+        beat_q.delete(pick);
       end
     end
 
@@ -763,6 +854,19 @@ module tb_tt;
           rsp_in.trk = trk_t'(k);
           rsp_in.src = agent_t'((int'(m[k].src) + 1) % AGENTS);
           rsp_in.op  = RSP_COMP_ACK;
+        end
+        // The rule on a clean reply after data covers one agent's data in a
+        // reply phase, so no stray clean reply goes where several sent beats
+        begin
+          int j;
+          agent_vec_t from;
+          j = int'(rsp_in.trk);
+          if (j < TRACKERS) begin
+            from = m[j].beat_from;
+            if (evt_dat_beat[j]) from[dat_beat_src] = 1;
+            if ($countones(from) > 1 && rsp_in.op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK})
+              rsp_in.op = RSP_RETRY;
+          end
         end
       end
     end
@@ -891,6 +995,7 @@ module tb_tt;
             i--;
           end
         end
+        drop_beats(k);
       end
     end
 
@@ -1032,6 +1137,7 @@ module tb_tt;
         m[k].io |= evt_io[k];
         m[k].opnd |= evt_operand[k];
         m[k].datin |= evt_dat_in[k];
+        if (evt_dat_beat[k]) m[k].beat_from[dat_beat_src] = 1;
         m[k].fwd_done |= evt_fwd[k];
         m[k].rsp_done |= evt_rsp[k];
       end
@@ -1047,16 +1153,41 @@ module tb_tt;
         if (rsp_in.op == RSP_COMP_ACK) m[k].cack = 1;
         else begin
           bit data;
-          data = rsp_in.op inside {RSP_PUTS, RSP_PUTX, RSP_RECALL_DATA};
+          rsp_op_e op;
+          op = rsp_in.op;
+          data = op inside {RSP_PUTS, RSP_PUTX, RSP_RECALL_DATA};
+          // A clean reply after its agent's data: one protocol error, and
+          // the reply counts as the one that carries data
+          if (op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} && m[k].beat_from[s]) begin
+            if (m[k].op == OP_IO_READ) begin
+              n_io_data_clean++;
+            end else begin
+              exp_rsp_err = 1;
+              exp_rsp_addr = m[k].addr;
+              data = 1;
+              op = (op == RSP_ACCEPTS) ? RSP_PUTS : (op == RSP_EJECT) ? RSP_PUTX : RSP_RECALL_DATA;
+              if (m[k].rkind == RK_RECALL) begin
+                if (m[k].datin) n_late_recall_both++;
+                else n_late_recall_one++;
+              end else begin
+                if (m[k].datin) n_late_owner_both++;
+                else n_late_owner_one++;
+              end
+            end
+          end
           m[k].pending[s] = 0;
           m[k].acked[s] = 1;
-          if (rsp_in.op != RSP_INV_ACK && (data || !m[k].rdata)) begin
+          if (op != RSP_INV_ACK && (data || !m[k].rdata)) begin
             m[k].owner = rsp_in.src;
-            m[k].reply = rsp_in.op;
+            m[k].reply = op;
           end
           m[k].rdata |= data;
-          // The reply's data beats land some time around the reply
-          if (data) sched(cycle + longint'($urandom_range(30, 0)), EV_DATIN, k);
+          // Beats of a data reply that were not sent ahead land soon after
+          if (data && !w_beats[k][s]) begin
+            longint first;
+            first = cycle + longint'($urandom_range(30, 0));
+            sched_beats(first, first + longint'($urandom_range(4, 1)), s, k);
+          end
         end
       end else begin
         exp_rsp_err = 1;
@@ -1162,6 +1293,7 @@ module tb_tt;
           m[k].owner = '0;
           m[k].reply = RSP_RETRY;
           m[k].rdata = 0;
+          m[k].beat_from = '0;
           m[k].recover = act.recover;
           m[k].rkind = (act.recover || act.fwd_op == FWD_RECALL) ? RK_RECALL :
               (act.fwd_op == FWD_INV) ? RK_INV : RK_OWNER;
@@ -1211,11 +1343,12 @@ module tb_tt;
         w_full[k] = 0;
         n_relook++;
         for (int i = 0; i < ev_q.size(); i++) begin
-          if (ev_q[i].trk == k && ev_q[i].kind inside {EV_FULL, EV_DATIN}) begin
+          if (ev_q[i].trk == k && ev_q[i].kind == EV_FULL) begin
             ev_q.delete(i);
             i--;
           end
         end
+        drop_beats(k);
       end
     end
 
@@ -1383,7 +1516,8 @@ module tb_tt;
     if (n_chain == 0 || n_kill == 0 || n_same_cycle == 0 || n_bypass == 0 || n_park_same == 0 ||
         n_replay == 0 || n_recover == 0 || n_resolve == 0 || n_amo == 0 || n_io == 0 ||
         n_rsp_err == 0 || n_timeout == 0 || n_bad == 0 || n_doomed == 0 || n_relook == 0 ||
-        n_timeout_multi == 0) begin
+        n_timeout_multi == 0 || n_late_owner_one == 0 || n_late_owner_both == 0 ||
+        n_late_recall_one == 0 || n_late_recall_both == 0 || n_io_data_clean == 0) begin
       fail("coverage goal missed");
     end
     $display(
@@ -1395,6 +1529,9 @@ module tb_tt;
              n_rsp_err, n_bad, n_relook);
     $display("timeouts counted %0d (several in a cycle %0d times) recorded %0d", n_timeout_count,
              n_timeout_multi, n_timeout);
+    $display("clean replies taken as data: owner %0d after one beat, %0d after both, recall %0d, %0d",
+             n_late_owner_one, n_late_owner_both, n_late_recall_one, n_late_recall_both);
+    $display("I/O read replies with data ahead %0d", n_io_data_clean);
     if (errors == 0) $display("PASS tb_tt (%0d cycles)", cycle);
     else $display("FAIL tb_tt: %0d errors", errors);
     $finish;
