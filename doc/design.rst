@@ -347,14 +347,17 @@ is a protocol error and is dropped. Owner data that arrives on DATA in
 before the owner's RSP reply is kept. Each tracker notes whether a WB_DATA
 beat has come in its reply phase and which agent sent the latest one. A
 clean reply (ACCEPTS, EJECT or RECALL_ACK) from that agent after one or
-both of its beats, or in the cycle of a beat, is a protocol error, and
+both of its beats, or in the cycle of the second, is a protocol error, and
 pvh_tt_done takes it as the reply that carries data (PUTS, PUTX or
 RECALL_DATA). The tracker then waits for the last beat, and its RESOLVE or
 RECOVER pass uses the data as in the tables above. Replies to the forward
 of an I/O read carry data anyway and are exempt. One source per tracker is
 enough, because only one agent can hold dirty data. If two agents send
 data in one phase, only a clean reply from the agent of the latest beat is
-caught.
+caught. A beat in the reply's own cycle is not compared, because the source
+compare from the DATA in port into the tracker state missed the clock by
+about 300 ps, so a clean reply in the cycle of the first beat is taken as
+clean.
 
 Every tracker has a timeout counter on a shared 256-cycle prescaler. On
 expiry it logs one timeout error with the address, opcode and phase, and the

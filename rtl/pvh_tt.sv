@@ -228,8 +228,6 @@ module pvh_tt
       .i_alloc_valid  (i_alloc_valid),
       .i_rsp_in_valid (i_rsp_in_valid),
       .i_rsp_in       (i_rsp_in),
-      .i_evt_dat_beat (i_evt_dat_beat),
-      .i_dat_beat_src (i_dat_beat_src),
       .o_rsp_hit      (rsp_hit),
       .o_rsp_op       (rsp_op),
       .o_rsp_is_data  (rsp_is_data),

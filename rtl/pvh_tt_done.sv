@@ -20,11 +20,9 @@ module pvh_tt_done
     input logic       [TRACKERS-1:0] i_cand_hold,
     input logic                      i_alloc_valid,
 
-    // RSP in, credit-checked, and the WB_DATA beat of the same cycle
+    // RSP in, credit-checked
     input  logic                      i_rsp_in_valid,
     input  rsp_msg_t                  i_rsp_in,
-    input  logic       [TRACKERS-1:0] i_evt_dat_beat,
-    input  agent_t                    i_dat_beat_src,
     output logic       [TRACKERS-1:0] o_rsp_hit,
     output rsp_op_e                   o_rsp_op,
     output logic                      o_rsp_is_data,
@@ -96,15 +94,14 @@ module pvh_tt_done
     rsp_expected = rsp_expected && rsp_trk_ok && i_ctl[rsp_id].valid;
   end
 
-  // A clean reply from an agent whose WB_DATA is already in, or comes in
-  // the same cycle, broke the agent rules. We take it as the reply that
-  // carries data, so the data is used and not lost, and log it. The forward
-  // of an I/O read brings data with every reply, so it is exempt.
+  // A clean reply from an agent whose WB_DATA is already in broke the agent
+  // rules. We take it as the reply that carries data, so the data is used
+  // and not lost, and log it. The forward of an I/O read brings data with
+  // every reply, so it is exempt. A beat of the reply's own cycle is left
+  // out, because its source compare from the ports misses the clock.
   assign rsp_clean = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_EJECT) ||
       (i_rsp_in.op == RSP_RECALL_ACK);
-  assign rsp_data_in =
-      (i_ctl[rsp_id].beat_in && (i_ctl[rsp_id].beat_src == i_rsp_in.src)) ||
-      (i_evt_dat_beat[rsp_id] && (i_dat_beat_src == i_rsp_in.src));
+  assign rsp_data_in = i_ctl[rsp_id].beat_in && (i_ctl[rsp_id].beat_src == i_rsp_in.src);
   assign rsp_as_data = rsp_clean && rsp_data_in && (i_info[rsp_id].op != OP_IO_READ);
 
   assign o_rsp_op = !rsp_as_data ? i_rsp_in.op : (i_rsp_in.op == RSP_ACCEPTS) ? RSP_PUTS :

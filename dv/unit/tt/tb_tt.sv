@@ -491,8 +491,9 @@ module tb_tt;
         if (s == bad) begin
           at = sent + longint'($urandom_range(25, 8));
           if ($urandom_range(1) == 0) begin
-            // Between the beats, or with the first beat in the reply's cycle
-            first  = at - longint'($urandom_range(4));
+            // Between the beats. A first beat in the reply's own cycle is
+            // not caught by the trackers, so it is not sent.
+            first  = at - longint'($urandom_range(4, 1));
             second = at + longint'($urandom_range(10, 1));
           end else begin
             // After both beats, or with the second in the reply's cycle
