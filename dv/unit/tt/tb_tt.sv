@@ -421,6 +421,16 @@ module tb_tt;
     ev_q.push_back('{at: at, kind: kind, trk: trk, a: a, b: b});
   endfunction
 
+  // The first WB_DATA beat of an agent is still to come, or comes now
+  function automatic bit first_beat_pending(int trk, int src);
+    if (trk >= TRACKERS) return 0;
+    if (evt_dat_beat[trk] && int'(dat_beat_src) == src && !m[trk].beat_from[src]) return 1;
+    foreach (beat_q[i]) begin
+      if (beat_q[i].trk == trk && beat_q[i].src == src && !beat_q[i].last) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void sched_rsp(longint at, rsp_op_e op, int src, int trk);
     rsp_msg_t r;
     r = '0;
@@ -824,6 +834,12 @@ module tb_tt;
       int pick;
       pick = -1;
       for (int i = 0; i < rsp_q.size(); i++) begin
+        // A clean reply meant to follow its agent's first beat waits for it,
+        // since a beat in the reply's own cycle is not compared
+        if (rsp_q[i].msg.op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} &&
+            first_beat_pending(int'(rsp_q[i].msg.trk), int'(rsp_q[i].msg.src))) begin
+          continue;
+        end
         if (rsp_q[i].at <= cycle && (pick < 0 || rsp_q[i].at < rsp_q[pick].at)) pick = i;
       end
       if (pick >= 0) begin
