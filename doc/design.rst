@@ -720,6 +720,20 @@ the DBID while the data comes in and the memory write is handed over, so the
 trackers run out, about 0.24 requests a cycle are retried, and a read then
 holds its slot at the agent about 36 cycles longer than its tracker.
 
+Most of the 35 cycles are spent waiting to hand the line write to
+pvh_axim. A write reads both banks of its slot in one cycle, loads the
+output register of pvh_data in the next, and is taken on pvh_axim's
+registered check a cycle later. Line writes therefore leave at most one
+every three cycles, which is the PUTX rate of the dirty mix at 0.667 beats a
+cycle, so the mix is held at that figure, and about 7 full slots wait for
+the hand-off, each for 21 cycles. The other 13 cycles are close to the
+zero-load figure, where a PUTX in ``dv-table_wb-s1`` frees its tracker
+12 cycles after the DBID (17 after allocation): one for the agent to answer,
+one between the beats, three to write the slot, three to read it and hand
+the line over, and four to report the write and complete. The agents answer
+at once and never wait for a DATA in credit, and the DBID itself waits about
+3 cycles longer in pvh_fwd because RSP out carries 0.8 messages a cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 14 14 14 14 14
@@ -784,13 +798,27 @@ holds its slot at the agent about 36 cycles longer than its tracker.
      - 0.24
      - 0.10
      - 0.24
+   * - PUTX, DBID to tracker release (cycles)
+     - none
+     - none
+     - 17
+     - none
+     - 35
+   * - PUTX, full slot to line write taken (cycles)
+     - none
+     - none
+     - 3.5
+     - none
+     - 21
 
 The read-data figures of the first three columns are those of ``make
 dv-read_bw_warm-s1``, ``dv-read_bw_evict_clean-s1`` and
 ``dv-read_bw_evict_dirty-s1``. The other rows come from the same tests run
 with counters on the pipeline, the trackers and the agents, which were added
-to the testbench for this measurement only. The random order is the eviction
-tests with their reads shuffled, run the same way, and is not in the suite.
+to the testbench for this measurement only, and the zero-load PUTX comes
+from ``dv-table_wb-s1`` run with the same counters. The random order is the
+eviction tests with their reads shuffled, run the same way, and is not in
+the suite.
 Memory stays far from its limits. The dirty mix keeps about 37 writes in
 flight, and AR, AW and W never wait for ready. Note that the warm test also
 retries about 0.4 requests a cycle, so RSP out carries 0.8 messages a cycle
