@@ -21,6 +21,7 @@ module pvh_dcache
     output logic  o_pass_ready,
     input  pass_t i_pass,
     input  logic  i_pass_kill,
+    input  logic  i_pass_bad,
 
     // Scrub passes by location
     input  logic       i_scrub_valid,
@@ -248,6 +249,7 @@ module pvh_dcache
       .o_pass_ready    (o_pass_ready),
       .i_pass          (i_pass),
       .i_pass_kill     (i_pass_kill),
+      .i_pass_bad      (i_pass_bad),
       .i_scrub_valid   (i_scrub_valid),
       .o_scrub_ready   (o_scrub_ready),
       .i_scrub_set     (i_scrub_set),

@@ -21,6 +21,7 @@ module pvh_dcache_front
     output logic  o_pass_ready,
     input  pass_t i_pass,
     input  logic  i_pass_kill,
+    input  logic  i_pass_bad,
 
     // Scrub passes by location
     input  logic i_scrub_valid,
@@ -127,6 +128,7 @@ module pvh_dcache_front
   logic [PLRU_W-1:0] d1_plru_r;
   logic d1_kill_now;
   logic d1_dead;
+  pass_t d1_pass;
   way_vec_t rd_en;
   way_vec_t cand;
   way_vec_t cand_free;
@@ -262,9 +264,12 @@ module pvh_dcache_front
   end
 
   // Loaded in every cycle without a hold. Only d1_valid_r says whether a
-  // pass came with it
+  // pass came with it. A held pass keeps the bad address flag that came
+  // after its take.
   always_ff @(posedge i_clk) begin
-    if (!hold) begin
+    if (hold) begin
+      d1_pass_r.bad_addr <= d1_pass.bad_addr;
+    end else begin
       d1_pass_r       <= i_pass;
       d1_set_r        <= d0_set;
       d1_word_r       <= pass_pick ? pass_index[ENT_IDX_W-1] : i_scrub_word;
@@ -286,16 +291,22 @@ module pvh_dcache_front
   assign o_tag_valid = d1_valid_ways_r;
   assign o_tag = d1_tag_r;
 
-  // The kill names the tracker pass taken in the cycle before
+  // The kill and the bad address flag name the tracker pass taken in the
+  // cycle before
   assign d1_kill_now = d1_first_r && i_pass_kill;
   assign d1_dead = d1_kill_r || d1_kill_now;
+
+  always_comb begin
+    d1_pass = d1_pass_r;
+    d1_pass.bad_addr = d1_pass_r.bad_addr || (d1_first_r && i_pass_bad);
+  end
 
   always_comb begin
     if (d1_scrub_r) begin
       rd_en = way_vec_t'(1) << d1_scrub_way_r;
       rd_en = rd_en & d1_valid_ways_r & ~d1_pending_r & ~d1_evicting_r;
     end else begin
-      rd_en = i_hit & ~d1_pending_r & {WAYS{!d1_pass_r.bad_addr}};
+      rd_en = i_hit & ~d1_pending_r & {WAYS{!d1_pass.bad_addr}};
     end
     rd_en = rd_en & {WAYS{d1_valid_r && !hold}};
   end
@@ -311,7 +322,7 @@ module pvh_dcache_front
   assign o_d1_go = d1_valid_r && !hold;
   assign o_d1_live = d1_valid_r && !hold && !d1_dead;
   assign o_d1_scrub = d1_scrub_r;
-  assign o_d1_pass = d1_pass_r;
+  assign o_d1_pass = d1_pass;
   assign o_d1_set = d1_set_r;
   assign o_d1_word = d1_word_r;
   assign o_d1_way = d1_scrub_r ? d1_scrub_way_r : onehot_way(i_hit);
@@ -342,10 +353,18 @@ module pvh_dcache_front
   a_hold_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> (rd_en == '0) && !take);
   // Stored tags hold every block index below the 32-bit DIR_BLOCKS
+  logic d1_tag_fits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      d1_tag_fits_r <= ((BLK_W - SET_W + 1)'(pass_blk[BLK_W-1:SET_W]) <
+                        (BLK_W - SET_W + 1)'(TAG_LIMIT));
+    end
+  end
+
   a_tag_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (take_pass && !i_pass.bad_addr) |->
-      ((BLK_W - SET_W + 1)'(pass_blk[BLK_W-1:SET_W]) < (BLK_W - SET_W + 1)'(TAG_LIMIT)));
+      (d1_valid_r && d1_first_r && !d1_pass.bad_addr) |-> d1_tag_fits_r);
   a_scrub_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_scrub_valid |-> (32'(i_scrub_set) < SETS));

@@ -2,8 +2,10 @@
 // REQ_CREDITS requests, and each cycle one queue head or one internal I/O or
 // RAS request is given a tracker, or a RETRY when its class may not take
 // one. Retried sources wait per class in age order, and a CRD_GRANT reserves
-// a tracker for the resend, so a granted request is never retried. Credits
-// and queues, tracker accounting and the wait queues are submodules.
+// a tracker for the resend, so a granted request is never retried. The pick
+// sees only registered room flags and ends in the allocation register, which
+// the trackers, the data buffer and D0 take in the next cycle. Credits and
+// queues, tracker accounting and the wait queues are submodules.
 module pvh_req_in
   import pvh_pkg::*;
 #(
@@ -42,11 +44,14 @@ module pvh_req_in
     input  int_req_t i_ras_req,
     output trk_t     o_ras_trk,
 
-    // Tracker allocation
-    output logic     o_alloc_valid,
-    output trk_req_t o_alloc,
+    // Tracker allocation. The pick takes the free list's head, and the
+    // allocation register holds the request for the next cycle.
+    output logic     o_pick,
     input  trk_t     i_alloc_trk,
     input  logic     i_alloc_avail,
+    output logic     o_alloc_valid,
+    output trk_req_t o_alloc,
+    output trk_t     o_alloc_tracker,
     input  logic     i_free_valid,
     input  pool_e    i_free_pool,
     input  logic     i_free_amo,
@@ -331,32 +336,60 @@ module pvh_req_in
   assign win_retry = (early_src != '0) && !early_alloc && !io_take;
   assign q_pop = win_src;
 
-  // Allocation request
+  // Picked request
+  logic pick_valid;
+  trk_req_t pick_req;
+
   always_comb begin
-    o_alloc = '0;
+    pick_req = '0;
     if (win_io || win_ras) begin
-      o_alloc.op   = win_io ? i_io_req.op : i_ras_req.op;
-      o_alloc.txn  = win_io ? i_io_req.tag : i_ras_req.tag;
-      o_alloc.addr = win_io ? i_io_req.addr : i_ras_req.addr;
-      o_alloc.amo  = AMO_ADD;
-      o_alloc.pool = win_io ? POOL_IO : POOL_RAS;
+      pick_req.op   = win_io ? i_io_req.op : i_ras_req.op;
+      pick_req.txn  = win_io ? i_io_req.tag : i_ras_req.tag;
+      pick_req.addr = win_io ? i_io_req.addr : i_ras_req.addr;
+      pick_req.amo  = AMO_ADD;
+      pick_req.pool = win_io ? POOL_IO : POOL_RAS;
     end else begin
-      o_alloc.op = trk_op_e'({1'b0, win_hd.op});
-      o_alloc.src = agent_t'(win_id);
-      o_alloc.txn = win_hd.txn;
-      o_alloc.addr = win_hd.addr;
-      o_alloc.qos = win_cls;
-      o_alloc.amo = win_hd.amo;
-      o_alloc.dword = win_hd.dword;
-      o_alloc.pool = win_wb ? POOL_WB : class_pool(win_cls);
+      pick_req.op = trk_op_e'({1'b0, win_hd.op});
+      pick_req.src = agent_t'(win_id);
+      pick_req.txn = win_hd.txn;
+      pick_req.addr = win_hd.addr;
+      pick_req.qos = win_cls;
+      pick_req.amo = win_hd.amo;
+      pick_req.dword = win_hd.dword;
+      pick_req.pool = win_wb ? POOL_WB : class_pool(win_cls);
     end
   end
 
-  assign o_alloc_valid = win_alloc;
+  assign pick_valid = win_alloc;
+  assign o_pick = pick_valid;
   assign o_io_ready = win_io;
   assign o_ras_ready = win_ras;
   assign o_io_trk = i_alloc_trk;
   assign o_ras_trk = i_alloc_trk;
+
+  // Allocation register
+  logic alloc_valid_r;
+  trk_req_t alloc_r;
+  trk_t alloc_tracker_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_valid_r <= 1'b0;
+    end else begin
+      alloc_valid_r <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_valid) begin
+      alloc_r <= pick_req;
+      alloc_tracker_r <= i_alloc_trk;
+    end
+  end
+
+  assign o_alloc_valid = alloc_valid_r;
+  assign o_alloc = alloc_r;
+  assign o_alloc_tracker = alloc_tracker_r;
 
   // ---------------------------------------------------------------------
   // Tracker accounting and wait queues
@@ -371,8 +404,8 @@ module pvh_req_in
       .i_resv_wb      (i_cfg.resv_wb),
       .i_resv_c1      (i_cfg.resv_c1),
       .i_resv_c2      (i_cfg.resv_c2),
-      .i_alloc_valid  (o_alloc_valid),
-      .i_alloc_pool   (o_alloc.pool),
+      .i_alloc_valid  (pick_valid),
+      .i_alloc_pool   (pick_req.pool),
       .i_alloc_granted(win_granted),
       .i_alloc_amo    (win_amo),
       .i_alloc_cls    (win_cls),
@@ -571,14 +604,18 @@ module pvh_req_in
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_alloc_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> i_alloc_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> i_alloc_avail);
+  // A granted resend always finds a free tracker
+  a_granted_finds_tracker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hd_valid & hd_grant_ok) != '0 |-> i_alloc_avail);
   a_rsp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
       o_rsp
   ));
   a_one_claim_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({win_retry, o_alloc_valid}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({win_retry, pick_valid}));
   a_rsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_push |-> !rsp_q_full);
   a_rsp_one :

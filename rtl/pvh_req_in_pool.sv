@@ -1,7 +1,10 @@
 // Tracker accounting of the request intake. A pool claims a tracker when it
 // is allocated one or when a grant reserves one for a resend, and free_r
 // counts the trackers nobody has claimed. The room of a pool is every free
-// tracker less the unmet reservations of the other pools.
+// tracker less the unmet reservations of the other pools. The intake decides
+// on flags registered from the counters' next values: room for one and for
+// two claims in each pool, so a grant and a pick in one cycle never take
+// the same last tracker.
 module pvh_req_in_pool
   import pvh_pkg::*;
 #(
@@ -46,6 +49,8 @@ module pvh_req_in_pool
   localparam int unsigned WQ_AMO = WQ_N - 1;
 
   typedef logic [CNT_W-1:0] cnt_t;
+  // Wide enough for the caps at any tracker count
+  typedef logic [CNT_W+5:0] cap_t;
   typedef logic signed [ROOM_W-1:0] room_t;
 
   function automatic room_t shortfall(logic [3:0] resv, cnt_t claim);
@@ -84,50 +89,58 @@ module pvh_req_in_pool
     return count;
   endfunction
 
+  // Shortfall left after the claims it absorbs
+  function automatic logic short_left(logic [3:1] at_least, logic [1:0] taken);
+    case (taken)
+      2'd0: return at_least[1];
+      2'd1: return at_least[2];
+      default: return at_least[3];
+    endcase
+  endfunction
+
   cnt_t used_r[POOLS];
   cnt_t pend_r[QOS_CLASSES];
   logic [AMO_W-1:0] pend_amo_r;
   logic [AMO_W-1:0] amo_used_r;
   cnt_t free_r;
 
+  // Room flags, registered from the counters' next values
+  logic [POOLS-1:0] room1_r;
+  logic [POOLS-1:0] room2_r;
+  logic short_c1_r;
+  logic short_c2_r;
+  logic amo_room1_r;
+  logic amo_room2_r;
+  logic io_cap_r;
+  logic ras_cap_r;
+
   room_t short_c1;
   room_t short_c2;
   room_t short_wb;
   room_t room_base;
-  room_t room[POOLS];
-  logic amo_room2;
   logic grant_amo;
   logic [WQ_N-1:0] grant_q;
   logic alloc_new_claim;
   cnt_t free_base;
   logic [1:0] free_claims;
 
-  // Room per pool
+  // Room of the registered counters, for the assertions and the proofs
   assign short_c1  = shortfall(i_resv_c1, used_r[POOL_C1] + pend_r[1]);
   assign short_c2  = shortfall(i_resv_c2, used_r[POOL_C2] + pend_r[2]);
   assign short_wb  = shortfall(i_resv_wb, used_r[POOL_WB]);
   assign room_base = room_t'(free_r) - short_c1 - short_c2 - short_wb;
 
   always_comb begin
-    room[POOL_C0]  = room_base;
-    room[POOL_C1]  = room_base + short_c1;
-    room[POOL_C2]  = room_base + short_c2;
-    room[POOL_WB]  = room_base + short_wb;
-    room[POOL_IO]  = room_base;
-    room[POOL_RAS] = room_base;
-    for (int unsigned p = 0; p < POOLS; p++) begin
-      o_can1[p] = (room[p] > room_t'(0));
-    end
     for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
       o_pend_nz[c] = (pend_r[c] != '0);
     end
   end
 
+  assign o_can1        = room1_r;
   assign o_pend_amo_nz = (pend_amo_r != '0);
-  assign o_amo_room1   = ({1'b0, amo_used_r} + {1'b0, pend_amo_r}) < (AMO_W + 1)'(AMO_CAP);
-  assign amo_room2     = ({1'b0, amo_used_r} + {1'b0, pend_amo_r}) < (AMO_W + 1)'(AMO_CAP - 1);
-  assign o_io_cap_ok   = (used_r[POOL_IO] < cnt_t'(IO_TRK_CAP));
-  assign o_ras_cap_ok  = (used_r[POOL_RAS] < cnt_t'(RAS_TRK_CAP));
+  assign o_amo_room1   = amo_room1_r;
+  assign o_io_cap_ok   = io_cap_r;
+  assign o_ras_cap_ok  = ras_cap_r;
 
   // Room left for a new request once this cycle's grant has claimed its
   // tracker. A class 1 or 2 grant takes from its own reservation first,
@@ -136,20 +149,139 @@ module pvh_req_in_pool
     for (int unsigned p = 0; p < POOLS; p++) begin
       logic dec;
       dec = i_grant_now;
-      if ((i_gsel[1] && (pool_e'(p) != POOL_C1) && (short_c1 > room_t'(0))) ||
-          (i_gsel[2] && (pool_e'(p) != POOL_C2) && (short_c2 > room_t'(0)))) begin
+      if ((i_gsel[1] && (pool_e'(p) != POOL_C1) && short_c1_r) ||
+          (i_gsel[2] && (pool_e'(p) != POOL_C2) && short_c2_r)) begin
         dec = 1'b0;
       end
-      o_can_new[p] = ((room[p] - room_t'(dec)) > room_t'(0));
+      o_can_new[p] = dec ? room2_r[p] : room1_r[p];
     end
   end
 
   assign grant_amo = i_grant_now && i_gsel[WQ_AMO];
-  assign o_amo_new = grant_amo ? amo_room2 : o_amo_room1;
+  assign o_amo_new = grant_amo ? amo_room2_r : amo_room1_r;
+
+  // ---------------------------------------------------------------------
+  // Next room. The free of this cycle is known early, so the room after it
+  // is worked out in full and compared with 1 to 4. The grant and the new
+  // claim of the pick come late and only select among those comparisons.
+  // A claim into a pool short of its reservation takes from that
+  // reservation, which leaves every other pool's room as it was.
+  // ---------------------------------------------------------------------
+  cnt_t used_free[POOLS];
+  room_t free_short_c1;
+  room_t free_short_c2;
+  room_t free_short_wb;
+  room_t free_room_base;
+  room_t free_room[POOLS];
+  logic [4:1] free_room_ge[POOLS];
+  logic [3:1] short_ge[POOLS];
+  logic [AMO_W:0] free_amo_total;
+  logic [3:0] amo_below;
+  logic [POOLS-1:0] claim_grant;
+  logic [POOLS-1:0] claim_alloc;
+  logic [1:0] claims[POOLS];
+  logic [1:0] absorbed[POOLS];
+  logic [1:0] claim_total;
+  logic [1:0] dec_nxt[POOLS];
+  logic [POOLS-1:0] room1_nxt;
+  logic [POOLS-1:0] room2_nxt;
+
+  always_comb begin
+    for (int unsigned p = 0; p < POOLS; p++) begin
+      used_free[p] = used_r[p] - cnt_t'(i_free_valid && (i_free_pool == pool_e'(p)));
+    end
+  end
+
+  assign free_base = free_r + cnt_t'(i_free_valid);
+  assign free_short_c1 = shortfall(i_resv_c1, used_free[POOL_C1] + pend_r[1]);
+  assign free_short_c2 = shortfall(i_resv_c2, used_free[POOL_C2] + pend_r[2]);
+  assign free_short_wb = shortfall(i_resv_wb, used_free[POOL_WB]);
+  assign free_room_base = room_t'(free_base) - free_short_c1 - free_short_c2 - free_short_wb;
+
+  always_comb begin
+    free_room[POOL_C0]  = free_room_base;
+    free_room[POOL_C1]  = free_room_base + free_short_c1;
+    free_room[POOL_C2]  = free_room_base + free_short_c2;
+    free_room[POOL_WB]  = free_room_base + free_short_wb;
+    free_room[POOL_IO]  = free_room_base;
+    free_room[POOL_RAS] = free_room_base;
+    for (int unsigned p = 0; p < POOLS; p++) begin
+      for (int unsigned k = 1; k <= 4; k++) begin
+        free_room_ge[p][k] = (free_room[p] >= room_t'(k));
+      end
+      short_ge[p] = '0;
+    end
+    for (int unsigned k = 1; k <= 3; k++) begin
+      short_ge[POOL_C1][k] = (free_short_c1 >= room_t'(k));
+      short_ge[POOL_C2][k] = (free_short_c2 >= room_t'(k));
+      short_ge[POOL_WB][k] = (free_short_wb >= room_t'(k));
+    end
+  end
+
+  assign free_amo_total = {1'b0, amo_used_r} + {1'b0, pend_amo_r} -
+      (AMO_W + 1)'(i_free_valid && i_free_amo);
+
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      amo_below[k] = (free_amo_total < (AMO_W + 1)'(AMO_CAP - k));
+    end
+  end
+
+  // Claims of this cycle by pool. A grant or a new request takes a free
+  // tracker. An atomic grant is held apart from the classes, so the granted
+  // atomic's allocation claims its class's reservation without taking a
+  // free tracker, while other granted resends leave every pool as it was.
+  assign alloc_new_claim = i_alloc_valid && !i_alloc_granted;
+
+  always_comb begin
+    for (int unsigned p = 0; p < POOLS; p++) begin
+      claim_alloc[p] = i_alloc_valid && (!i_alloc_granted || i_alloc_amo) &&
+          (i_alloc_pool == pool_e'(p));
+      claim_grant[p] = 1'b0;
+    end
+    claim_grant[POOL_C0] = i_grant_now && (i_gsel[0] || i_gsel[WQ_AMO]);
+    claim_grant[POOL_C1] = i_grant_now && i_gsel[1];
+    claim_grant[POOL_C2] = i_grant_now && i_gsel[2];
+    claim_total = 2'(alloc_new_claim) + 2'(i_grant_now);
+    for (int unsigned p = 0; p < POOLS; p++) begin
+      claims[p] = 2'(claim_grant[p]) + 2'(claim_alloc[p]);
+      // Claims that the pool's own shortfall takes
+      if (claims[p] == 2'd2) begin
+        absorbed[p] = short_ge[p][2] ? 2'd2 : {1'b0, short_ge[p][1]};
+      end else begin
+        absorbed[p] = {1'b0, claims[p][0] && short_ge[p][1]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < POOLS; q++) begin
+      logic [2:0] taken;
+      taken = 3'(claim_total);
+      for (int unsigned p = 0; p < POOLS; p++) begin
+        if (p != q) begin
+          taken = taken - 3'(absorbed[p]);
+        end
+      end
+      dec_nxt[q] = taken[1:0];
+      case (dec_nxt[q])
+        2'd0: begin
+          room1_nxt[q] = free_room_ge[q][1];
+          room2_nxt[q] = free_room_ge[q][2];
+        end
+        2'd1: begin
+          room1_nxt[q] = free_room_ge[q][2];
+          room2_nxt[q] = free_room_ge[q][3];
+        end
+        default: begin
+          room1_nxt[q] = free_room_ge[q][3];
+          room2_nxt[q] = free_room_ge[q][4];
+        end
+      endcase
+    end
+  end
 
   // Accounting updates
-  assign alloc_new_claim = i_alloc_valid && !i_alloc_granted;
-  assign free_base = free_r + cnt_t'(i_free_valid);
   assign free_claims = {alloc_new_claim, i_grant_now};
   assign grant_q = i_grant_now ? i_gsel : '0;
 
@@ -164,6 +296,14 @@ module pvh_req_in_pool
       pend_amo_r <= '0;
       amo_used_r <= '0;
       free_r <= cnt_t'(TRACKERS);
+      room1_r <= '0;
+      room2_r <= '0;
+      short_c1_r <= 1'b0;
+      short_c2_r <= 1'b0;
+      amo_room1_r <= 1'b0;
+      amo_room2_r <= 1'b0;
+      io_cap_r <= 1'b0;
+      ras_cap_r <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < POOLS; p++) begin
         used_r[p] <= step_cnt(
@@ -188,6 +328,29 @@ module pvh_req_in_pool
         2'b11:   free_r <= free_base - cnt_t'(2);
         default: free_r <= free_base - 1'b1;
       endcase
+      room1_r <= room1_nxt;
+      room2_r <= room2_nxt;
+      short_c1_r <= short_left(short_ge[POOL_C1], absorbed[POOL_C1]);
+      short_c2_r <= short_left(short_ge[POOL_C2], absorbed[POOL_C2]);
+      case ({grant_amo, alloc_new_claim && i_alloc_amo})
+        2'b00: begin
+          amo_room1_r <= amo_below[0];
+          amo_room2_r <= amo_below[1];
+        end
+        2'b11: begin
+          amo_room1_r <= amo_below[2];
+          amo_room2_r <= amo_below[3];
+        end
+        default: begin
+          amo_room1_r <= amo_below[1];
+          amo_room2_r <= amo_below[2];
+        end
+      endcase
+      io_cap_r <= claim_alloc[POOL_IO] ? (cap_t'(used_free[POOL_IO]) < cap_t'(IO_TRK_CAP - 1)) :
+          (cap_t'(used_free[POOL_IO]) < cap_t'(IO_TRK_CAP));
+      ras_cap_r <= claim_alloc[POOL_RAS] ?
+          (cap_t'(used_free[POOL_RAS]) < cap_t'(RAS_TRK_CAP - 1)) :
+          (cap_t'(used_free[POOL_RAS]) < cap_t'(RAS_TRK_CAP));
     end
   end
 
@@ -224,10 +387,46 @@ module pvh_req_in_pool
       ({1'b0, amo_used_r} + {1'b0, pend_amo_r}) <= (AMO_W + 1)'(AMO_CAP));
   a_io_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      used_r[POOL_IO] <= cnt_t'(IO_TRK_CAP) && used_r[POOL_RAS] <= cnt_t'(RAS_TRK_CAP));
+      cap_t'(used_r[POOL_IO]) <= cap_t'(IO_TRK_CAP) &&
+      cap_t'(used_r[POOL_RAS]) <= cap_t'(RAS_TRK_CAP));
   a_free_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_free_valid |-> used_r[i_free_pool] != '0);
+
+  // The free count never goes below zero
+  a_free_not_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (CNT_W + 1)'(free_claims[0]) + (CNT_W + 1)'(free_claims[1]) <= (CNT_W + 1)'(free_base));
+
+  // The flags follow the counters while the reservations stay
+  room_t room_now[POOLS];
+
+  always_comb begin
+    room_now[POOL_C0]  = room_base;
+    room_now[POOL_C1]  = room_base + short_c1;
+    room_now[POOL_C2]  = room_base + short_c2;
+    room_now[POOL_WB]  = room_base + short_wb;
+    room_now[POOL_IO]  = room_base;
+    room_now[POOL_RAS] = room_base;
+  end
+
+  for (genvar p = 0; p < POOLS; p++) begin : g_flag_asserts
+    a_room_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $past(i_rst_n) && $stable(i_resv_wb) && $stable(i_resv_c1) && $stable(i_resv_c2) |->
+        (room1_r[p] == (room_now[p] >= room_t'(1))) && (room2_r[p] == (room_now[p] >= room_t'(2))));
+  end
+  a_short_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && $stable(i_resv_c1) && $stable(i_resv_c2) |->
+      (short_c1_r == (short_c1 > 0)) && (short_c2_r == (short_c2 > 0)));
+  a_cap_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |->
+      (amo_room1_r == (({1'b0, amo_used_r} + {1'b0, pend_amo_r}) < (AMO_W + 1)'(AMO_CAP))) &&
+      (amo_room2_r == (({1'b0, amo_used_r} + {1'b0, pend_amo_r}) < (AMO_W + 1)'(AMO_CAP - 1))) &&
+      (io_cap_r == (cap_t'(used_r[POOL_IO]) < cap_t'(IO_TRK_CAP))) &&
+      (ras_cap_r == (cap_t'(used_r[POOL_RAS]) < cap_t'(RAS_TRK_CAP))));
 `endif
 
 endmodule

@@ -145,8 +145,10 @@ module pvh_top
   trk_t ras_req_trk;
 
   // Allocation and completion
+  logic pick;
   logic alloc_valid;
   trk_req_t alloc;
+  trk_t alloc_tracker;
   trk_t alloc_trk;
   logic alloc_avail;
   logic free_valid;
@@ -164,6 +166,7 @@ module pvh_top
   logic pass_ready;
   pass_t pass;
   logic pass_kill;
+  logic pass_bad;
   logic proto_valid;
   pass_t proto_pass;
   logic proto_hit;
@@ -331,10 +334,12 @@ module pvh_top
       .o_ras_ready   (ras_req_ready),
       .i_ras_req     (ras_req),
       .o_ras_trk     (ras_req_trk),
-      .o_alloc_valid (alloc_valid),
-      .o_alloc       (alloc),
-      .i_alloc_trk   (alloc_trk),
-      .i_alloc_avail (alloc_avail),
+      .o_pick          (pick),
+      .i_alloc_trk     (alloc_trk),
+      .i_alloc_avail   (alloc_avail),
+      .o_alloc_valid   (alloc_valid),
+      .o_alloc         (alloc),
+      .o_alloc_tracker (alloc_tracker),
       .i_free_valid  (free_valid),
       .i_free_pool   (free_pool),
       .i_free_amo    (free_amo),
@@ -354,10 +359,12 @@ module pvh_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (cfg),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc         (alloc),
+      .i_pick          (pick),
       .o_alloc_trk     (alloc_trk),
       .o_alloc_avail   (alloc_avail),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc         (alloc),
+      .i_alloc_tracker (alloc_tracker),
       .o_free_valid    (free_valid),
       .o_free_trk      (free_trk),
       .o_free_pool     (free_pool),
@@ -366,6 +373,7 @@ module pvh_top
       .i_pass_ready    (pass_ready),
       .o_pass          (pass),
       .o_pass_kill     (pass_kill),
+      .o_pass_bad      (pass_bad),
       .i_act           (act),
       .i_install_valid (install_valid),
       .i_install_set   (install_set),
@@ -408,6 +416,7 @@ module pvh_top
       .o_pass_ready    (pass_ready),
       .i_pass          (pass),
       .i_pass_kill     (pass_kill),
+      .i_pass_bad      (pass_bad),
       .i_scrub_valid   (scrub_valid),
       .o_scrub_ready   (scrub_ready),
       .i_scrub_set     (scrub_set),
@@ -583,7 +592,7 @@ module pvh_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_alloc_valid      (alloc_valid || clear_valid),
-      .i_alloc_trk        (alloc_valid ? alloc_trk : clear_trk),
+      .i_alloc_trk        (alloc_valid ? alloc_tracker : clear_trk),
       .i_act              (act),
       .i_lr_valid         (lr_valid),
       .i_lr               (lr),

@@ -1,6 +1,7 @@
 // Transaction trackers. A tracker holds one operation from allocation to
 // completion: its line, the needs that its D3 decisions set and the sticky
-// events that meet them. In the cycle after allocation the new line is
+// events that meet them. The intake's pick takes a free id, and in the next
+// cycle the allocation register writes the tracker while its line is
 // compared with every tracker, and a match links the new tracker behind the
 // tail of that line's wait chain. Pass requests of all trackers are
 // arbitrated into one registered candidate for D0 a cycle.
@@ -16,11 +17,14 @@ module pvh_tt
     input logic i_rst_n,
     input cfg_t i_cfg,
 
-    // Allocation from pvh_req_in
-    input  logic     i_alloc_valid,
-    input  trk_req_t i_alloc,
+    // Allocation from pvh_req_in: the pick takes the free id, and the
+    // allocation register follows a cycle later
+    input  logic     i_pick,
     output trk_t     o_alloc_trk,
     output logic     o_alloc_avail,
+    input  logic     i_alloc_valid,
+    input  trk_req_t i_alloc,
+    input  trk_t     i_alloc_tracker,
 
     // Completion, one tracker a cycle
     output logic  o_free_valid,
@@ -28,11 +32,13 @@ module pvh_tt
     output pool_e o_free_pool,
     output logic  o_free_amo,
 
-    // Pass candidate to D0; the kill applies to the pass taken one cycle earlier
+    // Pass candidate to D0; the kill and the bad address flag apply to the
+    // pass taken one cycle earlier
     output logic  o_pass_valid,
     input  logic  i_pass_ready,
     output pass_t o_pass,
     output logic  o_pass_kill,
+    output logic  o_pass_bad,
 
     // D3 decision
     input act_t i_act,
@@ -123,8 +129,6 @@ module pvh_tt
   line_addr_t [TRACKERS-1:0] line;
   trk_info_t [TRACKERS-1:0] info;
   tvec_t bad_v;
-  logic new_valid;
-  trk_t new_id;
   tvec_t new_mask;
   logic new_bad;
   tvec_t cam_hit;
@@ -141,10 +145,12 @@ module pvh_tt
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cfg        (i_cfg),
-      .i_alloc_valid(i_alloc_valid),
-      .i_alloc      (i_alloc),
-      .o_head_valid (head_valid),
-      .o_head       (head),
+      .i_pick         (i_pick),
+      .o_head_valid   (head_valid),
+      .o_head         (head),
+      .i_alloc_valid  (i_alloc_valid),
+      .i_alloc        (i_alloc),
+      .i_alloc_tracker(i_alloc_tracker),
       .i_comp_fire  (comp_fire),
       .i_comp_id    (comp_id),
       .i_comp_grant (comp_grant),
@@ -153,8 +159,6 @@ module pvh_tt
       .o_line       (line),
       .o_info       (info),
       .o_bad_v      (bad_v),
-      .o_new_valid  (new_valid),
-      .o_new_id     (new_id),
       .o_new_mask   (new_mask),
       .o_new_bad    (new_bad),
       .o_cam_hit    (cam_hit),
@@ -183,16 +187,16 @@ module pvh_tt
       .i_line       (line),
       .i_info       (info),
       .i_bad_v      (bad_v),
-      .i_alloc_valid(i_alloc_valid),
-      .i_alloc      (i_alloc),
-      .i_head       (head),
-      .i_new_mask   (new_mask),
+      .i_alloc_valid  (i_alloc_valid),
+      .i_alloc        (i_alloc),
+      .i_alloc_tracker(i_alloc_tracker),
       .i_new_bad    (new_bad),
       .i_link       (link),
       .o_pass_valid (o_pass_valid),
       .i_pass_ready (i_pass_ready),
       .o_pass       (o_pass),
       .o_pass_kill  (o_pass_kill),
+      .o_pass_bad   (o_pass_bad),
       .o_grant      (arb_grant),
       .o_bypass     (cand_bypass),
       .o_flight_set (flight_set),
@@ -266,7 +270,7 @@ module pvh_tt
       .i_info       (info),
       .i_cand_hold  (cand_hold),
       .i_alloc_valid(i_alloc_valid),
-      .i_head       (head),
+      .i_head       (i_alloc_tracker),
       .o_tick       (tick),
       .i_rsp_err    (rsp_err || rsp_after_data),
       .i_rsp_op     (i_rsp_in.op),
@@ -320,23 +324,23 @@ module pvh_tt
       c = ctl_r[t];
       act_hit = i_act.valid && (i_act.trk == trk_t'(t));
 
-      if (i_alloc_valid && (head == trk_t'(t))) begin
-        // New tracker, its first lookup either bypasses into the candidate
-        // or waits for the arbiter
+      if (new_mask[t]) begin
+        // New tracker. It waits behind the tail of its line, or its first
+        // lookup goes to D0 or the candidate, or waits for the arbiter. A
+        // bad address never becomes a tail, so a second request for the
+        // line is checked on its own.
         c = '0;
         c.valid = 1'b1;
-        c.tail = 1'b1;
-        c.preq = !cand_bypass;
+        c.tail = !new_bad;
+        c.blocked = link;
+        c.pred = link ? link_id : '0;
+        c.preq = !link && !cand_bypass;
+        c.flight = flight_set[t];
         c.pkind = PASS_LOOKUP;
         c.need.io = is_io_op(i_alloc.op);
         c.stamp = tick;
       end else if (c.valid) begin
         // Chain link and wake-up
-        if (new_mask[t] && link) begin
-          c.blocked = 1'b1;
-          c.pred = link_id;
-          c.preq = 1'b0;
-        end
         if (cam_hit[t] && link) begin
           c.tail = 1'b0;
         end
@@ -507,7 +511,7 @@ module pvh_tt
 
   // Fields other units use
   logic unused_in;
-  assign unused_in = ^{i_alloc.qos, i_act, i_install_set, i_way_free_set, new_valid, new_id};
+  assign unused_in = ^{i_alloc.qos, i_act, i_install_set, i_way_free_set};
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -531,8 +535,8 @@ module pvh_tt
       blocked_v[t] = ctl_r[t].blocked;
       flight_v[t] = ctl_r[t].flight;
       valid_count = valid_count + ($clog2(TRACKERS + 1))'(ctl_r[t].valid);
-      line_peers[t] = new_valid && ctl_r[t].valid && !new_mask[t] && !comp_grant[t] &&
-          (line[t] == line[new_id[ID_W-1:0]]);
+      line_peers[t] = i_alloc_valid && ctl_r[t].valid && !bad_v[t] && !comp_grant[t] &&
+          (line[t] == i_alloc.addr);
     end
   end
 
@@ -551,16 +555,16 @@ module pvh_tt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_act.valid |-> act_trk_ok && flight_v[i_act.trk[ID_W-1:0]]);
 
-  // The free list accounts for every tracker
+  // The free list and the allocation register account for every tracker
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count + valid_count == ($clog2(
-      TRACKERS + 1
-  ))'(TRACKERS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_count + valid_count + ($clog2(TRACKERS + 1))'(i_alloc_valid) ==
+      ($clog2(TRACKERS + 1))'(TRACKERS));
 
   // One tracker per line active: when a new tracker links to none, no other
   // tracker holds its line
   a_one_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid && !link |-> line_peers == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid && !link |-> line_peers == '0);
 
   // Chain integrity
   for (genvar t = 0; t < TRACKERS; t++) begin : g_chain_asserts

@@ -1,8 +1,9 @@
 // Tracker allocation. Free tracker ids wait in a FIFO behind one registered
-// head id, and an allocation writes the request into the tracker's line and
-// request registers. In the next cycle the new line is compared with every
-// tracker that is the tail of its line's chain, and the address is checked
-// against this slice and the directory range.
+// head id, which the intake's pick takes. In the next cycle the allocation
+// register writes the request into the tracker's line and request registers,
+// its line is compared with every tracker that is the tail of its line's
+// chain, and the address is checked against this slice and the directory
+// range.
 module pvh_tt_alloc
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -13,10 +14,13 @@ module pvh_tt_alloc
     input logic i_rst_n,
     input cfg_t i_cfg,
 
-    input  logic     i_alloc_valid,
-    input  trk_req_t i_alloc,
+    // Pick, then the allocation register a cycle later
+    input  logic     i_pick,
     output logic     o_head_valid,
     output trk_t     o_head,
+    input  logic     i_alloc_valid,
+    input  trk_req_t i_alloc,
+    input  trk_t     i_alloc_tracker,
 
     // Completion returns the id
     input logic                i_comp_fire,
@@ -32,9 +36,7 @@ module pvh_tt_alloc
     output trk_info_t  [TRACKERS-1:0] o_info,
     output logic       [TRACKERS-1:0] o_bad_v,
 
-    // Tracker allocated last cycle and its compare
-    output logic                o_new_valid,
-    output trk_t                o_new_id,
+    // Compare and check of the allocation register
     output logic [TRACKERS-1:0] o_new_mask,
     output logic                o_new_bad,
     output logic [TRACKERS-1:0] o_cam_hit,
@@ -69,7 +71,7 @@ module pvh_tt_alloc
   logic fl_push;
 
   assign comp_id = i_comp_id[ID_W-1:0];
-  assign fl_refill = !head_valid_r || i_alloc_valid;
+  assign fl_refill = !head_valid_r || i_pick;
   assign fl_pop = fl_refill && (fl_cnt_r != '0);
   assign fl_push = i_comp_fire && !(fl_refill && (fl_cnt_r == '0));
 
@@ -117,9 +119,18 @@ module pvh_tt_alloc
   trk_info_t  [TRACKERS-1:0] info_r;
   logic       [TRACKERS-1:0] bad_r;
 
+  id_t new_id;
+
+  assign new_id = i_alloc_tracker[ID_W-1:0];
+
+  always_comb begin
+    o_new_mask = '0;
+    o_new_mask[new_id] = i_alloc_valid;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (i_alloc_valid && (head_r == id_t'(t))) begin
+      if (o_new_mask[t]) begin
         line_r[t] <= i_alloc.addr;
         info_r[t] <= '{
             op: i_alloc.op,
@@ -137,38 +148,9 @@ module pvh_tt_alloc
   assign o_info = info_r;
 
   // ---------------------------------------------------------------------
-  // Tracker allocated last cycle
-  // ---------------------------------------------------------------------
-  logic new_valid_r;
-  id_t new_id_r;
-  logic [TRACKERS-1:0] new_mask_r;
-  line_addr_t new_addr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      new_valid_r <= 1'b0;
-      new_id_r <= '0;
-      new_mask_r <= '0;
-      new_addr_r <= '0;
-    end else begin
-      new_valid_r <= i_alloc_valid;
-      new_mask_r  <= '0;
-      if (i_alloc_valid) begin
-        new_id_r <= head_r;
-        new_mask_r[head_r] <= 1'b1;
-        new_addr_r <= i_alloc.addr;
-      end
-    end
-  end
-
-  assign o_new_valid = new_valid_r;
-  assign o_new_id = trk_t'(new_id_r);
-  assign o_new_mask = new_mask_r;
-
-  // ---------------------------------------------------------------------
-  // Bad address, judged in the cycle after allocation from registered
-  // copies of the configuration, which software changes only while idle.
-  // The end of the carve-out is added in two halves over two cycles.
+  // Bad address, judged from the allocation register and registered copies
+  // of the configuration, which software changes only while idle. The end
+  // of the carve-out is added in two halves over two cycles.
   // ---------------------------------------------------------------------
   logic [LIDX_W-1:0] hash0_r;
   logic [LIDX_W-1:0] hash1_r;
@@ -219,35 +201,38 @@ module pvh_tt_alloc
   logic new_range_ok;
   logic new_carve;
 
-  assign new_lidx = line_index(new_addr_r);
-  assign new_mem = line_byte_addr(new_addr_r);
+  assign new_lidx = line_index(i_alloc.addr);
+  assign new_mem = line_byte_addr(i_alloc.addr);
   assign new_hash = slice_r ^ {^(new_lidx & hash2_r), ^(new_lidx & hash1_r), ^(new_lidx & hash0_r)};
-  assign new_hash_ok = (new_addr_r[HASH_W-1:0] == new_hash);
-  assign new_range_ok = (block_index(new_addr_r) < BLK_W'(dir_blocks_r));
+  assign new_hash_ok = (i_alloc.addr[HASH_W-1:0] == new_hash);
+  assign new_range_ok = (block_index(i_alloc.addr) < BLK_W'(dir_blocks_r));
   assign new_carve = (new_mem >= dir_base_r) && ({1'b0, new_mem} < dir_end_r);
   assign o_new_bad = !new_hash_ok || !new_range_ok || new_carve;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bad_r <= '0;
-    end else if (new_valid_r) begin
-      bad_r[new_id_r] <= o_new_bad;
+    end else if (i_alloc_valid) begin
+      bad_r[new_id] <= o_new_bad;
     end
   end
 
   assign o_bad_v = bad_r;
 
   // ---------------------------------------------------------------------
-  // Line compare. A tail that completes in this cycle leaves nothing to
-  // wait for, so the new tracker stays at the head and its lookup goes on.
+  // Line compare. The tracker allocated in the cycle before is already a
+  // tail here, so same-line allocations chain in order. A tail that
+  // completes in this cycle leaves nothing to wait for, so the new tracker
+  // stays at the head and its lookup goes on. A tracker with a bad address
+  // is never a tail.
   // ---------------------------------------------------------------------
   id_t link_id;
 
   always_comb begin
     link_id = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      o_cam_hit[t] = new_valid_r && i_valid_v[t] && i_tail_v[t] && !new_mask_r[t] &&
-          (line_r[t] == new_addr_r);
+      o_cam_hit[t] = i_alloc_valid && i_valid_v[t] && i_tail_v[t] &&
+          (line_r[t] == i_alloc.addr);
       if (o_cam_hit[t]) begin
         link_id = link_id | id_t'(t);
       end
@@ -259,16 +244,21 @@ module pvh_tt_alloc
 
   // Fields and id bits that the checks do not use
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg, i_alloc.qos, i_comp_id};
+  assign unused_cfg = ^{i_cfg, i_alloc.qos, i_comp_id, i_alloc_tracker};
 
   // ---------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_alloc_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> head_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick |-> head_valid_r);
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !i_valid_v[head_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !i_valid_v[new_id]);
+  a_pick_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick |=> i_alloc_valid && (new_id == $past(head_r)));
+  a_bad_never_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tail_v & bad_r & i_valid_v) == '0);
   a_one_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_cam_hit));
   a_free_list_bound :

@@ -1,9 +1,11 @@
 // Pass scheduling. Trackers that want a pass are arbitrated round robin into
 // a registered pick, and the pick's pass is loaded into one registered
 // candidate for D0 when the candidate frees. When no pick waits, a new
-// tracker's first lookup goes straight into the candidate in its allocation
-// cycle. A candidate taken while its tracker turns out to be chained is
-// killed in the next cycle.
+// tracker's first lookup is offered to D0 straight from the allocation
+// register while the candidate is empty, and otherwise goes into the
+// candidate. The compare and the address check of that lookup come in the
+// same cycle, so a chained tracker's pass is killed and a bad address is
+// flagged in the cycle after its take.
 module pvh_tt_pass
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -18,19 +20,20 @@ module pvh_tt_pass
     input trk_info_t  [TRACKERS-1:0] i_info,
     input logic       [TRACKERS-1:0] i_bad_v,
 
-    // New tracker
-    input logic                    i_alloc_valid,
-    input trk_req_t                i_alloc,
-    input trk_t                    i_head,
-    input logic     [TRACKERS-1:0] i_new_mask,
-    input logic                    i_new_bad,
-    input logic                    i_link,
+    // Allocation register and its compare
+    input logic     i_alloc_valid,
+    input trk_req_t i_alloc,
+    input trk_t     i_alloc_tracker,
+    input logic     i_new_bad,
+    input logic     i_link,
 
-    // Candidate to D0
+    // Candidate to D0. The kill and the bad address flag apply to the pass
+    // taken one cycle earlier.
     output logic  o_pass_valid,
     input  logic  i_pass_ready,
     output pass_t o_pass,
     output logic  o_pass_kill,
+    output logic  o_pass_bad,
 
     output logic [TRACKERS-1:0] o_grant,
     output logic                o_bypass,
@@ -42,12 +45,17 @@ module pvh_tt_pass
 
   logic cand_valid_r;
   pass_t cand_r;
-  logic cand_new_r;
   logic cand_doomed_r;
-  logic cand_doomed;
-  logic cand_take;
+  logic cand_bad_r;
+  logic direct;
+  logic take;
+  logic take_doomed;
+  logic take_bad;
   logic cand_free;
+  logic new_load;
   logic kill_r;
+  logic bad_r;
+  pass_t new_pass;
   logic [TRACKERS-1:0] arb_req;
   logic [TRACKERS-1:0] arb_grant;
   logic [ID_W-1:0] arb_index;
@@ -58,20 +66,23 @@ module pvh_tt_pass
   logic pick_free;
   pass_t pick_pass;
 
-  assign cand_doomed = cand_doomed_r || (cand_new_r && i_link);
-  assign cand_take   = cand_valid_r && i_pass_ready;
-  assign cand_free   = !cand_valid_r || cand_take;
+  // The offer to D0 is the candidate, or else the new lookup
+  assign direct      = !cand_valid_r && !pick_valid_r && i_alloc_valid;
+  assign take        = (cand_valid_r || direct) && i_pass_ready;
+  assign take_doomed = cand_valid_r ? cand_doomed_r : i_link;
+  assign take_bad    = cand_valid_r ? cand_bad_r : i_new_bad;
+  assign cand_free   = !cand_valid_r || take;
   assign pick_load   = cand_free && pick_valid_r;
   assign pick_free   = !pick_valid_r || pick_load;
+  assign new_load    = cand_free && !pick_valid_r && i_alloc_valid && !(direct && take);
   assign o_bypass    = cand_free && !pick_valid_r && i_alloc_valid;
   assign o_grant     = pick_load ? pick_r : '0;
 
-  // A new tracker waits a cycle for its compare before it may ask. A picked
-  // tracker keeps its request until its pass is loaded, so the pick never
-  // goes stale, and the tracker loaded now is not picked again.
+  // A picked tracker keeps its request until its pass is loaded, so the
+  // pick never goes stale, and the tracker loaded now is not picked again
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !i_new_mask[t] && !o_grant[t];
+      arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !o_grant[t];
     end
   end
 
@@ -130,67 +141,65 @@ module pvh_tt_pass
     end
   end
 
-  // Candidate. A bypassed lookup gets its bad address flag in the next
-  // cycle, when the check of the new line is done.
+  // New tracker's lookup. Its bad address flag is left out of the pass and
+  // follows the take by a cycle, which keeps the address check off the
+  // path into D1.
+  assign new_pass = '{
+          kind: PASS_LOOKUP,
+          trk: i_alloc_tracker,
+          op: i_alloc.op,
+          src: i_alloc.src,
+          txn: i_alloc.txn,
+          addr: i_alloc.addr,
+          amo: i_alloc.amo,
+          dword: i_alloc.dword,
+          owner: '0,
+          reply: RSP_RETRY,
+          reply_data: 1'b0,
+          acked: '0,
+          bad_addr: 1'b0
+      };
+
+  // Candidate. A new lookup that was not taken keeps its compare result
+  // and its bad address flag beside it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
       cand_r <= '0;
-      cand_new_r <= 1'b0;
       cand_doomed_r <= 1'b0;
+      cand_bad_r <= 1'b0;
       kill_r <= 1'b0;
+      bad_r <= 1'b0;
     end else begin
-      kill_r <= cand_take && cand_doomed;
+      kill_r <= take && take_doomed;
+      bad_r  <= take && take_bad;
       if (cand_free) begin
-        cand_valid_r <= pick_valid_r || i_alloc_valid;
-        cand_new_r <= !pick_valid_r && i_alloc_valid;
-        cand_doomed_r <= 1'b0;
+        cand_valid_r <= pick_valid_r || new_load;
+        cand_doomed_r <= !pick_valid_r && i_link;
+        cand_bad_r <= !pick_valid_r && i_new_bad;
         if (pick_valid_r) begin
           cand_r <= pick_pass;
-        end else if (i_alloc_valid) begin
-          cand_r <= '{
-              kind: PASS_LOOKUP,
-              trk: i_head,
-              op: i_alloc.op,
-              src: i_alloc.src,
-              txn: i_alloc.txn,
-              addr: i_alloc.addr,
-              amo: i_alloc.amo,
-              dword: i_alloc.dword,
-              owner: '0,
-              reply: RSP_RETRY,
-              reply_data: 1'b0,
-              acked: '0,
-              bad_addr: 1'b0
-          };
-        end
-      end else begin
-        cand_new_r <= 1'b0;
-        cand_doomed_r <= cand_doomed;
-        if (cand_new_r) begin
-          cand_r.bad_addr <= i_new_bad;
+        end else if (new_load) begin
+          cand_r <= new_pass;
         end
       end
     end
   end
 
-  always_comb begin
-    o_pass = cand_r;
-    if (cand_new_r) begin
-      o_pass.bad_addr = i_new_bad;
-    end
-  end
-
-  assign o_pass_valid = cand_valid_r;
-  assign o_pass_kill  = kill_r;
+  assign o_pass = cand_valid_r ? cand_r : new_pass;
+  assign o_pass_valid = cand_valid_r || direct;
+  assign o_pass_kill = kill_r;
+  assign o_pass_bad = bad_r;
 
   always_comb begin
     o_flight_set = '0;
     o_cand_hold  = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (o_pass.trk == trk_t'(t)) begin
+        o_flight_set[t] = take && !take_doomed;
+      end
       if (cand_r.trk == trk_t'(t)) begin
-        o_flight_set[t] = cand_take && !cand_doomed;
-        o_cand_hold[t]  = cand_valid_r && !cand_doomed_r;
+        o_cand_hold[t] = cand_valid_r && !cand_doomed_r;
       end
     end
   end
@@ -223,9 +232,13 @@ module pvh_tt_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot(pick_r));
   a_pick_wants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_r & ~arb_live) == '0);
-  a_new_is_lookup :
+  a_doomed_is_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cand_new_r |-> cand_valid_r && (cand_r.kind == PASS_LOOKUP));
+      cand_valid_r && (cand_doomed_r || cand_bad_r) |-> (cand_r.kind == PASS_LOOKUP));
+  a_bad_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_bad |-> $past(
+      o_pass_valid && i_pass_ready
+  ));
 `endif
 
 endmodule
