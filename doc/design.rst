@@ -325,15 +325,50 @@ ALU waits for the line that this look-up reads.
 Trackers and serialization
 --------------------------
 
-pvh_tt allocates a tracker in the cycle after the REQ handshake. In the next
-cycle the new line is compared with every active tracker while the LOOKUP
-pass is in D0, and the line is checked against the slice hash and the
-directory range. The check result reaches the pass in D0, and it is first
-used in D1. A match kills the pass in D1 and links the tracker behind the
-chain tail. The case where the tail completes in the same cycle as the new
-tracker matches it must wake the new tracker, which the trackers' own
-testbench checks. When a tracker completes it leaves the CAM, wakes its
-successor (whose LOOKUP becomes a candidate) and frees its slot.
+In the cycle after the REQ handshake pvh_req_in picks a request and loads
+its allocation register, which holds the request, its pool and the tracker
+id taken from the free list's registered head. Everything else starts from
+that register in the next cycle and runs in parallel: pvh_tt writes the
+tracker, pvh_data clears the slot, the line is compared with the tail of
+every chain, the line is checked against the slice hash and the directory
+range, and the first LOOKUP goes to D0. The lookup is offered to D0
+straight from the register when the pass candidate is empty and no pick
+waits, and otherwise goes into the candidate or to the pass arbiter.
+
+The compare and the check end in registers, so their results reach D1
+with the kill of the pass taken one cycle earlier. A match kills the pass
+in D1 and links the tracker behind the chain tail. The tracker allocated in
+the cycle before is already a tail when the next one is compared, so
+requests for one line allocated in consecutive cycles chain in allocation
+order. When the tail completes in the compare cycle the new tracker is not
+linked and its lookup goes on, so it is never left waiting for a tracker
+that has gone. The trackers' own testbench checks both cases. When a
+tracker completes it leaves the CAM, wakes its successor (whose LOOKUP
+becomes a candidate) and frees its slot.
+
+A grant and a pick of one cycle decide on the same registered room, so
+they must never take the same last tracker. Each pool therefore has a
+second flag, room for two claims, and a new request in a cycle with a grant
+needs it whenever the grant lowers that pool's room. A class 1 or 2 grant
+that its own reservation covers lowers only its own pool. A write-back that
+can go stops the grant in its cycle, so a waiting write-back's claim on a
+freed shared tracker never meets a grant either. We took neither of the
+two simpler rules. If grants could take only trackers freed in their own
+cycle, a retried source would be stranded when a tracker frees in a cycle
+where no grant can go (a write-back takes it, or the response queue is
+full) and no other tracker is left in use. If a class with waiting sources
+offered no room to new requests, a grant of one class and a new request
+of another could still take the last shared tracker together, and I/O and
+RAS, which wait instead of being retried, would wait behind the retried
+agents for as long as new ones keep coming. The intake's proof shows that
+the free count never goes below zero and that a granted resend always
+finds a free tracker, and both are asserted in the RTL.
+
+The check result is written into the tracker, and a tracker whose line is
+bad never becomes a tail. A second request for the same bad line is
+therefore never linked behind it and is checked on its own. The bad
+tracker's lookup reads no directory state, and D3 answers it with ERROR
+and leaves the entry unchanged, as for any bad address.
 
 Each D3 decision sets the tracker's needs: COMP_ACK, the set of agents whose
 reply or ack the home waits for, a full slot, a memory write handed to
@@ -365,8 +400,8 @@ pvh_tt keeps together with its update.
    * - Module
      - Work
    * - pvh_tt_alloc
-     - free list, line and request registers, the bad-address check and the
-       line compare of the new tracker
+     - free list, line and request registers, and the bad-address check and
+       the line compare of the allocation register
    * - pvh_tt_pass
      - pass arbiter and the registered candidate, its bypass and kill
    * - pvh_tt_done
@@ -634,11 +669,14 @@ handshake in cycle 0.
    * - Cycle
      - Work
    * - 1
-     - pvh_req_in arbitration and tracker allocation
+     - pvh_req_in picks one queue head from registered room flags and loads
+       the allocation register
    * - 2
-     - D0, with the CAM compare in parallel
+     - from the allocation register, in parallel: the tracker write and the
+       slot clear, the CAM compare against the chain tails, the address
+       check, and D0
    * - 3
-     - D1 (a CAM match kills the pass)
+     - D1 (a CAM match kills the pass, a bad address flags it)
    * - 4
      - D2
    * - 5
@@ -754,6 +792,15 @@ loads of the AR and FWD registers keep their one cycle.
        the one whose turn it was held a credit. With no candidate the
        message loads as soon as its agent holds a credit.
      - Unchanged while no response job waits.
+   * - pvh_req_in
+     - The pick decides on flags registered from the tracker counters'
+       next values: for each pool, room for one claim and room for two,
+       whether classes 1 and 2 are short of their reservations, the atomic
+       cap with one and two left, and the I/O and RAS caps. The pick loads
+       the allocation register, which feeds the trackers, the data
+       buffer's slot clear and D0.
+     - None at zero load, because the register's cycle is the one the
+       tracker write and the compare took before.
    * - pvh_req_in
      - RETRY and CRD_GRANT go into a two-entry response queue that feeds
        pvh_fwd. A RETRY or a grant is decided only while the queue has

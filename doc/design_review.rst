@@ -187,3 +187,25 @@ tests are top-level tests.
        parks on PARK_VCRD after the same re-check as a victim.
      - pvh_pipe.m, unit_dmem, unit_dcache,
        test_posted_write_stall
+   * - 24
+     - A tracker frees while a class 0 request is retried. In the next
+       cycle the grant goes to the waiting source and the pick allocates a
+       new class 0 request, both on the same registered room flag, and the
+       granted resend finds no tracker. A waiting write-back's claim on a
+       freed shared tracker meets a grant the same way.
+     - major
+     - Each pool also has a registered flag for room for two claims, and a
+       new request beside a grant needs it. A write-back that can go stops
+       the grant. The free count never goes below zero and a granted
+       resend always finds a free tracker, both asserted and proved.
+     - formal req_in, unit_req_in, test_saturation
+   * - 25
+     - Two requests for one carve-out line are allocated in consecutive
+       cycles. The first becomes a chain tail before its address check,
+       and the second links behind it and is later served as an ordinary
+       line, so an agent reads and then overwrites a directory block.
+     - major
+     - The check result is written into the tracker, and a tracker with a
+       bad address never becomes a tail, so the second request is checked
+       on its own and both are answered with ERROR.
+     - unit_tt, formal tt
