@@ -331,7 +331,11 @@ id taken from the free list's registered head. Everything else starts from
 that register in the next cycle and runs in parallel: pvh_tt writes the
 tracker, pvh_data clears the slot, the line is compared with the tail of
 every chain, the line is checked against the slice hash and the directory
-range, and the first LOOKUP goes to D0. The lookup is offered to D0
+range, and the first LOOKUP goes to D0. The slot clear is the one path that
+still starts from the pick, which pvh_data registers on entry. An I/O
+write sends its first beat to the slot in the register's cycle, so the
+slot must be cleared by then, and a look-up after a recovery, which empties
+its slot through the same port, waits for a cycle without a pick. The lookup is offered to D0
 straight from the register when the pass candidate is empty and no pick
 waits, and otherwise goes into the candidate or to the pass arbiter.
 

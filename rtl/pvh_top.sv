@@ -584,15 +584,18 @@ module pvh_top
       .o_err_cnt      (err_cnt[ERR_SRC_AXIM])
   );
 
-  // Line data slots
+  // Line data slots. The slot clear takes the pick, which pvh_data
+  // registers, so the clear lands in the allocation register's cycle. An
+  // I/O write's first beat reaches the slot in that cycle and must find it
+  // cleared already.
   pvh_data #(
       .AGENTS  (AGENTS),
       .TRACKERS(TRACKERS)
   ) u_data (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_alloc_valid      (alloc_valid || clear_valid),
-      .i_alloc_trk        (alloc_valid ? alloc_tracker : clear_trk),
+      .i_alloc_valid      (pick || clear_valid),
+      .i_alloc_trk        (pick ? alloc_trk : clear_trk),
       .i_act              (act),
       .i_lr_valid         (lr_valid),
       .i_lr               (lr),

@@ -228,7 +228,9 @@ module pvh_tt
       .i_info         (info),
       .i_new_mask     (new_mask),
       .i_cand_hold    (cand_hold),
-      .i_alloc_valid  (i_alloc_valid),
+      // A look-up after recovery empties its slot, never beside the
+      // pick's slot clear
+      .i_alloc_valid  (i_pick),
       .i_rsp_in_valid (i_rsp_in_valid),
       .i_rsp_in       (i_rsp_in),
       .o_rsp_hit      (rsp_hit),
