@@ -173,7 +173,7 @@ module pvh_req_in_pool
   room_t free_short_wb;
   room_t free_room_base;
   room_t free_room[POOLS];
-  logic [4:1] free_room_ge[POOLS];
+  logic [4:0] free_room_ge[POOLS];
   logic [3:1] short_ge[POOLS];
   logic [AMO_W:0] free_amo_total;
   logic [3:0] amo_below;
@@ -182,7 +182,7 @@ module pvh_req_in_pool
   logic [1:0] claims[POOLS];
   logic [1:0] absorbed[POOLS];
   logic [1:0] claim_total;
-  logic [1:0] dec_nxt[POOLS];
+  logic [2:0] dec_nxt[POOLS];
   logic [POOLS-1:0] room1_nxt;
   logic [POOLS-1:0] room2_nxt;
 
@@ -206,7 +206,7 @@ module pvh_req_in_pool
     free_room[POOL_IO]  = free_room_base;
     free_room[POOL_RAS] = free_room_base;
     for (int unsigned p = 0; p < POOLS; p++) begin
-      for (int unsigned k = 1; k <= 4; k++) begin
+      for (int unsigned k = 0; k <= 4; k++) begin
         free_room_ge[p][k] = (free_room[p] >= room_t'(k));
       end
       short_ge[p] = '0;
@@ -254,28 +254,32 @@ module pvh_req_in_pool
     end
   end
 
+  // Room taken from each pool, from -1 to 2. A granted atomic that its
+  // class's shortfall absorbs gives the other pools one more.
   always_comb begin
     for (int unsigned q = 0; q < POOLS; q++) begin
-      logic [2:0] taken;
-      taken = 3'(claim_total);
+      dec_nxt[q] = 3'(claim_total);
       for (int unsigned p = 0; p < POOLS; p++) begin
         if (p != q) begin
-          taken = taken - 3'(absorbed[p]);
+          dec_nxt[q] = dec_nxt[q] - 3'(absorbed[p]);
         end
       end
-      dec_nxt[q] = taken[1:0];
       case (dec_nxt[q])
-        2'd0: begin
+        3'd0: begin
           room1_nxt[q] = free_room_ge[q][1];
           room2_nxt[q] = free_room_ge[q][2];
         end
-        2'd1: begin
+        3'd1: begin
           room1_nxt[q] = free_room_ge[q][2];
           room2_nxt[q] = free_room_ge[q][3];
         end
-        default: begin
+        3'd2: begin
           room1_nxt[q] = free_room_ge[q][3];
           room2_nxt[q] = free_room_ge[q][4];
+        end
+        default: begin
+          room1_nxt[q] = free_room_ge[q][0];
+          room2_nxt[q] = free_room_ge[q][1];
         end
       endcase
     end
