@@ -1,6 +1,8 @@
 // Unit testbench of pvh_tt: a random directory pipeline, agents and data
 // units around the trackers, checked cycle by cycle against a model of the
-// allocation, chaining, pass, reply, completion and timeout rules.
+// allocation, chaining, pass, reply, completion and timeout rules. The
+// testbench plays the intake: a pick takes the free head, and the
+// allocation register drives the trackers in the next cycle.
 module tb_tt;
   import pvh_pkg::*;
 
@@ -21,8 +23,11 @@ module tb_tt;
   logic clk;
   logic rst_n;
   cfg_t cfg;
+  logic pick;
+  trk_req_t pick_req;
   logic alloc_valid;
   trk_req_t alloc;
+  trk_t alloc_tracker;
   trk_t alloc_trk;
   logic alloc_avail;
   logic free_valid;
@@ -33,6 +38,7 @@ module tb_tt;
   logic pass_ready;
   pass_t pass;
   logic pass_kill;
+  logic pass_bad;
   act_t act;
   logic install_valid;
   set_t install_set;
@@ -69,10 +75,12 @@ module tb_tt;
     .i_clk           (clk),
     .i_rst_n         (rst_n),
     .i_cfg           (cfg),
-    .i_alloc_valid   (alloc_valid),
-    .i_alloc         (alloc),
+    .i_pick          (pick),
     .o_alloc_trk     (alloc_trk),
     .o_alloc_avail   (alloc_avail),
+    .i_alloc_valid   (alloc_valid),
+    .i_alloc         (alloc),
+    .i_alloc_tracker (alloc_tracker),
     .o_free_valid    (free_valid),
     .o_free_trk      (free_trk),
     .o_free_pool     (free_pool),
@@ -81,6 +89,7 @@ module tb_tt;
     .i_pass_ready    (pass_ready),
     .o_pass          (pass),
     .o_pass_kill     (pass_kill),
+    .o_pass_bad      (pass_bad),
     .i_act           (act),
     .i_install_valid (install_valid),
     .i_install_set   (install_set),
@@ -208,6 +217,8 @@ module tb_tt;
   bit exp_bypass = 0;
   int exp_bypass_trk = 0;
   int first_presented[TRACKERS];
+  bit exp_pass_bad = 0;
+  int direct_take = -1;
 
   // Coverage
   int n_alloc = 0;
@@ -216,6 +227,9 @@ module tb_tt;
   int n_kill = 0;
   int n_doomed = 0;
   int n_bypass = 0;
+  int n_direct = 0;
+  int n_back_to_back = 0;
+  int n_bad_alone = 0;
   int n_park = 0;
   int n_park_same = 0;
   int n_replay = 0;
@@ -278,11 +292,17 @@ module tb_tt;
     int best;
     best = -1;
     for (int k = 0; k < TRACKERS; k++) begin
-      if (m[k].live && m[k].addr == a && (best < 0 || m[k].alloc_cycle < m[best].alloc_cycle)) begin
+      if (m[k].live && !m[k].bad && m[k].addr == a &&
+          (best < 0 || m[k].alloc_cycle < m[best].alloc_cycle)) begin
         best = k;
       end
     end
     return best;
+  endfunction
+
+  // A tracker with a bad address is never a tail, so it stands alone
+  function automatic bit at_head(int k);
+    return m[k].bad || line_head(m[k].addr) == k;
   endfunction
 
   function automatic void set_due(int k, pass_kind_e kind, longint from);
@@ -327,6 +347,8 @@ module tb_tt;
     exp_rsp_err = 0;
     exp_kill = 0;
     exp_bypass = 0;
+    exp_pass_bad = 0;
+    direct_take = -1;
     exp_to_count = 0;
     to_pend = -1;
     exp_to_rec = -1;
@@ -379,7 +401,12 @@ module tb_tt;
   bit w_recovered[TRACKERS];
   bit gen_on = 1;
   int alloc_pct = 40;
+  int same_pct = 8;
   int ready_pct = 80;
+  bit pick_held = 0;
+  trk_req_t pick_req_held = '0;
+  trk_t pick_trk_held = '0;
+  line_addr_t last_addr = '0;
   int bad_rsp_pct = 2;
 
   bit rst_n_want = 0;
@@ -622,8 +649,12 @@ module tb_tt;
     int wk;
     int ws;
     int ww;
-    alloc_valid = 0;
-    alloc = '0;
+    // Allocation register of the pick a cycle ago
+    alloc_valid = rst_n && pick_held;
+    alloc = pick_req_held;
+    alloc_tracker = pick_trk_held;
+    pick = 0;
+    pick_req = '0;
     pass_ready = ($urandom_range(99) < ready_pct);
     act = '0;
     install_valid = 0;
@@ -729,15 +760,15 @@ module tb_tt;
 
     // One RSP in: the oldest due reply, or a stray one
     begin
-      int pick;
-      pick = -1;
+      int chosen;
+      chosen = -1;
       for (int i = 0; i < rsp_q.size(); i++) begin
-        if (rsp_q[i].at <= cycle && (pick < 0 || rsp_q[i].at < rsp_q[pick].at)) pick = i;
+        if (rsp_q[i].at <= cycle && (chosen < 0 || rsp_q[i].at < rsp_q[chosen].at)) chosen = i;
       end
-      if (pick >= 0) begin
+      if (chosen >= 0) begin
         rsp_in_valid = 1;
-        rsp_in = rsp_q[pick].msg;
-        rsp_q.delete(pick);
+        rsp_in = rsp_q[chosen].msg;
+        rsp_q.delete(chosen);
       end else if ($urandom_range(99) < bad_rsp_pct) begin
         int k;
         rsp_in_valid = 1;
@@ -767,25 +798,27 @@ module tb_tt;
       end
     end
 
-    // New operation on a line of the small set
+    // New operation on a line of the small set, now and then on the line
+    // of the pick before
     if (gen_on && alloc_avail && $urandom_range(99) < alloc_pct) begin
       int r;
-      alloc_valid = 1;
+      pick = 1;
       r = $urandom_range(99);
-      alloc.op = (r < 50) ? trk_op_e'($urandom_range(3)) : (r < 60) ? OP_PUTX : (r < 65) ?
+      pick_req.op = (r < 50) ? trk_op_e'($urandom_range(3)) : (r < 60) ? OP_PUTX : (r < 65) ?
           OP_EJECT : (r < 75) ? OP_ATOMIC : trk_op_e'(4'(OP_IO_READ) + 4'($urandom_range(5)));
-      alloc.src = agent_t'($urandom_range(AGENTS - 1));
-      alloc.txn = txn_t'($urandom_range(255));
-      alloc.addr =
+      pick_req.src = agent_t'($urandom_range(AGENTS - 1));
+      pick_req.txn = txn_t'($urandom_range(255));
+      pick_req.addr =
           lines[($urandom_range(99)<90)?$urandom_range(N_GOOD-1) : $urandom_range(N_LINES-1)];
-      alloc.qos = qos_t'($urandom_range(2));
-      alloc.amo = amo_op_e'($urandom_range(6));
-      alloc.dword = dword_idx_t'($urandom_range(7));
-      case (alloc.op)
-        OP_PUTX, OP_EJECT: alloc.pool = POOL_WB;
-        OP_IO_READ, OP_IO_WR_FULL, OP_IO_WR_PART: alloc.pool = POOL_IO;
-        OP_FLUSH, OP_INVAL, OP_RECOVER: alloc.pool = POOL_RAS;
-        default: alloc.pool = pool_e'(alloc.qos);
+      if ($urandom_range(99) < same_pct) pick_req.addr = last_addr;
+      pick_req.qos = qos_t'($urandom_range(2));
+      pick_req.amo = amo_op_e'($urandom_range(6));
+      pick_req.dword = dword_idx_t'($urandom_range(7));
+      case (pick_req.op)
+        OP_PUTX, OP_EJECT: pick_req.pool = POOL_WB;
+        OP_IO_READ, OP_IO_WR_FULL, OP_IO_WR_PART: pick_req.pool = POOL_IO;
+        OP_FLUSH, OP_INVAL, OP_RECOVER: pick_req.pool = POOL_RAS;
+        default: pick_req.pool = pool_e'(pick_req.qos);
       endcase
     end
   endtask
@@ -894,15 +927,29 @@ module tb_tt;
       end
     end
 
-    // B. Chain decision of the tracker compared last cycle
+    // Remember whether a first lookup sat in the candidate right after
+    // its allocation
     for (int k = 0; k < TRACKERS; k++) begin
-      if (m[k].live && !m[k].determined && m[k].alloc_cycle == t - 2) begin
+      if (m[k].live && m[k].alloc_cycle == t - 1 && m[k].first_open) begin
+        first_presented[k] = (pass_valid && int'(pass.trk) == k) ? 1 : 2;
+      end
+    end
+
+    // B. Chain decision of the tracker written last cycle, whose compare
+    // ran in its allocation cycle. Trackers with a bad address are never
+    // tails, so a second request for such a line is checked on its own.
+    for (int k = 0; k < TRACKERS; k++) begin
+      if (m[k].live && !m[k].determined && m[k].alloc_cycle == t - 1) begin
         bit older;
         bit just_freed;
         older = 0;
         for (int j = 0; j < TRACKERS; j++) begin
-          if (j != k && m[j].live && m[j].addr == m[k].addr && m[j].alloc_cycle < m[k].alloc_cycle)
-            older = 1;
+          if (j != k && m[j].live && m[j].addr == m[k].addr &&
+              m[j].alloc_cycle < m[k].alloc_cycle) begin
+            if (m[j].alloc_cycle == m[k].alloc_cycle - 1) n_back_to_back++;
+            if (m[j].bad) n_bad_alone++;
+            else older = 1;
+          end
         end
         just_freed = free_valid && int'(free_trk) != k && m[k].addr == m[int'(free_trk)].addr;
         if (!older && just_freed) n_same_cycle++;
@@ -922,10 +969,15 @@ module tb_tt;
     end
 
     // Kill of the pass taken last cycle: a doomed lookup, or a first lookup
-    // whose compare found its line busy
+    // whose compare found its line busy. A first lookup from the allocation
+    // register gets its bad address flag here too.
     if (first_take >= 0 && m[first_take].wait_pred) exp_kill = 1;
     first_take = -1;
     if (pass_kill != exp_kill) fail($sformatf("kill %0d, expected %0d", pass_kill, exp_kill));
+    if (pass_bad != exp_pass_bad) begin
+      fail($sformatf("bad address flag %0d, expected %0d", pass_bad, exp_pass_bad));
+    end
+    exp_pass_bad = 0;
     if (pass_kill) begin
       n_kill++;
       // The pass never reaches D3
@@ -997,19 +1049,15 @@ module tb_tt;
       end else n_bypass++;
     end
 
-    // Remember whether a first lookup sat in the candidate right after
-    // its allocation
-    for (int k = 0; k < TRACKERS; k++) begin
-      if (m[k].live && m[k].alloc_cycle == t - 1) begin
-        first_presented[k] = (pass_valid && int'(pass.trk) == k) ? 1 : 2;
-      end
-    end
-
-    // E. Inputs of this cycle, in the order the rules apply them
+    // E. Inputs of this cycle, in the order the rules apply them. The new
+    // lookup is offered straight from the allocation register when the
+    // candidate is empty, and goes into the candidate when it frees.
     begin
-      bit cand_free;
+      bit cand_valid;
+      bit direct;
       bit competing;
-      cand_free = !pass_valid || pass_ready;
+      direct = alloc_valid && pass_valid && pass.trk == alloc_tracker;
+      cand_valid = pass_valid && !direct;
       competing = 0;
       for (int k = 0; k < TRACKERS; k++) begin
         if (m[k].live && m[k].due && m[k].due_from <= t && m[k].alloc_cycle != t - 1 &&
@@ -1019,8 +1067,14 @@ module tb_tt;
           competing = 1;
         end
       end
-      exp_bypass = alloc_valid && cand_free && !competing;
-      exp_bypass_trk = int'(alloc_trk);
+      if (alloc_valid && !cand_valid && !competing && !direct) begin
+        fail($sformatf("lookup of new tracker %0d not offered from the allocation register",
+                       alloc_tracker));
+      end
+      if (direct) n_direct++;
+      exp_bypass = alloc_valid &&
+          ((direct && !pass_ready) || (!direct && cand_valid && pass_ready && !competing));
+      exp_bypass_trk = int'(alloc_tracker);
     end
 
     // Sticky events
@@ -1074,34 +1128,44 @@ module tb_tt;
     if (exp_rsp_err) exp_to_rec = -1;
 
     // Pass taken into D0
-    if (pass_valid && pass_ready) begin
+    direct_take = -1;
+    if (pass_valid && pass_ready && alloc_valid && pass.trk == alloc_tracker) begin
+      // Straight from the allocation register, before its compare decides.
+      // The tracker is written at the end of this cycle.
+      direct_take = int'(alloc_tracker);
+      if (pass.kind != PASS_LOOKUP || pass.op != alloc.op || pass.src != alloc.src ||
+          pass.txn != alloc.txn || pass.addr != alloc.addr || pass.amo != alloc.amo ||
+          pass.dword != alloc.dword || pass.bad_addr) begin
+        fail($sformatf("pass fields of new tracker %0d", direct_take));
+      end
+      exp_pass_bad = model_bad(alloc.addr);
+      pipe_q.push_back('{at: t + 3, p: pass, taken: t});
+    end else if (pass_valid && pass_ready) begin
       int k;
       k = int'(pass.trk);
       if (k >= TRACKERS || !m[k].live) fail($sformatf("pass of free tracker %0d", k));
       else begin
+        bit from_alloc;
+        // A first lookup that went into the candidate from the allocation
+        // register carries its bad address flag a cycle later
+        from_alloc = m[k].doomed || (m[k].first_open && first_presented[k] == 1);
         if (pass.op != m[k].op || pass.src != m[k].src || pass.txn != m[k].txn ||
             pass.addr != m[k].addr || pass.amo != m[k].amo || pass.dword != m[k].dword ||
-            pass.bad_addr != m[k].bad) begin
+            pass.bad_addr != (m[k].bad && !from_alloc)) begin
           fail($sformatf("pass fields of tracker %0d", k));
         end
+        exp_pass_bad = from_alloc && m[k].bad;
         if (m[k].doomed) begin
           // Taken, then killed
           if (pass.kind != PASS_LOOKUP) fail("doomed pass of another kind");
           m[k].doomed = 0;
           exp_kill = 1;
           m[k].flight = 1;
-        end else if (m[k].first_open && first_presented[k] == 1 && t == m[k].alloc_cycle + 1) begin
-          // Taken before its compare has decided
-          m[k].first_open = 0;
-          m[k].due = 0;
-          m[k].flight = 1;
-          m[k].flight_kind = PASS_LOOKUP;
-          first_take = k;
         end else begin
           if (!m[k].due) fail($sformatf("pass of tracker %0d that asked for none", k));
           else if (pass.kind != m[k].due_kind) fail($sformatf("pass kind of tracker %0d", k));
           if (m[k].flight) fail("second pass in flight");
-          if (line_head(m[k].addr) != k) fail($sformatf("tracker %0d passed ahead of its line", k));
+          if (!at_head(k)) fail($sformatf("tracker %0d passed ahead of its line", k));
           if (pass.kind != PASS_LOOKUP && (pass.owner != m[k].owner || pass.reply != m[k].reply ||
               pass.reply_data != m[k].rdata || pass.acked != m[k].acked)) begin
             fail("resolve fields");
@@ -1120,8 +1184,7 @@ module tb_tt;
       int k;
       k = int'(act.trk);
       if (!m[k].flight) fail("decision without a pass");
-      if (line_head(m[k].addr) != k)
-        fail($sformatf("decision for tracker %0d not at its line head", k));
+      if (!at_head(k)) fail($sformatf("decision for tracker %0d not at its line head", k));
       m[k].flight = 0;
       if (act.replay) begin
         n_replay++;
@@ -1198,7 +1261,7 @@ module tb_tt;
       end
       // One a cycle, lowest first, never beside an allocation
       if (m[k].live && m[k].relook && s_met[k] && !m[k].flight && !m[k].due && !m[k].rphase &&
-          !m[k].parked && !(act.valid && int'(act.trk) == k) && !alloc_valid && !relooked) begin
+          !m[k].parked && !(act.valid && int'(act.trk) == k) && !pick && !relooked) begin
         relooked = 1;
         m[k].relook = 0;
         set_due(k, PASS_LOOKUP, t + 1);
@@ -1219,12 +1282,12 @@ module tb_tt;
       end
     end
 
-    // Allocation
+    // Allocation register, and the pick of the next one
+    if (pick && !alloc_avail) fail("pick while no tracker is free");
     if (alloc_valid) begin
       int k;
-      k = int'(alloc_trk);
+      k = int'(alloc_tracker);
       n_alloc++;
-      if (!alloc_avail) fail("allocation while none available");
       if (k >= TRACKERS || m[k].live) fail($sformatf("tracker %0d allocated twice", k));
       else begin
         m[k] = '{default: 0};
@@ -1242,8 +1305,15 @@ module tb_tt;
         m[k].need.io = alloc.op inside {OP_IO_READ, OP_IO_WR_FULL, OP_IO_WR_PART};
         m[k].first_open = 1;
         m[k].stamp = tick_at(t);
-        set_due(k, PASS_LOOKUP, t + 2);
+        set_due(k, PASS_LOOKUP, t + 1);
         first_presented[k] = 0;
+        if (direct_take == k) begin
+          m[k].first_open = 0;
+          m[k].due = 0;
+          m[k].flight = 1;
+          m[k].flight_kind = PASS_LOOKUP;
+          first_take = k;
+        end
         w_full[k] = 0;
         w_opnd[k] = 0;
         w_cack[k] = 0;
@@ -1274,6 +1344,10 @@ module tb_tt;
     drive();
     #1;
     model_step();
+    pick_held = rst_n && pick;
+    pick_req_held = pick_req;
+    pick_trk_held = alloc_trk;
+    if (pick) last_addr = pick_req.addr;
     cycle++;
   endtask
 
@@ -1383,7 +1457,7 @@ module tb_tt;
     if (n_chain == 0 || n_kill == 0 || n_same_cycle == 0 || n_bypass == 0 || n_park_same == 0 ||
         n_replay == 0 || n_recover == 0 || n_resolve == 0 || n_amo == 0 || n_io == 0 ||
         n_rsp_err == 0 || n_timeout == 0 || n_bad == 0 || n_doomed == 0 || n_relook == 0 ||
-        n_timeout_multi == 0) begin
+        n_timeout_multi == 0 || n_direct == 0 || n_back_to_back == 0 || n_bad_alone == 0) begin
       fail("coverage goal missed");
     end
     $display(
@@ -1393,6 +1467,9 @@ module tb_tt;
              n_park_same, n_replay, n_recover, n_resolve);
     $display("atomics %0d io %0d reply errors %0d bad addresses %0d relooks %0d", n_amo, n_io,
              n_rsp_err, n_bad, n_relook);
+    $display("lookups offered from the allocation register %0d, same line back to back %0d",
+             n_direct, n_back_to_back);
+    $display("bad lines checked beside a live tracker of the same line %0d", n_bad_alone);
     $display("timeouts counted %0d (several in a cycle %0d times) recorded %0d", n_timeout_count,
              n_timeout_multi, n_timeout);
     if (errors == 0) $display("PASS tb_tt (%0d cycles)", cycle);
