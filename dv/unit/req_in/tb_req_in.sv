@@ -1,6 +1,7 @@
 // Unit testbench of pvh_req_in: random agents, a tracker pool and a
 // response sink around the design, checked cycle by cycle against a model
-// of the intake, reservation, grant and credit rules.
+// of the intake, reservation, grant and credit rules. The model follows the
+// pick, and the allocation register must repeat it a cycle later.
 module tb_req_in;
   import pvh_pkg::*;
 
@@ -39,8 +40,11 @@ module tb_req_in;
   logic ras_ready;
   int_req_t ras_req;
   trk_t ras_trk;
+  logic pick;
+  trk_req_t picked;
   logic alloc_valid;
   trk_req_t alloc;
+  trk_t alloc_tracker;
   trk_t alloc_trk;
   logic alloc_avail;
   logic free_valid;
@@ -81,10 +85,12 @@ module tb_req_in;
     .o_ras_ready   (ras_ready),
     .i_ras_req     (ras_req),
     .o_ras_trk     (ras_trk),
-    .o_alloc_valid (alloc_valid),
-    .o_alloc       (alloc),
-    .i_alloc_trk   (alloc_trk),
-    .i_alloc_avail (alloc_avail),
+    .o_pick          (pick),
+    .i_alloc_trk     (alloc_trk),
+    .i_alloc_avail   (alloc_avail),
+    .o_alloc_valid   (alloc_valid),
+    .o_alloc         (alloc),
+    .o_alloc_tracker (alloc_tracker),
     .i_free_valid  (free_valid),
     .i_free_pool   (free_pool),
     .i_free_amo    (free_amo),
@@ -94,6 +100,9 @@ module tb_req_in;
     .o_err         (err),
     .o_err_cnt     (err_cnt)
   );
+
+  // The picked request, before the allocation register
+  assign picked = dut.pick_req;
 
   initial begin
     clk = 1'b0;
@@ -203,6 +212,13 @@ module tb_req_in;
   int n_amo_cap = 0;
   int n_granted_alloc = 0;
   int n_nocrd[3] = '{0, 0, 0};
+  // Frees against the decisions of the same cycle
+  int n_free_retry = 0;
+  int n_free_grant = 0;
+  int n_free_pick = 0;
+  int n_free_grant_pick = 0;
+  int n_free_b2b_full = 0;
+  int n_grant_pick = 0;
 
   function automatic void model_reset();
     for (int s = 0; s < AGENTS; s++) begin
@@ -759,14 +775,14 @@ module tb_req_in;
 
   function automatic void new_request(int s);
     req_msg_t m;
-    int pick;
+    int draw;
     int txn;
     txn = a_next_txn[s];
     while (txn_busy(s, txn)) txn = (txn + 1) % 256;
     a_next_txn[s] = (txn + 1) % 256;
-    pick = $urandom_range(99);
-    m.op = (pick < 45) ? req_op_e'($urandom_range(3)) : (pick < 70) ?
-        ((pick < 60) ? REQ_PUTX : REQ_EJECT) : REQ_ATOMIC;
+    draw = $urandom_range(99);
+    m.op = (draw < 45) ? req_op_e'($urandom_range(3)) : (draw < 70) ?
+        ((draw < 60) ? REQ_PUTX : REQ_EJECT) : REQ_ATOMIC;
     m.src = agent_t'(s);
     m.txn = txn_t'(txn);
     m.addr = line_addr_t'({$urandom(), $urandom()});
@@ -888,7 +904,8 @@ module tb_req_in;
     ras_valid = ras_pending;
     ras_req = ras_hold;
 
-    // Tracker pool: a free id, sometimes late
+    // Tracker pool: a free id whenever one is free, as the trackers' free
+    // list offers it
     begin
       int start;
       start = $urandom_range(TRACKERS - 1);
@@ -896,7 +913,7 @@ module tb_req_in;
         int i;
         i = (start + k) % TRACKERS;
         if (!pool_trk[i].busy && !alloc_avail) begin
-          alloc_avail = ($urandom_range(99) < 95);
+          alloc_avail = 1;
           alloc_trk   = trk_t'(i);
         end
       end
@@ -951,25 +968,28 @@ module tb_req_in;
       end
     end
 
-    if (alloc_valid) begin
+    if (pick) begin
       if (pool_trk[int'(alloc_trk)].busy || !alloc_avail) begin
         fail("allocation of a busy tracker");
       end
       pool_trk[int'(alloc_trk)].busy = 1;
-      pool_trk[int'(alloc_trk)].pool = alloc.pool;
-      pool_trk[int'(alloc_trk)].amo  = (alloc.op == OP_ATOMIC);
-      pool_trk[int'(alloc_trk)].due  = cycle + 2;
-      if (hold_short != 0) pool_trk[int'(alloc_trk)].due += longint'($urandom_range(30));
-      else pool_trk[int'(alloc_trk)].due += longint'($urandom_range(100, 700));
+      pool_trk[int'(alloc_trk)].pool = picked.pool;
+      pool_trk[int'(alloc_trk)].amo  = (picked.op == OP_ATOMIC);
+      pool_trk[int'(alloc_trk)].due  = cycle + 3;
+      if (hold_short == 1 || (hold_short == 2 && $urandom_range(1) == 0)) begin
+        pool_trk[int'(alloc_trk)].due += longint'($urandom_range(30));
+      end else begin
+        pool_trk[int'(alloc_trk)].due += longint'($urandom_range(100, 700));
+      end
       if (io_ready) io_pending = 0;
       else if (ras_ready) ras_pending = 0;
       else begin
         int s;
         bit found;
-        s = int'(alloc.src);
+        s = int'(picked.src);
         found = 0;
         foreach (a_req[s][i]) begin
-          if (!found && a_req[s][i].state == RQ_HOME && a_req[s][i].msg.txn == alloc.txn) begin
+          if (!found && a_req[s][i].state == RQ_HOME && a_req[s][i].msg.txn == picked.txn) begin
             a_req[s][i].state = RQ_DONE;
             found = 1;
             a_done++;
@@ -1051,8 +1071,8 @@ module tb_req_in;
     r.ras_req = ras_req;
     r.ras_ready = ras_ready;
     r.ras_trk = ras_trk;
-    r.alloc_valid = alloc_valid;
-    r.alloc = alloc;
+    r.alloc_valid = pick;
+    r.alloc = picked;
     r.alloc_trk = alloc_trk;
     r.alloc_avail = alloc_avail;
     r.free_valid = free_valid;
@@ -1070,6 +1090,56 @@ module tb_req_in;
 
   // One clock cycle: drive at the falling edge, sample just after
 
+  // The allocation register repeats the pick of the cycle before
+  bit reg_want = 0;
+  trk_req_t reg_req = '0;
+  trk_t reg_trk = '0;
+  bit free_prev = 0;
+
+  function automatic void check_register();
+    if (alloc_valid != reg_want) begin
+      fail($sformatf("allocation register valid %0d, expected %0d", alloc_valid, reg_want));
+    end else if (alloc_valid && (alloc != reg_req || alloc_tracker != reg_trk)) begin
+      fail("allocation register differs from the pick");
+    end
+    reg_want = rst_n && pick;
+    reg_req  = picked;
+    reg_trk  = alloc_trk;
+  endfunction
+
+  // Invariants: the free count never goes below zero, and every grant not
+  // yet used has a free tracker behind it
+  function automatic void check_invariants();
+    int free_cnt;
+    int pending;
+    int idle;
+    pending = m_pend_amo + m_pend[0] + m_pend[1] + m_pend[2];
+    free_cnt = int'(TRACKERS) - pending;
+    for (int p = 0; p < 6; p++) free_cnt -= m_used[p];
+    idle = 0;
+    for (int i = 0; i < TRACKERS; i++) idle += int'(!pool_trk[i].busy);
+    if (free_cnt < 0) fail($sformatf("free count %0d", free_cnt));
+    if (int'(dut.u_pool.free_r) != free_cnt) begin
+      fail($sformatf("free count %0d, expected %0d", dut.u_pool.free_r, free_cnt));
+    end
+    if (idle < pending) fail($sformatf("%0d grants pending with %0d trackers free", pending, idle));
+  endfunction
+
+  // Frees in the same cycle as each kind of decision
+  function automatic void count_frees();
+    bit grant;
+    bit retry;
+    grant = dut.grant_now;
+    retry = dut.win_retry;
+    if (free_valid && retry) n_free_retry++;
+    if (free_valid && grant) n_free_grant++;
+    if (free_valid && pick) n_free_pick++;
+    if (free_valid && grant && pick) n_free_grant_pick++;
+    if (grant && pick) n_grant_pick++;
+    if (free_valid && free_prev && dut.u_pool.free_r == '0) n_free_b2b_full++;
+    free_prev = free_valid;
+  endfunction
+
   task automatic step();
     @(negedge clk);
     since_enable = (enable_want && !cfg.enable) ? 0 : since_enable + 1;
@@ -1079,6 +1149,11 @@ module tb_req_in;
     #1;
     cur = sample ();
     if (have_prev) model_step(prev, cycle - 1);
+    check_register();
+    if (rst_n) begin
+      count_frees();
+      check_invariants();
+    end
     agents_observe();
     prev = cur;
     have_prev = 1;
@@ -1158,7 +1233,13 @@ module tb_req_in;
     // the middle and transfers without credits
     for (int unsigned c = 0; c < cycles; c++) begin
       if (c % 4000 == 0) begin
-        hold_short = ($urandom_range(99) < 35) ? 1 : 0;
+        // Short, long, or mixed holds, where the long ones fill the pool
+        // and the short ones free trackers beside the retries and grants
+        begin
+          int h;
+          h = $urandom_range(99);
+          hold_short = (h < 30) ? 1 : (h < 65) ? 0 : 2;
+        end
         load_pct   = $urandom_range(30, 100);
         err_phase  = (c == 0 || $urandom_range(99) < 40) ? 1 : 0;
       end
@@ -1210,7 +1291,9 @@ module tb_req_in;
     // The run must have reached the cases it is meant to check
     if (n_retry == 0 || n_retry_amo == 0 || n_grant[0] == 0 || n_grant[2] == 0 ||
         n_grant[3] == 0 || n_grant_aged == 0 || n_wb_wait == 0 || n_io == 0 || n_ras == 0 ||
-        n_amo_cap == 0 || n_nocrd[0] == 0 || n_nocrd[1] == 0 || n_nocrd[2] == 0) begin
+        n_amo_cap == 0 || n_nocrd[0] == 0 || n_nocrd[1] == 0 || n_nocrd[2] == 0 ||
+        n_free_retry == 0 || n_free_grant == 0 || n_free_pick == 0 || n_free_grant_pick == 0 ||
+        n_free_b2b_full == 0 || n_grant_pick == 0) begin
       fail("coverage goal missed");
     end
     $display("allocs %0d retries %0d (atomic %0d, at cap %0d) grants c0 %0d c1 %0d c2 %0d amo %0d",
@@ -1222,6 +1305,10 @@ module tb_req_in;
              n_io, n_ras, obs_err);
     $display("transfers without a credit: REQ %0d, RSP in %0d, DATA in %0d", n_nocrd[0],
              n_nocrd[1], n_nocrd[2]);
+    $display("frees beside a retry %0d, a grant %0d, a pick %0d, a grant and a pick %0d",
+             n_free_retry, n_free_grant, n_free_pick, n_free_grant_pick);
+    $display("frees back to back with no tracker unclaimed %0d, grants beside a pick %0d",
+             n_free_b2b_full, n_grant_pick);
     if (errors == 0) begin
       $display("PASS tb_req_in (%0d cycles)", cycle);
     end else begin
