@@ -46,6 +46,7 @@ module tb_dcache;
   logic pass_ready;
   pass_t pass;
   logic pass_kill;
+  logic pass_bad;
   logic scrub_valid;
   logic scrub_ready;
   set_t scrub_set;
@@ -98,6 +99,7 @@ module tb_dcache;
     .o_pass_ready    (pass_ready),
     .i_pass          (pass),
     .i_pass_kill     (pass_kill),
+    .i_pass_bad      (pass_bad),
     .i_scrub_valid   (scrub_valid),
     .o_scrub_ready   (scrub_ready),
     .i_scrub_set     (scrub_set),
@@ -1361,6 +1363,7 @@ module tb_dcache;
   // ---------------------------------------------------------------------
   int   cand_trk;
   logic cand_valid;
+  logic cand_late_bad;
   bit   expect_first;
   int   reset_left;
   int   kill_trk;
@@ -1577,9 +1580,13 @@ module tb_dcache;
       if (t_state[t] == T_DELAY && int'(cycle) >= t_resume[t]) t_state[t] = T_WANT;
     end
 
-    // Registered pass candidate, held until taken
+    // Registered pass candidate, held until taken. A first lookup may carry
+    // its bad address flag in the cycle after its take, as one from the
+    // allocation register does.
     pass_kill <= 1'b0;
+    pass_bad  <= 1'b0;
     if (pass_valid && pass_ready) begin
+      pass_bad <= cand_late_bad;
       if (t_first[cand_trk] && t_pass[cand_trk].kind == PASS_LOOKUP && $urandom_range(
           99
         ) < p_kill) begin
@@ -1599,6 +1606,7 @@ module tb_dcache;
             if (pick == 0) begin
               cand_trk   = t;
               cand_valid = 1'b1;
+              cand_late_bad = t_first[t] && t_pass[t].bad_addr && ($urandom_range(1) == 0);
             end
             pick--;
           end
@@ -1606,7 +1614,10 @@ module tb_dcache;
       end
     end
     pass_valid <= cand_valid;
-    if (cand_valid) pass <= t_pass[cand_trk];
+    if (cand_valid) begin
+      pass <= t_pass[cand_trk];
+      if (cand_late_bad) pass.bad_addr <= 1'b0;
+    end
 
     // Scrubber
     if (scrub_valid && scrub_ready) begin
@@ -1841,6 +1852,7 @@ module tb_dcache;
         scrub_valid <= 1'b0;
         fill_valid <= 1'b0;
         pass_kill <= 1'b0;
+        pass_bad <= 1'b0;
         vcrd_free_r <= 1'b0;
         probe_hit <= 1'b0;
         dflip_req <= 1'b0;
