@@ -131,6 +131,9 @@ module fv_req_in
   trk_t                  ras_trk;
   logic                  alloc_valid;
   trk_req_t              alloc;
+  logic                  reg_valid;
+  trk_req_t              reg_req;
+  trk_t                  reg_trk;
   logic                  rsp_valid;
   rsp_msg_t              rsp;
 
@@ -163,10 +166,12 @@ module fv_req_in
       .o_ras_ready   (ras_ready),
       .i_ras_req     (i_ras_req),
       .o_ras_trk     (ras_trk),
-      .o_alloc_valid (alloc_valid),
-      .o_alloc       (alloc),
-      .i_alloc_trk   (i_alloc_trk),
-      .i_alloc_avail (i_alloc_avail),
+      .o_pick          (alloc_valid),
+      .i_alloc_trk     (i_alloc_trk),
+      .i_alloc_avail   (i_alloc_avail),
+      .o_alloc_valid   (reg_valid),
+      .o_alloc         (reg_req),
+      .o_alloc_tracker (reg_trk),
       .i_free_valid  (i_free_valid),
       .i_free_pool   (i_free_pool),
       .i_free_amo    (i_free_amo),
@@ -176,6 +181,10 @@ module fv_req_in
       .o_err         (),
       .o_err_cnt     ()
   );
+
+  // The model follows the pick, which the allocation register repeats a
+  // cycle later
+  assign alloc = u_req_in.pick_req;
 
   // ---------------------------------------------------------------------
   // Events at the ports
@@ -652,6 +661,53 @@ module fv_req_in
       h_room : assert (dut_room_ok);
     end
   end
+
+  // Room flags: zero in the first cycle after reset, then the room of the
+  // registered counters
+  logic after_reset_r;
+  logic flags_ok;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= !i_rst_n;
+  end
+
+  always_comb begin
+    logic signed [SUM_W:0] room_now[POOLS];
+    logic [POOLS-1:0] flag1;
+    logic [POOLS-1:0] flag2;
+    logic [SUM_W-1:0] amo_total;
+    for (int unsigned p = 0; p < POOLS; p++) begin
+      room_now[p] = (SUM_W + 1)'(u_req_in.u_pool.room_base);
+    end
+    room_now[POOL_C1] = room_now[POOL_C1] + (SUM_W + 1)'(u_req_in.u_pool.short_c1);
+    room_now[POOL_C2] = room_now[POOL_C2] + (SUM_W + 1)'(u_req_in.u_pool.short_c2);
+    room_now[POOL_WB] = room_now[POOL_WB] + (SUM_W + 1)'(u_req_in.u_pool.short_wb);
+    for (int unsigned p = 0; p < POOLS; p++) begin
+      flag1[p] = (room_now[p] >= 1);
+      flag2[p] = (room_now[p] >= 2);
+    end
+    amo_total = SUM_W'(dut_amo_used) + SUM_W'(dut_pend_amo);
+    if (after_reset_r) begin
+      flags_ok = (u_req_in.u_pool.room1_r == '0) && (u_req_in.u_pool.room2_r == '0) &&
+          !u_req_in.u_pool.short_c1_r && !u_req_in.u_pool.short_c2_r &&
+          !u_req_in.u_pool.amo_room1_r && !u_req_in.u_pool.amo_room2_r &&
+          !u_req_in.u_pool.io_cap_r && !u_req_in.u_pool.ras_cap_r && !reg_valid;
+    end else begin
+      flags_ok = (u_req_in.u_pool.room1_r == flag1) && (u_req_in.u_pool.room2_r == flag2) &&
+          (u_req_in.u_pool.short_c1_r == (u_req_in.u_pool.short_c1 > 0)) &&
+          (u_req_in.u_pool.short_c2_r == (u_req_in.u_pool.short_c2 > 0)) &&
+          (u_req_in.u_pool.amo_room1_r == (amo_total < SUM_W'(AMO_CAP))) &&
+          (u_req_in.u_pool.amo_room2_r == (amo_total < SUM_W'(AMO_CAP - 1))) &&
+          (u_req_in.u_pool.io_cap_r == (SUM_W'(dut_used[POOL_IO]) < SUM_W'(IO_TRK_CAP))) &&
+          (u_req_in.u_pool.ras_cap_r == (SUM_W'(dut_used[POOL_RAS]) < SUM_W'(RAS_TRK_CAP)));
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      h_room_flags : assert (flags_ok);
+    end
+  end
   always_comb begin
     if (i_rst_n) begin
       h_rsp : assert (!rsp_hold_r || rsp_valid);
@@ -793,7 +849,7 @@ module fv_req_in
                                   (agent_dat_r[i_dat_in_src[0]] != '0)));
       // Trackers: one is offered only while one is free, and only claimed
       // trackers come back, atomics with their flag
-      assume (!i_alloc_avail || (used_sum < SUM_W'(TRACKERS)));
+      assume (i_alloc_avail == (used_sum < SUM_W'(TRACKERS)));
       assume (i_alloc_trk < trk_t'(TRACKERS));
       assume (!i_free_valid || ((i_free_pool <= POOL_RAS) && (used_r[i_free_pool] != '0)));
       assume (!i_free_valid || !i_free_amo ||
@@ -871,6 +927,38 @@ module fv_req_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (amo_sum + SUM_W'(pend_amo_r)) <= SUM_W'(AMO_CAP));
 
+  // The allocation register repeats the pick of the cycle before
+  logic pick_prev_r;
+  trk_req_t pick_req_prev_r;
+  trk_t pick_trk_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_prev_r <= 1'b0;
+    end else begin
+      pick_prev_r <= alloc_valid;
+    end
+    pick_req_prev_r <= alloc;
+    pick_trk_prev_r <= i_alloc_trk;
+  end
+
+  a_alloc_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (reg_valid == pick_prev_r) &&
+      (!reg_valid || ((reg_req == pick_req_prev_r) && (reg_trk == pick_trk_prev_r))));
+
+  // The free count never goes below zero, in the model and in the unit,
+  // and a granted resend at a queue head always finds a free tracker
+  a_free_never_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed <= SUM_W'(TRACKERS));
+  a_free_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (3'(u_req_in.u_pool.free_claims[0]) + 3'(u_req_in.u_pool.free_claims[1])) <=
+      3'(u_req_in.u_pool.free_base));
+  a_granted_finds_tracker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((u_req_in.hd_valid & u_req_in.hd_grant_ok) == '0) || i_alloc_avail);
+
   // Allocation and the internal sources
   a_alloc_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc_valid || i_alloc_avail);
@@ -900,6 +988,11 @@ module fv_req_in
   cover property (@(posedge i_clk) disable iff (!i_rst_n) grant_new);
   c_granted_alloc :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) alloc_granted);
+  c_grant_and_pick :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_req_in.grant_now && alloc_valid);
+  c_free_grant_pick :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_req_in.grant_now && alloc_valid && i_free_valid);
   c_reserved_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (short_sum != '0) && ((claimed + short_sum) == SUM_W'(TRACKERS)));

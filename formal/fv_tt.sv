@@ -1,9 +1,11 @@
 // Formal harness of pvh_tt at 4 trackers and 2 agents, with every request
-// on one of two lines so that wait chains form. The pipeline is a free
-// input held to its rules: a decision comes back only for a pass that D0
-// took and D1 did not kill. A pass counts as served once D1 let it through,
-// and the model checks that served passes follow allocation order per line
-// and that a tracker is allocated and freed exactly once.
+// on one of two lines: line 0 is good, so that wait chains form, and line 1
+// belongs to another slice. The harness plays the intake's pick and
+// allocation register. The pipeline is a free input held to its rules: a
+// decision comes back only for a pass that D0 took and D1 did not kill. A
+// pass counts as served once D1 let it through, and the model checks that
+// served passes of the good line follow allocation order and that a
+// tracker is allocated and freed exactly once.
 module fv_tt
   import pvh_pkg::*;
 #(
@@ -14,7 +16,7 @@ module fv_tt
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic     i_alloc_valid,
+    input logic     i_pick,
     input trk_req_t i_alloc,
 
     input logic i_pass_ready,
@@ -73,12 +75,37 @@ module fv_tt
     timeout_r <= timeout_r;
   end
 
+  // Line 0 is in range and outside the carve-out, line 1 has the wrong
+  // slice bits
   cfg_t cfg;
 
   always_comb begin
     cfg = '0;
     cfg.timeout = timeout_r;
+    cfg.dir_blocks = 32'd1;
+    cfg.dir_base = axi_addr_t'(64'h1000_0000);
   end
+
+  function automatic logic line_bad(line_addr_t line);
+    return line[0];
+  endfunction
+
+  // The unit's registered copies of the configuration settle within three
+  // cycles of reset, before the first allocation
+  logic [1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (settle_r != 2'd3) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
+  // Allocation register of the intake
+  logic i_alloc_valid;
+  trk_req_t alloc_r;
+  trk_t alloc_tracker_r;
 
   // ---------------------------------------------------------------------
   // Unit
@@ -105,10 +132,12 @@ module fv_tt
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (cfg),
-      .i_alloc_valid   (i_alloc_valid),
-      .i_alloc         (i_alloc),
+      .i_pick          (i_pick),
       .o_alloc_trk     (alloc_trk),
       .o_alloc_avail   (alloc_avail),
+      .i_alloc_valid   (i_alloc_valid),
+      .i_alloc         (alloc_r),
+      .i_alloc_tracker (alloc_tracker_r),
       .o_free_valid    (free_valid),
       .o_free_trk      (free_trk),
       .o_free_pool     (free_pool),
@@ -117,6 +146,7 @@ module fv_tt
       .i_pass_ready    (i_pass_ready),
       .o_pass          (pass),
       .o_pass_kill     (pass_kill),
+      .o_pass_bad      (),
       .i_act           (i_act),
       .i_install_valid (i_install_valid),
       .i_install_set   (i_install_set),
@@ -146,6 +176,18 @@ module fv_tt
       .o_err_cnt       ()
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      i_alloc_valid <= 1'b0;
+    end else begin
+      i_alloc_valid <= i_pick;
+    end
+    if (i_pick) begin
+      alloc_r <= i_alloc;
+      alloc_tracker_r <= alloc_trk;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------
@@ -159,7 +201,7 @@ module fv_tt
   id_t  act_id;
 
   assign take     = pass_valid && i_pass_ready;
-  assign alloc_id = alloc_trk[ID_W-1:0];
+  assign alloc_id = alloc_tracker_r[ID_W-1:0];
   assign free_id  = free_trk[ID_W-1:0];
   assign pass_id  = pass.trk[ID_W-1:0];
   assign act_id   = i_act.trk[ID_W-1:0];
@@ -217,7 +259,8 @@ module fv_tt
           active_r[t] <= 1'b0;
           flight_r[t] <= 1'b0;
           for (int unsigned u = 0; u < TRACKERS; u++) begin
-            older_r[t][u] <= live_r[u] && !freeing[u] && (line_r[u] == i_alloc.addr);
+            older_r[t][u] <= live_r[u] && !freeing[u] && (line_r[u] == alloc_r.addr) &&
+                !line_bad(alloc_r.addr);
           end
         end else begin
           if (freeing[t]) begin
@@ -241,13 +284,14 @@ module fv_tt
       if (alloc_new && (alloc_id == id_t'(t))) begin
         chained_r[t] <= 1'b0;
         for (int unsigned u = 0; u < TRACKERS; u++) begin
-          if (live_r[u] && !freeing[u] && (line_r[u] == i_alloc.addr)) begin
+          if (live_r[u] && !freeing[u] && (line_r[u] == alloc_r.addr) &&
+              !line_bad(alloc_r.addr)) begin
             chained_r[t] <= 1'b1;
           end
         end
-        line_r[t] <= i_alloc.addr;
-        op_r[t]   <= i_alloc.op;
-        pool_r[t] <= i_alloc.pool;
+        line_r[t] <= alloc_r.addr;
+        op_r[t]   <= alloc_r.op;
+        pool_r[t] <= alloc_r.pool;
       end
     end
   end
@@ -324,7 +368,8 @@ module fv_tt
   tvec_t dut_blocked;
   tvec_t dut_tail;
   tvec_t dut_flight;
-  tvec_t dut_new;
+  tvec_t dut_bad;
+  tvec_t in_register;
   tvec_t older_live[TRACKERS];
   logic h_live_ok;
   logic h_info_ok;
@@ -339,8 +384,9 @@ module fv_tt
   logic h_shape_ok;
 
   always_comb begin
-    h_shape_ok = (u_tt.u_alloc.new_mask_r ==
-                  (u_tt.u_alloc.new_valid_r ? (tvec_t'(1) << u_tt.u_alloc.new_id_r) : '0)) &&
+    h_shape_ok = (!i_alloc_valid || ((alloc_tracker_r < trk_t'(TRACKERS)) &&
+                                     (alloc_r.addr[LINE_W-1:1] == '0) &&
+                                     (alloc_r.op <= OP_RECOVER) && (alloc_r.pool <= POOL_RAS))) &&
         (u_tt.u_pass.pick_valid_r ?
          ((u_tt.u_pass.pick_r != '0) &&
           ((u_tt.u_pass.pick_r & (u_tt.u_pass.pick_r - 1'b1)) == '0)) :
@@ -348,7 +394,7 @@ module fv_tt
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       h_shape_ok = h_shape_ok && (u_tt.ctl_r[t].pred < trk_t'(TRACKERS)) &&
           (!u_tt.u_pass.pick_r[t] || (u_tt.ctl_r[t].valid && u_tt.ctl_r[t].preq &&
-                                      !u_tt.ctl_r[t].blocked && !dut_new[t]));
+                                      !u_tt.ctl_r[t].blocked));
     end
   end
 
@@ -361,7 +407,8 @@ module fv_tt
       dut_blocked[t] = u_tt.ctl_r[t].blocked;
       dut_tail[t] = u_tt.ctl_r[t].tail;
       dut_flight[t] = u_tt.ctl_r[t].flight;
-      dut_new[t] = u_tt.u_alloc.new_valid_r && (u_tt.u_alloc.new_id_r == id_t'(t));
+      dut_bad[t] = u_tt.u_alloc.bad_r[t];
+      in_register[t] = i_alloc_valid && (alloc_id == id_t'(t));
       older_live[t] = older_r[t] & live_r & ~freeing;
     end
 
@@ -373,11 +420,12 @@ module fv_tt
     h_cand_ok = !u_tt.u_pass.cand_valid_r || ((u_tt.u_pass.cand_r.trk < trk_t'(TRACKERS)) && dut_valid[cand_id] &&
         live_r[cand_id] && (u_tt.u_pass.cand_r.addr == line_r[cand_id]) &&
         (u_tt.u_pass.cand_r.op == op_r[cand_id]) &&
-        (u_tt.u_pass.cand_new_r ? (dut_new[cand_id] && !u_tt.u_pass.cand_doomed_r) :
-                           (!dut_new[cand_id] && (u_tt.u_pass.cand_doomed_r || !dut_blocked[cand_id])))) &&
-        (!u_tt.u_pass.cand_valid_r || !u_tt.u_pass.cand_doomed_r || !active_r[cand_id]);
-    h_one_pass_ok = (!u_tt.u_pass.kill_r || take_r) &&
-        (!u_tt.u_alloc.new_valid_r || (u_tt.u_alloc.new_addr_r == line_r[u_tt.u_alloc.new_id_r]));
+        (u_tt.u_pass.cand_doomed_r ? (!active_r[cand_id] && !u_tt.u_pass.cand_bad_r &&
+                                      (u_tt.u_pass.cand_r.kind == PASS_LOOKUP)) :
+                                     !dut_blocked[cand_id]) &&
+        (!u_tt.u_pass.cand_bad_r || dut_bad[cand_id]) &&
+        (!u_tt.u_pass.cand_r.bad_addr || dut_bad[cand_id]));
+    h_one_pass_ok = (!u_tt.u_pass.kill_r || take_r) && (!u_tt.u_pass.bad_r || take_r);
     h_order_ok = 1'b1;
     h_chain_ok = 1'b1;
     h_tail_ok = 1'b1;
@@ -387,10 +435,11 @@ module fv_tt
       logic hold;
       // Model and unit agree on who is live
       h_live_ok = h_live_ok && (live_r[t] == (dut_valid[t] || freeing[t])) &&
-          !(dut_valid[t] && freeing[t]);
+          !(dut_valid[t] && freeing[t]) && !(in_register[t] && (live_r[t] || dut_valid[t]));
       if (dut_valid[t]) begin
         h_info_ok = h_info_ok && (u_tt.u_alloc.line_r[t] == line_r[t]) &&
-            (u_tt.u_alloc.info_r[t].op == op_r[t]) && (u_tt.u_alloc.info_r[t].pool == pool_r[t]);
+            (u_tt.u_alloc.info_r[t].op == op_r[t]) && (u_tt.u_alloc.info_r[t].pool == pool_r[t]) &&
+            (dut_bad[t] == line_bad(line_r[t])) && !(dut_bad[t] && dut_tail[t]);
       end
       // Each free tracker once in the free list or its head, no live one
       seen = 3'(u_tt.u_alloc.head_valid_r && (u_tt.u_alloc.head_r == id_t'(t)));
@@ -399,7 +448,8 @@ module fv_tt
           seen = seen + 3'(u_tt.u_alloc.fl_mem_r[u_tt.u_alloc.fl_rd_r+id_t'(i)] == id_t'(t));
         end
       end
-      h_free_list_ok = h_free_list_ok && (seen == (dut_valid[t] ? 3'd0 : 3'd1));
+      h_free_list_ok = h_free_list_ok &&
+          (seen == ((dut_valid[t] || in_register[t]) ? 3'd0 : 3'd1));
       // Passes in flight
       in_flight_pass = served && (take_trk_r == id_t'(t));
       hold = u_tt.u_pass.cand_valid_r && (u_tt.u_pass.cand_r.trk == trk_t'(t)) && !u_tt.u_pass.cand_doomed_r;
@@ -408,7 +458,7 @@ module fv_tt
           (!in_flight_pass || (take_kind_r == u_tt.ctl_r[t].pkind)) &&
           (!hold || (u_tt.u_pass.cand_r.kind == u_tt.ctl_r[t].pkind)) &&
           !(flight_r[t] && in_flight_pass) && (!flight_r[t] || (dut_valid[t] && active_r[t])) &&
-          (!active_r[t] || (live_r[t] && !dut_blocked[t] && !dut_new[t]));
+          (!active_r[t] || (live_r[t] && !dut_blocked[t]));
       h_one_pass_ok = h_one_pass_ok &&
           ((3'(u_tt.ctl_r[t].preq) + 3'(hold) + 3'(dut_flight[t]) + 3'(u_tt.ctl_r[t].parked)) <=
            3'd1) &&
@@ -422,7 +472,7 @@ module fv_tt
               (line_r[u] == line_r[t]);
         end
         if ((u != t) && live_r[t] && live_r[u] && !freeing[t] && !freeing[u] &&
-            (line_r[u] == line_r[t])) begin
+            (line_r[u] == line_r[t]) && !line_bad(line_r[t])) begin
           h_order_ok = h_order_ok && (older_r[t][u] || older_r[u][t]);
         end
         for (int unsigned w = 0; w < TRACKERS; w++) begin
@@ -433,7 +483,10 @@ module fv_tt
       end
       // Chains: a linked tracker waits exactly while an older one is live,
       // on the youngest of them
-      if (dut_valid[t] && !dut_new[t]) begin
+      if (dut_valid[t] && line_bad(line_r[t])) begin
+        h_chain_ok = h_chain_ok && (older_r[t] == '0);
+      end
+      if (dut_valid[t] && !line_bad(line_r[t])) begin
         h_chain_ok = h_chain_ok && (dut_blocked[t] == (older_live[t] != '0));
         if (dut_blocked[t]) begin
           h_chain_ok = h_chain_ok && (u_tt.ctl_r[t].pred < trk_t'(TRACKERS)) &&
@@ -443,7 +496,7 @@ module fv_tt
         end
         // The tail is the youngest linked tracker of its line
         for (int unsigned v = 0; v < TRACKERS; v++) begin
-          if (dut_valid[v] && !dut_new[v] && older_r[v][t]) begin
+          if (dut_valid[v] && older_r[v][t]) begin
             h_tail_ok = h_tail_ok && !dut_tail[t];
           end
         end
@@ -451,26 +504,18 @@ module fv_tt
           logic younger;
           younger = 1'b0;
           for (int unsigned v = 0; v < TRACKERS; v++) begin
-            younger = younger || (dut_valid[v] && !dut_new[v] && older_r[v][t]);
+            younger = younger || (dut_valid[v] && older_r[v][t]);
           end
           h_tail_ok = h_tail_ok && younger;
         end
       end
-      // A tracker allocated last cycle is compared now, with nothing else
-      // started
-      if (dut_new[t]) begin
-        h_new_ok = h_new_ok && dut_valid[t] && !dut_blocked[t] && dut_tail[t] && !active_r[t] &&
-            !dut_flight[t] && !flight_r[t] && !u_tt.ctl_r[t].rphase && !u_tt.ctl_r[t].relook &&
-            !u_tt.ctl_r[t].parked && !u_tt.ctl_r[t].recover &&
-            (u_tt.ctl_r[t].pkind == PASS_LOOKUP) && (u_tt.ctl_r[t].preq != hold);
-      end
       // A tracker at the head of its line that has had no pass served asks
-      // for one
-      if (dut_valid[t] && !dut_blocked[t] && !dut_new[t] && !active_r[t]) begin
+      // for one, or its pass is on the way
+      if (dut_valid[t] && !dut_blocked[t] && !active_r[t]) begin
         h_new_ok = h_new_ok && (u_tt.ctl_r[t].preq || hold || dut_flight[t]);
       end
       // A waiting tracker has not started
-      if (dut_valid[t] && (dut_blocked[t] || dut_new[t])) begin
+      if (dut_valid[t] && dut_blocked[t]) begin
         h_new_ok = h_new_ok && !u_tt.ctl_r[t].relook && !u_tt.ctl_r[t].rphase &&
             !u_tt.ctl_r[t].recover && !u_tt.ctl_r[t].parked && !active_r[t] &&
             ({u_tt.ctl_r[t].need[6:2], u_tt.ctl_r[t].need[0]} == '0) &&
@@ -536,7 +581,7 @@ module fv_tt
   // ---------------------------------------------------------------------
   always_comb begin
     if (i_rst_n) begin
-      assume (!i_alloc_valid || alloc_avail);
+      assume (!i_pick || (alloc_avail && (settle_r == 2'd3)));
       assume (i_alloc.addr[LINE_W-1:1] == '0);
       assume (i_alloc.op <= OP_RECOVER);
       assume (i_alloc.pool <= POOL_RAS);
@@ -565,7 +610,8 @@ module fv_tt
     serve_older = 1'b0;
     serve_peer  = 1'b0;
     for (int unsigned u = 0; u < TRACKERS; u++) begin
-      if (served && (id_t'(u) != take_trk_r) && live_r[u] && !freeing[u]) begin
+      if (served && (id_t'(u) != take_trk_r) && live_r[u] && !freeing[u] &&
+          !line_bad(line_r[take_trk_r])) begin
         serve_older = serve_older || older_r[take_trk_r][u];
         serve_peer  = serve_peer || (active_r[u] && (line_r[u] == line_r[take_trk_r]));
       end
@@ -576,7 +622,13 @@ module fv_tt
   // tracker is free from the cycle before its completion is reported.
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !alloc_avail || ((alloc_trk < trk_t'(TRACKERS)) && (!live_r[alloc_id] || freeing[alloc_id])));
+      !i_alloc_valid || ((alloc_tracker_r < trk_t'(TRACKERS)) &&
+                         (!live_r[alloc_id] || freeing[alloc_id])));
+  a_head_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !alloc_avail || ((alloc_trk < trk_t'(TRACKERS)) &&
+                       (!live_r[alloc_trk[ID_W-1:0]] || freeing[alloc_trk[ID_W-1:0]]) &&
+                       !in_register[alloc_trk[ID_W-1:0]]));
   a_free_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !free_valid || ((free_trk < trk_t'(TRACKERS)) && live_r[free_id]));
@@ -590,13 +642,17 @@ module fv_tt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !free_valid || (!flight_r[free_id] && !(served && (take_trk_r == free_id))));
 
-  // Passes carry a live tracker's own request
+  // Passes carry a live tracker's own request, or the request of the
+  // allocation register
   a_pass_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !pass_valid || ((pass.trk < trk_t'(TRACKERS)) && live_r[pass_id] &&
-                      (pass.addr == line_r[pass_id]) && (pass.op == op_r[pass_id])));
+      !pass_valid || ((pass.trk < trk_t'(TRACKERS)) &&
+                      ((live_r[pass_id] && (pass.addr == line_r[pass_id]) &&
+                        (pass.op == op_r[pass_id])) ||
+                       (in_register[pass_id] && (pass.addr == alloc_r.addr) &&
+                        (pass.op == alloc_r.op)))));
 
-  // One tracker served per line, in allocation order
+  // One tracker of the good line served at a time, in allocation order
   a_line_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve_older);
   a_line_single :
@@ -607,9 +663,12 @@ module fv_tt
   cover property (@(posedge i_clk) disable iff (!i_rst_n) served && chained_r[take_trk_r]);
   c_kill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) pass_kill);
+  c_bad_pair :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid && line_bad(alloc_r.addr) && ((dut_bad & dut_valid) != '0));
   c_reuse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid && free_valid && (alloc_id == free_id));
+      i_pick && free_valid && (alloc_trk == free_trk));
 
   // A tracker at the head of its line is offered within the bound
   for (genvar t = 0; t < TRACKERS; t++) begin : g_offer

@@ -30,10 +30,14 @@ module pvh_req_in_sva
     input trk_t                  o_io_trk,
     input logic                  o_ras_ready,
     input trk_t                  o_ras_trk,
+    input logic                  pick_valid,
+    input trk_req_t              pick_req,
     input logic                  o_alloc_valid,
     input trk_req_t              o_alloc,
+    input trk_t                  o_alloc_tracker,
     input trk_t                  i_alloc_trk,
     input logic                  i_alloc_avail,
+    input logic                  granted_head,
     input logic                  i_free_valid,
     input pool_e                 i_free_pool,
     input logic                  i_free_amo,
@@ -84,7 +88,7 @@ module pvh_req_in_sva
   assign rsp_new     = o_rsp_valid && !rsp_hold_r;
   assign retry_new   = rsp_new && (o_rsp.op == RSP_RETRY);
   assign grant_new   = rsp_new && (o_rsp.op == RSP_CRD_GRANT);
-  assign agent_alloc = o_alloc_valid && (o_alloc.pool != POOL_IO) && (o_alloc.pool != POOL_RAS);
+  assign agent_alloc = pick_valid && (pick_req.pool != POOL_IO) && (pick_req.pool != POOL_RAS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,7 +143,7 @@ module pvh_req_in_sva
       int ahead;
       int depth;
       pop_retry[s] = retry_new && (o_rsp.dst == agent_t'(s));
-      pop_alloc[s] = agent_alloc && (o_alloc.src == agent_t'(s));
+      pop_alloc[s] = agent_alloc && (pick_req.src == agent_t'(s));
       ahead = retry_pending[s];
       depth = sq[s].size();
       over_pop[s] = (ahead + (pop_alloc[s] ? 1 : 0)) > depth;
@@ -209,12 +213,12 @@ module pvh_req_in_sva
             - int'(grant_new && to_me && o_rsp.amo);
       end
       for (int p = 0; p < POOLS; p++) begin
-        used[p] <= used[p] + int'(o_alloc_valid && (o_alloc.pool == pool_e'(p)))
+        used[p] <= used[p] + int'(pick_valid && (pick_req.pool == pool_e'(p)))
             - int'(i_free_valid && (i_free_pool == pool_e'(p)));
       end
       for (int c = 0; c < QOS_CLASSES; c++) begin
         amo_used[c] <= amo_used[c]
-            + int'(agent_alloc && (alloc_sh.op == REQ_ATOMIC) && (o_alloc.pool == class_pool(
+            + int'(agent_alloc && (alloc_sh.op == REQ_ATOMIC) && (pick_req.pool == class_pool(
             2'(c)
         ))) - int'(i_free_valid && i_free_amo && (i_free_pool == class_pool(
             2'(c)
@@ -251,12 +255,17 @@ module pvh_req_in_sva
   // the model as they sample the ports
   int sq_cnt  [AGENTS];
   int claimed;
+  int taken;
 
   always_comb begin
     for (int s = 0; s < AGENTS; s++) begin
       sq_cnt[s] = sq[s].size();
     end
     claimed = claimed_and_short();
+    taken = pend[0] + pend[1] + pend[2] + pend_amo;
+    for (int p = 0; p < POOLS; p++) begin
+      taken += used[p];
+    end
   end
 
   for (genvar s = 0; s < AGENTS; s++) begin : g_src
@@ -278,11 +287,11 @@ module pvh_req_in_sva
                          (o_rsp.amo == (retry_head[s].op == REQ_ATOMIC)));
     a_alloc_match :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pop_alloc[s] |-> (o_alloc.op == trk_op_e'({1'b0, alloc_head[s].op})) &&
-                         (o_alloc.txn == alloc_head[s].txn) &&
-                         (o_alloc.qos == alloc_head[s].cls) &&
-                         (o_alloc.addr == alloc_head[s].addr) &&
-                         (o_alloc.pool == (is_wb(
+        pop_alloc[s] |-> (pick_req.op == trk_op_e'({1'b0, alloc_head[s].op})) &&
+                         (pick_req.txn == alloc_head[s].txn) &&
+                         (pick_req.qos == alloc_head[s].cls) &&
+                         (pick_req.addr == alloc_head[s].addr) &&
+                         (pick_req.pool == (is_wb(
         alloc_head[s].op
     ) ? POOL_WB : class_pool(
         alloc_head[s].cls
@@ -328,13 +337,13 @@ module pvh_req_in_sva
 
   // Allocation and the internal sources
   a_alloc_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> i_alloc_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> i_alloc_avail);
   a_io_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_io_ready == (o_alloc_valid && (o_alloc.pool == POOL_IO)));
+      o_io_ready == (pick_valid && (pick_req.pool == POOL_IO)));
   a_ras_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ras_ready == (o_alloc_valid && (o_alloc.pool == POOL_RAS)));
+      o_ras_ready == (pick_valid && (pick_req.pool == POOL_RAS)));
   a_io_trk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_io_trk == i_alloc_trk) && (o_ras_trk == i_alloc_trk));
@@ -352,6 +361,19 @@ module pvh_req_in_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rsp_valid |-> ((o_rsp.op == RSP_RETRY) || (o_rsp.op == RSP_CRD_GRANT)) &&
                       (int'(o_rsp.dst) < AGENTS));
+
+  // The allocation register repeats the pick of the cycle before
+  a_alloc_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> (o_alloc_valid == $past(pick_valid)) &&
+      (!o_alloc_valid || ((o_alloc == $past(pick_req)) && (o_alloc_tracker == $past(i_alloc_trk)))));
+
+  // The free count never goes below zero, and a granted resend at a queue
+  // head always finds a free tracker
+  a_free_never_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken <= TRACKERS);
+  a_granted_finds_tracker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) granted_head |-> i_alloc_avail);
 
   // No transfer is taken in reset
   a_reset_ready :
@@ -384,10 +406,14 @@ bind pvh_req_in pvh_req_in_sva #(
     .o_io_trk      (o_io_trk),
     .o_ras_ready   (o_ras_ready),
     .o_ras_trk     (o_ras_trk),
-    .o_alloc_valid (o_alloc_valid),
-    .o_alloc       (o_alloc),
-    .i_alloc_trk   (i_alloc_trk),
-    .i_alloc_avail (i_alloc_avail),
+    .pick_valid     (pick_valid),
+    .pick_req       (pick_req),
+    .o_alloc_valid  (o_alloc_valid),
+    .o_alloc        (o_alloc),
+    .o_alloc_tracker(o_alloc_tracker),
+    .i_alloc_trk    (i_alloc_trk),
+    .i_alloc_avail  (i_alloc_avail),
+    .granted_head   ((hd_valid & hd_grant_ok) != '0),
     .i_free_valid  (i_free_valid),
     .i_free_pool   (i_free_pool),
     .i_free_amo    (i_free_amo),

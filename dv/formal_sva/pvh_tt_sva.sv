@@ -1,6 +1,7 @@
 // Simulation form of the pvh_tt proof, bound into the trackers. A model of
-// the trackers follows allocation, passes let through D1, decisions and
-// completion, and checks them against the properties of the proof.
+// the trackers follows the allocation register, passes let through D1,
+// decisions and completion, and checks them against the properties of the
+// proof. Lines with a bad address form no chains.
 module pvh_tt_sva
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -12,6 +13,9 @@ module pvh_tt_sva
     input logic     i_rst_n,
     input logic     i_alloc_valid,
     input trk_req_t i_alloc,
+    input trk_t     i_alloc_tracker,
+    input logic     new_bad,
+    input logic     [TRACKERS-1:0] bad_v,
     input trk_t     o_alloc_trk,
     input logic     o_alloc_avail,
     input logic     o_free_valid,
@@ -98,7 +102,7 @@ module pvh_tt_sva
       end
     end else begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (i_alloc_valid && (o_alloc_trk == trk_t'(t))) begin
+        if (i_alloc_valid && (i_alloc_tracker == trk_t'(t))) begin
           live_r[t]   <= 1'b1;
           active_r[t] <= 1'b0;
           flight_r[t] <= 1'b0;
@@ -106,7 +110,7 @@ module pvh_tt_sva
           op_r[t]     <= i_alloc.op;
           pool_r[t]   <= i_alloc.pool;
           for (int unsigned u = 0; u < TRACKERS; u++) begin
-            older_r[t][u] <= live_r[u] && !freeing[u] && (line_r[u] == i_alloc.addr);
+            older_r[t][u] <= live_r[u] && !freeing[u] && (line_r[u] == i_alloc.addr) && !new_bad;
           end
         end else begin
           if (freeing[t]) begin
@@ -122,7 +126,7 @@ module pvh_tt_sva
           end
           older_r[t] <= older_r[t] & ~freeing;
         end
-        if (!head_wait[t] || (i_alloc_valid && (o_alloc_trk == trk_t'(t)))) begin
+        if (!head_wait[t] || (i_alloc_valid && (i_alloc_tracker == trk_t'(t)))) begin
           wait_r[t] <= 0;
         end else if (i_pass_ready) begin
           wait_r[t] <= wait_r[t] + 1;
@@ -165,7 +169,7 @@ module pvh_tt_sva
 
   always_comb begin
     older_bad = served && serve_older();
-    peer_bad  = served && serve_peer();
+    peer_bad  = served && !bad_v[take_trk_r] && serve_peer();
   end
 
   // Allocation of a free tracker, completion of a live one, once each
@@ -186,13 +190,17 @@ module pvh_tt_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_free_valid |-> !flight_r[o_free_trk] && !(served && (take_trk_r == o_free_trk)));
 
-  // Passes carry a live tracker's own request
+  // Passes carry a live tracker's own request, or the allocation
+  // register's
   a_pass_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pass_valid |-> live_r[o_pass.trk] && (o_pass.addr == line_r[o_pass.trk]) &&
-                       (o_pass.op == op_r[o_pass.trk]));
+      o_pass_valid |->
+      (live_r[o_pass.trk] && (o_pass.addr == line_r[o_pass.trk]) &&
+       (o_pass.op == op_r[o_pass.trk])) ||
+      (i_alloc_valid && (o_pass.trk == i_alloc_tracker) && (o_pass.addr == i_alloc.addr) &&
+       (o_pass.op == i_alloc.op)));
 
-  // One tracker served per line, in allocation order
+  // One tracker served per good line, in allocation order
   a_line_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !older_bad);
   a_line_single :
@@ -219,7 +227,7 @@ module pvh_tt_sva
       io_ended_r <= '0;
     end else begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (i_alloc_valid && (o_alloc_trk == trk_t'(t))) begin
+        if (i_alloc_valid && (i_alloc_tracker == trk_t'(t))) begin
           amo_started_r[t] <= 1'b0;
           io_ended_r[t] <= 1'b0;
         end else begin
@@ -357,6 +365,9 @@ bind pvh_tt pvh_tt_sva #(
     .i_rst_n         (i_rst_n),
     .i_alloc_valid   (i_alloc_valid),
     .i_alloc         (i_alloc),
+    .i_alloc_tracker (i_alloc_tracker),
+    .new_bad         (new_bad),
+    .bad_v           (bad_v),
     .o_alloc_trk     (o_alloc_trk),
     .o_alloc_avail   (o_alloc_avail),
     .o_free_valid    (o_free_valid),
