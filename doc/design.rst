@@ -327,17 +327,20 @@ Trackers and serialization
 
 In the cycle after the REQ handshake pvh_req_in picks a request and loads
 its allocation register, which holds the request, its pool and the tracker
-id taken from the free list's registered head. Everything else starts from
-that register in the next cycle and runs in parallel: pvh_tt writes the
-tracker, pvh_data clears the slot, the line is compared with the tail of
-every chain, the line is checked against the slice hash and the directory
-range, and the first LOOKUP goes to D0. The slot clear is the one path that
-still starts from the pick, which pvh_data registers on entry. An I/O
-write sends its first beat to the slot in the register's cycle, so the
-slot must be cleared by then, and a look-up after a recovery, which empties
-its slot through the same port, waits for a cycle without a pick. The lookup is offered to D0
-straight from the register when the pass candidate is empty and no pick
-waits, and otherwise goes into the candidate or to the pass arbiter.
+id taken from the free list's registered head. In the next cycle, in
+parallel, pvh_tt writes the tracker from that register, pvh_data clears the
+slot, the line is compared with the tail of every chain, the line is
+checked against the slice hash and the directory range, and the first
+LOOKUP goes to D0. The lookup is offered to D0 straight from the register
+when the pass candidate is empty and no pick waits, and otherwise goes into
+the candidate or to the pass arbiter.
+
+The slot clear is the one path that still starts from the pick, which
+pvh_data registers on entry, so the clear lands in the same cycle as the
+tracker write. An I/O write sends its first beat to the slot in that cycle,
+and the beat must find the slot cleared already. A look-up after a
+recovery empties its slot through the same port, so it waits for a cycle
+without a pick.
 
 The compare and the check end in registers, so their results reach D1
 with the kill of the pass taken one cycle earlier. A match kills the pass
@@ -801,8 +804,8 @@ loads of the AR and FWD registers keep their one cycle.
        next values: for each pool, room for one claim and room for two,
        whether classes 1 and 2 are short of their reservations, the atomic
        cap with one and two left, and the I/O and RAS caps. The pick loads
-       the allocation register, which feeds the trackers, the data
-       buffer's slot clear and D0.
+       the allocation register, which feeds the trackers and D0. The data
+       buffer registers the pick itself for its slot clear.
      - None at zero load, because the register's cycle is the one the
        tracker write and the compare took before.
    * - pvh_req_in
