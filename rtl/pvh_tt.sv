@@ -552,7 +552,7 @@ module pvh_tt
 
   // Handshakes
   a_alloc_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_alloc_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick |-> o_alloc_avail);
   a_act_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_act.valid |-> act_trk_ok && flight_v[i_act.trk[ID_W-1:0]]);
