@@ -1136,7 +1136,7 @@ module tb_req_in;
     if (free_valid && pick) n_free_pick++;
     if (free_valid && grant && pick) n_free_grant_pick++;
     if (grant && pick) n_grant_pick++;
-    if (free_valid && free_prev && dut.u_pool.free_r == '0) n_free_b2b_full++;
+    if (free_valid && free_prev && dut.u_wait.wq_nz != '0) n_free_b2b_full++;
     free_prev = free_valid;
   endfunction
 
@@ -1307,7 +1307,7 @@ module tb_req_in;
              n_nocrd[1], n_nocrd[2]);
     $display("frees beside a retry %0d, a grant %0d, a pick %0d, a grant and a pick %0d",
              n_free_retry, n_free_grant, n_free_pick, n_free_grant_pick);
-    $display("frees back to back with no tracker unclaimed %0d, grants beside a pick %0d",
+    $display("frees back to back with sources waiting %0d, grants beside a pick %0d",
              n_free_b2b_full, n_grant_pick);
     if (errors == 0) begin
       $display("PASS tb_req_in (%0d cycles)", cycle);
