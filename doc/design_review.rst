@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by readers who had only the
 requirements and the plan, and who worked concrete cases through it. A
 second review of the refined plan followed, and the protocol models added
-their own findings. Every fault below was fixed in the specification. The
-tests are top-level tests.
+their own findings. Rows 24 and 25 come from a later review of the
+intake's allocation register, by a reader who had only the requirements
+and the plan. Every fault below was fixed in the specification. Tests named
+test_* are top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -208,4 +210,4 @@ tests are top-level tests.
      - The check result is written into the tracker, and a tracker with a
        bad address never becomes a tail, so the second request is checked
        on its own and both are answered with ERROR.
-     - unit_tt, formal tt
+     - unit_tt, formal tt, test_bad_addr_chain
