@@ -208,6 +208,10 @@ files that the passing runs of ``make test`` leave, one a run, and
    * - ``c_grant_by_age_limit``, ``c_writeback_waits_at_head``
      - a grant is chosen by the age limit, and a PUTX or EJECT waits at its
        queue head for a tracker (pvh_req_in)
+   * - ``c_free_with_retry``, ``c_free_with_grant_and_pick``
+     - a tracker frees in the cycle of a RETRY decision, and in a cycle in
+       which a grant and a pick are both decided from the registered room
+       (pvh_req_in)
    * - ``c_park_fill``, ``c_park_way``, ``c_park_vcrd``, ``c_replay``
      - a pass parks for each reason, and a pass replays
    * - ``c_replay_on_fill``, ``c_replay_on_way``

@@ -957,11 +957,21 @@ module hn_cover_req_in #(
     input logic i_rst_n,
     input logic [AGENTS-1:0] hd_valid,
     input logic [AGENTS-1:0] hd_wb,
-    input logic [AGENTS-1:0] wb_elig
+    input logic [AGENTS-1:0] wb_elig,
+    input logic i_free_valid,
+    input logic win_retry,
+    input logic grant_now,
+    input logic pick_valid
 );
 
   c_writeback_waits_at_head :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (hd_valid & hd_wb & ~wb_elig) != '0);
+
+  // A tracker frees in the cycle of each decision on the registered room
+  c_free_with_retry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid && win_retry);
+  c_free_with_grant_and_pick :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid && grant_now && pick_valid);
 
 endmodule
 
