@@ -425,6 +425,8 @@ module pvh_data
   slot_t amo_slot;
   logic  io_busy;
   logic  amo_busy;
+  logic  io_ready;
+  logic  amo_ready;
   logic  io_ret_r;
   logic  io_bank_r;
   logic  amo_ret_r;
@@ -448,14 +450,18 @@ module pvh_data
       rd_merge[0], rd_slot[0], r2_valid[0], r2_slot[0], amo_slot
   );
 
-  assign o_io_rd_ready = i_rst_n && !io_busy;
-  assign o_amo_rd_ready = i_rst_n && !amo_busy &&
-      !(i_io_rd_valid && o_io_rd_ready && (i_io_rd_beat == i_amo_rd_beat));
+  // The reset gates only the port readies. A take inside reset touches
+  // only registers that the reset clears, and the reset input arrives late,
+  // so it stays out of the read port and memory write pick logic.
+  assign io_ready = !io_busy;
+  assign amo_ready = !amo_busy && !(i_io_rd_valid && io_ready && (i_io_rd_beat == i_amo_rd_beat));
+  assign o_io_rd_ready = i_rst_n && io_ready;
+  assign o_amo_rd_ready = i_rst_n && amo_ready;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BEATS; bank++) begin
-      io_take[bank]  = i_io_rd_valid && o_io_rd_ready && (i_io_rd_beat == 1'(bank));
-      amo_take[bank] = i_amo_rd_valid && o_amo_rd_ready && (i_amo_rd_beat == 1'(bank));
+      io_take[bank]  = i_io_rd_valid && io_ready && (i_io_rd_beat == 1'(bank));
+      amo_take[bank] = i_amo_rd_valid && amo_ready && (i_amo_rd_beat == 1'(bank));
     end
   end
 
@@ -464,8 +470,8 @@ module pvh_data
       io_ret_r  <= 1'b0;
       amo_ret_r <= 1'b0;
     end else begin
-      io_ret_r  <= i_io_rd_valid && o_io_rd_ready;
-      amo_ret_r <= i_amo_rd_valid && o_amo_rd_ready;
+      io_ret_r  <= i_io_rd_valid && io_ready;
+      amo_ret_r <= i_amo_rd_valid && amo_ready;
     end
   end
 
@@ -717,6 +723,9 @@ module pvh_data
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_full_r == bank_full_bytes);
   a_queues_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == '0);
+  // Reads taken inside reset return nothing afterwards
+  a_no_read_out_of_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_io_rd_data_valid && !o_amo_rd_data_valid);
   a_alloc_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear_valid_r |-> !inflight[clear_slot_r]);

@@ -158,7 +158,7 @@ module pvh_data_lw
   assign lw_slot = pick_slot_r;
 
   // Both banks in one cycle, into a free output register
-  assign lw_take = i_rst_n && lw_any && !i_port_used[0] && !i_port_used[1] && !lw_ret_r &&
+  assign lw_take = lw_any && !i_port_used[0] && !i_port_used[1] && !lw_ret_r &&
       (!lw_valid_r || i_lw_ready);
   assign lw_done = lw_valid_r && i_lw_ready;
 
@@ -276,6 +276,8 @@ module pvh_data_lw
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_act.valid && (i_act.wr_cond != WR_NONE) |->
       (wr_cond_r[act_slot] == WR_NONE) || (i_clear_valid && (i_clear_slot == act_slot)));
+  a_no_job_out_of_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !lw_take && !lw_ret_r && !o_lw_valid);
   a_lw_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lw_grant));
   a_alu_outcome_onehot :

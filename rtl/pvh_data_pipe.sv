@@ -196,7 +196,7 @@ module pvh_data_pipe
     end
   end
 
-  assign sel_load = i_rst_n && sel_any && (!x_valid_r || x_go);
+  assign sel_load = sel_any && (!x_valid_r || x_go);
   assign o_pop = sel_load ? grant : '0;
 
   always_ff @(posedge i_clk) begin
