@@ -134,6 +134,11 @@ module pvh_data_send
   slot_t                    send_pick;
   logic                     send_any;
   agent_t                   pick_dst;
+  logic     [ TRACKERS-1:0] direct_grant;
+  slot_t                    direct_pick;
+  logic                     direct_any;
+  agent_t                   direct_dst;
+  logic     [ TRACKERS-1:0] rr_mask_r;
   logic                     pick_take;
   logic                     pick_direct;
   logic                     next_load;
@@ -190,36 +195,62 @@ module pvh_data_send
     end
   end
 
+  // The next register is empty whenever a pick is made, so only the
+  // candidate's slot is left out here
+  assign send_ready = send_ready_r & ~cand_mask_r;
+
+  function automatic logic [TRACKERS-1:0] round_robin(logic [TRACKERS-1:0] request,
+                                                      logic [TRACKERS-1:0] above);
+    pick_vec_t masked_first;
+    pick_vec_t request_first;
+    masked_first  = lowest_onehot(PICK_W'(request & above));
+    request_first = lowest_onehot(PICK_W'(request));
+    return TRACKERS'(((request & above) != '0) ? masked_first : request_first);
+  endfunction
+
+  agent_t [TRACKERS-1:0] job_dst;
+
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      send_ready[slot] = send_ready_r[slot] && !cand_mask_r[slot] && !next_mask_r[slot];
+      job_dst[slot] = send_r[slot].dst;
     end
   end
 
-  pvh_arb_rr #(
-      .N(TRACKERS)
-  ) u_send_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (send_ready),
-      .i_advance(pick_take),
-      .o_grant  (send_grant),
-      .o_index  (send_pick),
-      .o_valid  (send_any)
-  );
-
-  always_comb begin
-    pick_dst = '0;
+  function automatic agent_t grant_dst(logic [TRACKERS-1:0] grant, agent_t [TRACKERS-1:0] dsts);
+    agent_t dst;
+    dst = '0;
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      pick_dst = pick_dst | (send_r[slot].dst & {AGENT_W{send_grant[slot]}});
+      dst = dst | (dsts[slot] & {AGENT_W{grant[slot]}});
     end
-  end
+    return dst;
+  endfunction
+
+  // A pick into an empty candidate register has no candidate to leave out,
+  // so it is made again from the registered jobs alone. This keeps the
+  // candidate's mask off its own next state.
+  assign send_grant = round_robin(send_ready, rr_mask_r);
+  assign send_pick = slot_t'(onehot_index(PICK_W'(send_grant)));
+  assign send_any = (send_ready != '0);
+  assign pick_dst = grant_dst(send_grant, job_dst);
+
+  assign direct_grant = round_robin(send_ready_r, rr_mask_r);
+  assign direct_pick = slot_t'(onehot_index(PICK_W'(direct_grant)));
+  assign direct_any = (send_ready_r != '0);
+  assign direct_dst = grant_dst(direct_grant, job_dst);
 
   // The pick fills an empty next register, or the candidate register when
   // both are empty, so its advance waits for no issue decision
-  assign pick_take = i_rst_n && send_any && !next_valid_r;
-  assign pick_direct = pick_take && !cand_valid_r;
-  assign next_load = pick_take && cand_valid_r;
+  assign pick_direct = direct_any && !next_valid_r && !cand_valid_r;
+  assign next_load = send_any && !next_valid_r && cand_valid_r;
+  assign pick_take = pick_direct || next_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_mask_r <= '1;
+    end else if (pick_take) begin
+      rr_mask_r <= TRACKERS'(prefix_or(PICK_W'(send_grant)) << 1);
+    end
+  end
 
   // The candidate stays for both beats. It is dropped when it lost its
   // credit or its slot since the pick, and picked again later.
@@ -245,7 +276,7 @@ module pvh_data_send
       end
       if (pick_direct) begin
         cand_valid_r <= 1'b1;
-        cand_mask_r  <= send_grant;
+        cand_mask_r  <= direct_grant;
       end else if (cand_load) begin
         cand_valid_r <= 1'b1;
         cand_mask_r  <= next_mask_r;
@@ -262,8 +293,8 @@ module pvh_data_send
       next_dst_r  <= pick_dst;
     end
     if (pick_direct) begin
-      cand_slot_r <= send_pick;
-      cand_dst_r  <= pick_dst;
+      cand_slot_r <= direct_pick;
+      cand_dst_r  <= direct_dst;
     end else if (cand_load) begin
       cand_slot_r <= next_slot_r;
       cand_dst_r  <= next_dst_r;
@@ -503,6 +534,14 @@ module pvh_data_send
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cut_go));
   a_send_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(send_grant));
+  a_direct_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(direct_grant));
+  a_grants_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((send_grant & ~send_ready) == '0) && ((direct_grant & ~send_ready_r) == '0));
+  a_direct_pick_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_direct |-> (direct_grant == send_grant) && (next_mask_r == '0));
   a_next_not_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       next_valid_r && cand_valid_r |-> next_slot_r != cand_slot_r);
