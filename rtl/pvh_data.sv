@@ -249,6 +249,7 @@ module pvh_data
   logic       [BEATS-1:0]               port_used;
   logic                                 lw_take;
   slot_t                                lw_slot;
+  logic                                 send_read;
   logic                                 send_take;
   logic                                 send_beat;
   slot_t                                send_slot;
@@ -314,6 +315,7 @@ module pvh_data
         .i_amo_slot     (i_amo_rd_trk[SLOT_W-1:0]),
         .i_lw_take      (lw_take),
         .i_lw_slot      (lw_slot),
+        .i_send_read    (send_read && (send_beat == BANK_BEAT)),
         .i_send_take    (send_take && (send_beat == BANK_BEAT)),
         .i_send_slot    (send_slot),
         .o_port_used    (port_used[bank]),
@@ -510,6 +512,7 @@ module pvh_data
       .i_x_slot_poison(x_slot_poison),
       .i_port_used    (port_used),
       .i_lw_take      (lw_take),
+      .o_send_read    (send_read),
       .o_send_take    (send_take),
       .o_send_beat    (send_beat),
       .o_send_slot    (send_slot),

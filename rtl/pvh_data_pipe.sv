@@ -40,6 +40,7 @@ module pvh_data_pipe
     input  logic [$clog2(TRACKERS)-1:0] i_amo_slot,
     input  logic                        i_lw_take,
     input  logic [$clog2(TRACKERS)-1:0] i_lw_slot,
+    input  logic                        i_send_read,
     input  logic                        i_send_take,
     input  logic [$clog2(TRACKERS)-1:0] i_send_slot,
     output logic                        o_port_used,
@@ -289,8 +290,10 @@ module pvh_data_pipe
   // ---------------------------------------------------------------------
   assign o_port_used = i_io_take || i_amo_take || (x_go && x_merge);
 
-  // The send slot is the default address, so the send decision, which
-  // waits for the credit check, drives only the read enable
+  // The send slot is the default address, and the send candidate's bank
+  // is read whenever the port is free. The send decision waits for the
+  // credit check, so it only marks the read as a send and never reaches the
+  // RAM's enable.
   always_comb begin
     o_raddr = i_send_slot;
     if (i_io_take) begin
@@ -304,7 +307,7 @@ module pvh_data_pipe
     end
   end
 
-  assign o_re = o_port_used || i_lw_take || i_send_take;
+  assign o_re = o_port_used || i_lw_take || i_send_read;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -432,6 +435,9 @@ module pvh_data_pipe
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_io_take && i_amo_take) && !(i_send_take && i_lw_take));
+  a_send_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_send_take |-> i_send_read && !o_port_used && !i_lw_take && (o_raddr == i_send_slot));
   a_merge_not_overlapped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_x_claim |-> !(rd_merge && (rd_slot_r == x_r.slot)));

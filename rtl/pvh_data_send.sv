@@ -36,6 +36,7 @@ module pvh_data_send
     // Bank read ports
     input  logic [           BEATS-1:0] i_port_used,
     input  logic                        i_lw_take,
+    output logic                        o_send_read,
     output logic                        o_send_take,
     output logic                        o_send_beat,
     output logic [$clog2(TRACKERS)-1:0] o_send_slot,
@@ -354,6 +355,7 @@ module pvh_data_send
   assign amo_go = amo_room && (!send_can || amo_turn_r);
   assign send_issue = send_can && !amo_go;
 
+  assign o_send_read = cand_valid_r;
   assign o_send_take = send_issue;
   assign o_send_beat = cand_beat;
   assign o_send_slot = cand_slot_r;
