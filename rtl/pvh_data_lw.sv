@@ -62,8 +62,12 @@ module pvh_data_lw
   wr_cond_e [TRACKERS-1:0] wr_cond_r;
   wr_cond_e [TRACKERS-1:0] wr_cond_nxt;
   wr_cond_e [TRACKERS-1:0] wr_cond_armed;
+  wr_cond_e [TRACKERS-1:0] wr_cond_kept;
+  wr_cond_e [TRACKERS-1:0] wr_cond_taken;
   logic                    act_arm;
   logic     [TRACKERS-1:0] lw_ready_nxt;
+  logic     [TRACKERS-1:0] ready_kept;
+  logic     [TRACKERS-1:0] ready_taken;
   logic     [TRACKERS-1:0] skip_ready;
   logic     [TRACKERS-1:0] skip_pick;
   logic                    skip_any;
@@ -95,8 +99,15 @@ module pvh_data_lw
 
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      lw_ready_nxt[slot] = cond_met(
-        wr_cond_armed[slot],
+      ready_kept[slot] = cond_met(
+        wr_cond_kept[slot],
+        i_line_valid_nxt[slot],
+        i_io_loaded_nxt[slot],
+        i_alu_written_nxt[slot],
+        i_inflight_nxt[slot]
+      );
+      ready_taken[slot] = cond_met(
+        wr_cond_taken[slot],
         i_line_valid_nxt[slot],
         i_io_loaded_nxt[slot],
         i_alu_written_nxt[slot],
@@ -106,10 +117,12 @@ module pvh_data_lw
     end
   end
 
+  assign lw_ready_nxt = lw_take ? ready_taken : ready_kept;
+
   // A poisoned atomic leaves the line as it is in memory, so its write job
   // ends without a write
   assign skip_pick = TRACKERS'(lowest_onehot(PICK_W'(skip_ready)));
-  assign skip_any  = (skip_ready != '0);
+  assign skip_any = (skip_ready != '0);
 
   always_comb begin
     skip_slot = '0;
@@ -121,19 +134,36 @@ module pvh_data_lw
   end
 
   // Round robin over the ready slots of the next cycle, with the pointer
-  // that this cycle's take leaves
+  // that this cycle's take leaves. The take comes late, behind the I/O and
+  // atomic reads, so the pick is made for both outcomes and the take
+  // selects one.
   logic  [TRACKERS-1:0] rr_mask_r;
   logic  [TRACKERS-1:0] rr_mask_nxt;
   logic  [TRACKERS-1:0] rr_above_r;
-  logic  [TRACKERS-1:0] rr_masked;
+  logic  [TRACKERS-1:0] pick_kept;
+  logic  [TRACKERS-1:0] pick_taken;
   logic  [TRACKERS-1:0] pick_nxt;
   logic                 pick_valid_r;
   logic  [TRACKERS-1:0] pick_onehot_r;
   slot_t                pick_slot_r;
 
+  function automatic logic [TRACKERS-1:0] round_robin(logic [TRACKERS-1:0] request,
+                                                      logic [TRACKERS-1:0] above);
+    pick_vec_t masked_first;
+    pick_vec_t request_first;
+    masked_first  = lowest_onehot(PICK_W'(request & above));
+    request_first = lowest_onehot(PICK_W'(request));
+    return TRACKERS'(((request & above) != '0) ? masked_first : request_first);
+  endfunction
+
+  function automatic logic [TRACKERS-1:0] above_pick(logic [TRACKERS-1:0] pick);
+    return TRACKERS'(prefix_or(PICK_W'(pick)) << 1);
+  endfunction
+
   assign rr_mask_nxt = lw_take ? rr_above_r : rr_mask_r;
-  assign rr_masked = lw_ready_nxt & rr_mask_nxt;
-  assign pick_nxt = TRACKERS'(lowest_onehot(PICK_W'((rr_masked != '0) ? rr_masked : lw_ready_nxt)));
+  assign pick_kept = round_robin(ready_kept, rr_mask_r);
+  assign pick_taken = round_robin(ready_taken, rr_above_r);
+  assign pick_nxt = lw_take ? pick_taken : pick_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,14 +173,15 @@ module pvh_data_lw
       pick_onehot_r <= '0;
     end else begin
       rr_mask_r     <= rr_mask_nxt;
-      rr_above_r    <= TRACKERS'(prefix_or(PICK_W'(pick_nxt)) << 1);
-      pick_valid_r  <= (lw_ready_nxt != '0);
+      rr_above_r    <= lw_take ? above_pick(pick_taken) : above_pick(pick_kept);
+      pick_valid_r  <= lw_take ? (ready_taken != '0) : (ready_kept != '0);
       pick_onehot_r <= pick_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pick_slot_r <= slot_t'(onehot_index(PICK_W'(pick_nxt)));
+    pick_slot_r <= lw_take ? slot_t'(onehot_index(PICK_W'(pick_taken))) :
+        slot_t'(onehot_index(PICK_W'(pick_kept)));
   end
 
   assign lw_any = pick_valid_r;
@@ -201,23 +232,30 @@ module pvh_data_lw
   // and stays clear of the skip's own pick.
   assign act_arm = i_act.valid && (i_act.wr_cond != WR_NONE);
 
+  // Job conditions with and without this cycle's take
   always_comb begin
-    wr_cond_armed = wr_cond_r;
+    wr_cond_kept  = wr_cond_r;
+    wr_cond_taken = wr_cond_r;
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      if (lw_take && lw_grant[slot]) begin
-        wr_cond_armed[slot] = WR_NONE;
+      if (lw_grant[slot]) begin
+        wr_cond_taken[slot] = WR_NONE;
       end
     end
 
     // A decision in the clearing cycle is for the new tracker
     if (i_clear_valid) begin
-      wr_cond_armed[i_clear_slot] = WR_NONE;
+      wr_cond_kept[i_clear_slot]  = WR_NONE;
+      wr_cond_taken[i_clear_slot] = WR_NONE;
     end
     if (act_arm) begin
-      wr_cond_armed[act_slot] = i_act.wr_cond;
+      wr_cond_kept[act_slot]  = i_act.wr_cond;
+      wr_cond_taken[act_slot] = i_act.wr_cond;
     end
+  end
 
-    wr_cond_nxt = wr_cond_armed;
+  always_comb begin
+    wr_cond_armed = lw_take ? wr_cond_taken : wr_cond_kept;
+    wr_cond_nxt   = wr_cond_armed;
     if (skip_any && !(act_arm && (act_slot == skip_slot))) begin
       wr_cond_nxt[skip_slot] = WR_NONE;
     end
@@ -264,6 +302,9 @@ module pvh_data_lw
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (pick_valid_r == (lw_ready_now != '0)) && (pick_onehot_r == pick_now) &&
       (!pick_valid_r || (pick_onehot_r == (TRACKERS'(1'b1) << pick_slot_r))));
+  a_take_leaves_others :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((ready_kept ^ ready_taken) & ~lw_grant) == '0);
   a_lw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lw_valid && !i_lw_ready |=> o_lw_valid && $stable(
