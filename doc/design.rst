@@ -738,9 +738,19 @@ loads of the AR and FWD registers keep their one cycle.
        write pick is made a cycle ahead, a round robin over the slots that
        will be ready in the next cycle, and the banks read the picked slot
        from a register. The send slot is the read address whenever no
-       other read has the port, so the send decision drives only the read
-       enable.
+       other read has the port.
      - None at the ports.
+   * - pvh_data
+     - The memory write pick is made for both outcomes of the cycle's
+       take, and the take, which comes late behind the I/O and atomic
+       reads, selects one. A pick into an empty send candidate register is
+       made from the registered jobs alone, because there is no candidate
+       to leave out. The candidate's bank is read whenever its port is
+       free, and the send decision, which waits for the credit check, only
+       marks the read as a send. The reset gates the read ports' readies
+       and no internal take.
+     - None at the ports. A candidate that waits for a credit reads its
+       bank every cycle.
    * - pvh_ras
      - A maintenance request is added to the outstanding count a cycle
        after its handshake, and BUSY also waits for that registered
