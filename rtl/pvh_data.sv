@@ -249,6 +249,7 @@ module pvh_data
   logic       [BEATS-1:0]               port_used;
   logic                                 lw_take;
   slot_t                                lw_slot;
+  logic                                 send_read;
   logic                                 send_take;
   logic                                 send_beat;
   slot_t                                send_slot;
@@ -314,6 +315,7 @@ module pvh_data
         .i_amo_slot     (i_amo_rd_trk[SLOT_W-1:0]),
         .i_lw_take      (lw_take),
         .i_lw_slot      (lw_slot),
+        .i_send_read    (send_read && (send_beat == BANK_BEAT)),
         .i_send_take    (send_take && (send_beat == BANK_BEAT)),
         .i_send_slot    (send_slot),
         .o_port_used    (port_used[bank]),
@@ -425,6 +427,8 @@ module pvh_data
   slot_t amo_slot;
   logic  io_busy;
   logic  amo_busy;
+  logic  io_ready;
+  logic  amo_ready;
   logic  io_ret_r;
   logic  io_bank_r;
   logic  amo_ret_r;
@@ -448,14 +452,18 @@ module pvh_data
       rd_merge[0], rd_slot[0], r2_valid[0], r2_slot[0], amo_slot
   );
 
-  assign o_io_rd_ready = i_rst_n && !io_busy;
-  assign o_amo_rd_ready = i_rst_n && !amo_busy &&
-      !(i_io_rd_valid && o_io_rd_ready && (i_io_rd_beat == i_amo_rd_beat));
+  // The reset gates only the port readies. A take inside reset touches
+  // only registers that the reset clears, and the reset input arrives late,
+  // so it stays out of the read port and memory write pick logic.
+  assign io_ready = !io_busy;
+  assign amo_ready = !amo_busy && !(i_io_rd_valid && io_ready && (i_io_rd_beat == i_amo_rd_beat));
+  assign o_io_rd_ready = i_rst_n && io_ready;
+  assign o_amo_rd_ready = i_rst_n && amo_ready;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BEATS; bank++) begin
-      io_take[bank]  = i_io_rd_valid && o_io_rd_ready && (i_io_rd_beat == 1'(bank));
-      amo_take[bank] = i_amo_rd_valid && o_amo_rd_ready && (i_amo_rd_beat == 1'(bank));
+      io_take[bank]  = i_io_rd_valid && io_ready && (i_io_rd_beat == 1'(bank));
+      amo_take[bank] = i_amo_rd_valid && amo_ready && (i_amo_rd_beat == 1'(bank));
     end
   end
 
@@ -464,8 +472,8 @@ module pvh_data
       io_ret_r  <= 1'b0;
       amo_ret_r <= 1'b0;
     end else begin
-      io_ret_r  <= i_io_rd_valid && o_io_rd_ready;
-      amo_ret_r <= i_amo_rd_valid && o_amo_rd_ready;
+      io_ret_r  <= i_io_rd_valid && io_ready;
+      amo_ret_r <= i_amo_rd_valid && amo_ready;
     end
   end
 
@@ -504,6 +512,7 @@ module pvh_data
       .i_x_slot_poison(x_slot_poison),
       .i_port_used    (port_used),
       .i_lw_take      (lw_take),
+      .o_send_read    (send_read),
       .o_send_take    (send_take),
       .o_send_beat    (send_beat),
       .o_send_slot    (send_slot),
@@ -717,6 +726,9 @@ module pvh_data
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_full_r == bank_full_bytes);
   a_queues_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == '0);
+  // Reads taken inside reset return nothing afterwards
+  a_no_read_out_of_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_io_rd_data_valid && !o_amo_rd_data_valid);
   a_alloc_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear_valid_r |-> !inflight[clear_slot_r]);
