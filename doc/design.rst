@@ -445,12 +445,17 @@ cycles. A woken lookup, a replay or a RESOLVE pass reaches D0 one cycle
 later than it would with a single stage. A new tracker's first lookup still
 goes straight into the candidate whenever no pick is waiting.
 
-The timeouts are checked for one group of eight trackers a cycle, so a
-tracker is found within eight cycles of its expiry. Every tracker of the
-group that has expired is counted in that cycle, and the lowest of them is
-recorded in the next, unless a reply error takes the record or the tracker
-has completed. The error counts therefore hold every event, and the record
-may miss some.
+The timeouts are checked for one group of eight trackers a cycle. The
+group's ages are read and registered in one cycle and compared with the
+timeout in the next, because the select, the subtract and the compare did
+not fit in one cycle together. A tracker is therefore found within nine
+cycles of its expiry. It is checked only if it was valid in both cycles,
+so a tracker allocated in between is never compared with the age of the
+one before. Every
+tracker of the group that has expired is counted in the cycle of the
+compare, and the lowest of them is recorded in the next, unless a reply
+error takes the record or the tracker has completed. The error counts
+therefore hold every event, and the record may miss some.
 
 Home pipeline
 -------------

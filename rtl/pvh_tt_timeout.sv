@@ -1,8 +1,9 @@
 // Tracker timeouts and the error record. A shared prescaler counts ticks of
 // 256 cycles, and a tracker that has waited TIMEOUT ticks since allocation
-// times out once. One group of up to eight trackers is checked a cycle, so
-// several can time out together; all are counted at once, and the record
-// names the lowest of them unless a reply error takes the record.
+// times out once. One group of up to eight trackers is read a cycle and
+// checked in the next, so several can time out together; all are counted at
+// once, and the record names the lowest of them unless a reply error takes
+// the record.
 module pvh_tt_timeout
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -72,35 +73,71 @@ module pvh_tt_timeout
   logic [TICK_W-1:0] presc_r;
   stamp_t tick_r;
   group_id_t group_r;
+  group_id_t check_group_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       presc_r <= '0;
-      tick_r  <= '0;
+      tick_r <= '0;
       group_r <= '0;
+      check_group_r <= '0;
     end else begin
       presc_r <= presc_r + 1'b1;
       if (presc_r == '1) begin
         tick_r <= tick_r + 1'b1;
       end
       group_r <= (group_r == group_id_t'(GROUPS - 1)) ? '0 : group_r + 1'b1;
+      check_group_r <= group_r;
     end
   end
 
   assign o_tick = tick_r;
 
   // ---------------------------------------------------------------------
-  // Expiry of the group's trackers, each counted once per allocation
+  // Ages of the group read this cycle
   // ---------------------------------------------------------------------
+  // The group's ages are registered before the compare, because the
+  // 64-to-8 select, the subtract, the compare and the count missed the
+  // clock in one cycle. A tracker counts only if it was valid in both
+  // cycles, so one that completes or is allocated in between is skipped.
   logic [TRACKERS-1:0] late_r;
-  gvec_t expired;
+  gvec_t live;
+  gvec_t live_r;
+  stamp_t [GROUP-1:0] age;
+  stamp_t [GROUP-1:0] age_r;
 
   always_comb begin
     for (int unsigned j = 0; j < GROUP; j++) begin
       id_t id;
       id = member_id(group_r, 32'(j));
-      expired[j] = i_ctl[id].valid && !late_r[id] && (i_timeout != '0) &&
-          ((tick_r - i_ctl[id].stamp) >= i_timeout);
+      live[j] = i_ctl[id].valid;
+      age[j] = tick_r - i_ctl[id].stamp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      live_r <= live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    age_r <= age;
+  end
+
+  // ---------------------------------------------------------------------
+  // Expiry of the group read last cycle, each counted once per allocation
+  // ---------------------------------------------------------------------
+  gvec_t expired;
+
+  always_comb begin
+    for (int unsigned j = 0; j < GROUP; j++) begin
+      id_t id;
+      id = member_id(check_group_r, 32'(j));
+      expired[j] = live_r[j] && i_ctl[id].valid && !late_r[id] && (i_timeout != '0) &&
+          (age_r[j] >= i_timeout);
     end
   end
 
@@ -110,7 +147,7 @@ module pvh_tt_timeout
     end else begin
       for (int unsigned j = 0; j < GROUP; j++) begin
         if (expired[j]) begin
-          late_r[member_id(group_r, 32'(j))] <= 1'b1;
+          late_r[member_id(check_group_r, 32'(j))] <= 1'b1;
         end
       end
       if (i_alloc_valid) begin
@@ -156,7 +193,7 @@ module pvh_tt_timeout
       rec_id_r <= '0;
     end else begin
       rec_valid_r <= (expired != '0);
-      rec_id_r <= member_id(group_r, 32'(lowest_index(PICK_W'(expired))));
+      rec_id_r <= member_id(check_group_r, 32'(lowest_index(PICK_W'(expired))));
     end
   end
 

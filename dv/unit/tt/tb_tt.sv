@@ -211,8 +211,8 @@ module tb_tt;
   bit exp_rsp_err = 0;
   line_addr_t exp_rsp_addr = '0;
   bit exp_kill = 0;
-  // Timeouts: one group of trackers checked a cycle, counted a cycle later,
-  // the lowest of them recorded a cycle after that
+  // Timeouts: one group of trackers read a cycle and checked in the next,
+  // counted a cycle later, the lowest of them recorded a cycle after that
   localparam int unsigned TO_GROUP = (TRACKERS < 8) ? TRACKERS : 8;
   localparam int unsigned TO_GROUPS = TRACKERS / TO_GROUP;
   int exp_to_count = 0;
@@ -835,16 +835,16 @@ module tb_tt;
 
     // One WB_DATA beat, the oldest due
     begin
-      int pick;
-      pick = -1;
+      int oldest;
+      oldest = -1;
       for (int i = 0; i < beat_q.size(); i++) begin
-        if (beat_q[i].at <= cycle && (pick < 0 || beat_q[i].at < beat_q[pick].at)) pick = i;
+        if (beat_q[i].at <= cycle && (oldest < 0 || beat_q[i].at < beat_q[oldest].at)) oldest = i;
       end
-      if (pick >= 0) begin
-        evt_dat_beat[beat_q[pick].trk] = 1;
-        evt_dat_in[beat_q[pick].trk] = beat_q[pick].last;
-        dat_beat_src = agent_t'(beat_q[pick].src);
-        beat_q.delete(pick);
+      if (oldest >= 0) begin
+        evt_dat_beat[beat_q[oldest].trk] = 1;
+        evt_dat_in[beat_q[oldest].trk] = beat_q[oldest].last;
+        dat_beat_src = agent_t'(beat_q[oldest].src);
+        beat_q.delete(oldest);
       end
     end
 
@@ -1143,18 +1143,19 @@ module tb_tt;
       end
     end
 
-    // Timeouts of this cycle's group. The lowest one is recorded unless its
-    // tracker completes first or a reply error takes the record.
+    // Timeouts of the group read last cycle, with its ages of that cycle.
+    // The lowest one is recorded unless its tracker completes first or a
+    // reply error takes the record.
     begin
       int group;
       int lowest;
-      group  = int'((t - rst_cycle) % longint'(TO_GROUPS));
+      group  = int'((t - 1 - rst_cycle) % longint'(TO_GROUPS));
       lowest = -1;
-      for (int j = 0; j < int'(TO_GROUP); j++) begin
+      for (int j = 0; j < int'(TO_GROUP) && t > rst_cycle; j++) begin
         int k;
         k = group * int'(TO_GROUP) + j;
         if (m[k].live && !m[k].counted && cfg.timeout != 0 &&
-            tick_at(t) - m[k].stamp >= longint'(cfg.timeout)) begin
+            tick_at(t - 1) - m[k].stamp >= longint'(cfg.timeout)) begin
           m[k].counted = 1;
           exp_to_count++;
           if (lowest < 0) lowest = k;
