@@ -197,6 +197,7 @@ module tb_tt;
   } mtrk_t;
 
   mtrk_t m[TRACKERS];
+  agent_vec_t beat_before[TRACKERS];  // beat_from before this cycle's beat
 
   // Readiness at the start of a cycle
   bit s_comp[TRACKERS];
@@ -1209,6 +1210,7 @@ module tb_tt;
         m[k].io |= evt_io[k];
         m[k].opnd |= evt_operand[k];
         m[k].datin |= evt_dat_in[k];
+        beat_before[k] = m[k].beat_from;
         if (evt_dat_beat[k]) m[k].beat_from[dat_beat_src] = 1;
         m[k].fwd_done |= evt_fwd[k];
         m[k].rsp_done |= evt_rsp[k];
@@ -1229,8 +1231,9 @@ module tb_tt;
           op = rsp_in.op;
           data = op inside {RSP_PUTS, RSP_PUTX, RSP_RECALL_DATA};
           // A clean reply after its agent's data: one protocol error, and
-          // the reply counts as the one that carries data
-          if (op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} && m[k].beat_from[s]) begin
+          // the reply counts as the one that carries data. A beat of the
+          // reply's own cycle does not count.
+          if (op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} && beat_before[k][s]) begin
             if (m[k].op == OP_IO_READ) begin
               n_io_data_clean++;
             end else begin
