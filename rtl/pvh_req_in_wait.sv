@@ -80,12 +80,94 @@ module pvh_req_in_wait
   logic [WQ_N-1:0] wq_push;
   logic [WQ_N-1:0] wq_pop;
   src_t wq_push_src;
+  logic [WQ_N-1:0] aged_r;
+  logic [WQ_N-1:0] beats_r[WQ_N];
 
   always_comb begin
     for (int unsigned q = 0; q < WQ_N; q++) begin
       wq_nz[q]   = (wq_cnt_r[q] != '0);
-      wq_old[q]  = wq_nz[q] && (wq_age_r[q] >= i_age_limit);
+      wq_old[q]  = wq_nz[q] && aged_r[q];
       wq_head[q] = wq_mem_r[q][wq_rd_r[q]].src;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Aging flags and age order, registered from the next head ages
+  // ---------------------------------------------------------------------
+  // The grant choice reads only these registers. Each head has two next
+  // ages, one if its queue is popped and one if not, and at most one queue
+  // is popped a cycle, so every pair is compared three ways ahead of the
+  // pop. A queue that will be empty gets age 1, which is the age of an
+  // entry pushed into it. Its flags are unused while it stays empty. A new
+  // age limit takes effect a cycle after it is written.
+  age_t age_pop[WQ_N];
+  age_t age_stay[WQ_N];
+  logic [WQ_N-1:0] aged_pop;
+  logic [WQ_N-1:0] aged_stay;
+  logic [WQ_N-1:0] aged_nxt;
+  logic [WQ_N-1:0] beats_nxt[WQ_N];
+  logic [1:0] rank[WQ_N];
+
+  // Class order on equal ages
+  assign rank[0] = 2'd1;
+  assign rank[1] = 2'd2;
+  assign rank[2] = 2'd3;
+  assign rank[WQ_AMO] = 2'd0;
+
+  // First queue older than the second, or as old and ranked higher
+  function automatic logic beats(age_t first_age, age_t second_age, logic first_higher);
+    return first_higher ? (first_age >= second_age) : (first_age > second_age);
+  endfunction
+
+  always_comb begin
+    for (int unsigned q = 0; q < WQ_N; q++) begin
+      if (wq_cnt_r[q] > WCNT_W'(1'b1)) begin
+        age_pop[q] = now_r + 1'b1 - wq_mem_r[q][next_wptr(wq_rd_r[q])].stamp;
+      end else begin
+        age_pop[q] = AGE_W'(1'b1);
+      end
+      if (!wq_nz[q]) begin
+        age_stay[q] = AGE_W'(1'b1);
+      end else if (wq_age_r[q] != '1) begin
+        age_stay[q] = wq_age_r[q] + 1'b1;
+      end else begin
+        age_stay[q] = wq_age_r[q];
+      end
+      aged_pop[q]  = (age_pop[q] >= i_age_limit);
+      aged_stay[q] = (age_stay[q] >= i_age_limit);
+      aged_nxt[q]  = wq_pop[q] ? aged_pop[q] : aged_stay[q];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < WQ_N; q++) begin
+      beats_nxt[q] = '0;
+    end
+    for (int unsigned r = 0; r < WQ_N; r++) begin
+      for (int unsigned q = r + 1; q < WQ_N; q++) begin
+        if (wq_pop[r]) begin
+          beats_nxt[r][q] = beats(age_pop[r], age_stay[q], rank[r] > rank[q]);
+        end else if (wq_pop[q]) begin
+          beats_nxt[r][q] = beats(age_stay[r], age_pop[q], rank[r] > rank[q]);
+        end else begin
+          beats_nxt[r][q] = beats(age_stay[r], age_stay[q], rank[r] > rank[q]);
+        end
+        beats_nxt[q][r] = !beats_nxt[r][q];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aged_r <= '0;
+      for (int unsigned q = 0; q < WQ_N; q++) begin
+        beats_r[q] <= '0;
+      end
+    end else begin
+      aged_r <= aged_nxt;
+      for (int unsigned q = 0; q < WQ_N; q++) begin
+        beats_r[q] <= beats_nxt[q];
+      end
     end
   end
 
@@ -95,22 +177,16 @@ module pvh_req_in_wait
   logic [WQ_N-1:0] gcand;
   logic [WQ_N-1:0] gold;
   logic [WQ_N-1:0] gsel;
-  logic [1:0] rank[WQ_N];
 
   always_comb begin
     gcand = wq_nz & i_room;
-    gold = gcand & wq_old;
-    rank[0] = 2'd1;
-    rank[1] = 2'd2;
-    rank[2] = 2'd3;
-    rank[WQ_AMO] = 2'd0;
-    gsel = '0;
+    gold  = gcand & wq_old;
+    gsel  = '0;
     if (gold != '0) begin
       for (int unsigned q = 0; q < WQ_N; q++) begin
         gsel[q] = gold[q];
         for (int unsigned r = 0; r < WQ_N; r++) begin
-          if (r != q && gold[r] && ((wq_age_r[r] > wq_age_r[q]) ||
-              ((wq_age_r[r] == wq_age_r[q]) && (rank[r] > rank[q])))) begin
+          if (r != q && gold[r] && beats_r[r][q]) begin
             gsel[q] = 1'b0;
           end
         end
@@ -286,6 +362,22 @@ module pvh_req_in_wait
         wq_push[q] |-> (wq_cnt_r[q] < WCNT_W'(AGENTS)) || wq_pop[q]);
     a_wq_pop_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_pop[q] |-> wq_nz[q]);
+
+    // Registered flags agree with the head ages
+    a_aged_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_nz[q] && $past(
+        i_rst_n
+    ) && $stable(
+        i_age_limit
+    ) |-> aged_r[q] == (wq_age_r[q] >= i_age_limit));
+    for (genvar r = 0; r < WQ_N; r++) begin : g_order_asserts
+      if (r != q) begin : g_pair
+        a_age_order :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            wq_nz[q] && wq_nz[r] |-> beats_r[r][q] == ((wq_age_r[r] > wq_age_r[q]) ||
+            ((wq_age_r[r] == wq_age_r[q]) && (rank[r] > rank[q]))));
+      end
+    end
   end
 `endif
 
