@@ -106,6 +106,8 @@ module pvh_req_in_wait
   logic [WQ_N-1:0] aged_stay;
   logic [WQ_N-1:0] aged_nxt;
   logic [WQ_N-1:0] beats_nxt[WQ_N];
+  age_t second_age_nxt[WQ_N];
+  age_t second_age_r[WQ_N];
   logic [1:0] rank[WQ_N];
 
   // Class order on equal ages
@@ -122,7 +124,7 @@ module pvh_req_in_wait
   always_comb begin
     for (int unsigned q = 0; q < WQ_N; q++) begin
       if (wq_cnt_r[q] > WCNT_W'(1'b1)) begin
-        age_pop[q] = now_r + 1'b1 - wq_mem_r[q][next_wptr(wq_rd_r[q])].stamp;
+        age_pop[q] = second_age_r[q];
       end else begin
         age_pop[q] = AGE_W'(1'b1);
       end
@@ -153,6 +155,39 @@ module pvh_req_in_wait
           beats_nxt[r][q] = beats(age_stay[r], age_stay[q], rank[r] > rank[q]);
         end
         beats_nxt[q][r] = !beats_nxt[r][q];
+      end
+    end
+  end
+
+  // Age the second entry will have in the next cycle, kept in a register
+  // so that no stamp select or subtraction comes before the compares. A
+  // queue without a second entry holds 2, which is the value of an entry
+  // pushed behind the head.
+  always_comb begin
+    for (int unsigned q = 0; q < WQ_N; q++) begin
+      if (wq_pop[q]) begin
+        if (wq_cnt_r[q] > WCNT_W'(2'd2)) begin
+          second_age_nxt[q] = now_r + AGE_W'(2'd2) -
+              wq_mem_r[q][next_wptr(next_wptr(wq_rd_r[q]))].stamp;
+        end else begin
+          second_age_nxt[q] = AGE_W'(2'd2);
+        end
+      end else if (wq_cnt_r[q] > WCNT_W'(1'b1)) begin
+        second_age_nxt[q] = second_age_r[q] + 1'b1;
+      end else begin
+        second_age_nxt[q] = AGE_W'(2'd2);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned q = 0; q < WQ_N; q++) begin
+        second_age_r[q] <= AGE_W'(2'd2);
+      end
+    end else begin
+      for (int unsigned q = 0; q < WQ_N; q++) begin
+        second_age_r[q] <= second_age_nxt[q];
       end
     end
   end
@@ -312,7 +347,7 @@ module pvh_req_in_wait
         wq_cnt_r[q] <= wq_cnt_r[q] + WCNT_W'(wq_push[q]) - WCNT_W'(wq_pop[q]);
         if (wq_pop[q]) begin
           if (wq_cnt_r[q] > WCNT_W'(1'b1)) begin
-            wq_age_r[q] <= now_r + 1'b1 - wq_mem_r[q][next_wptr(wq_rd_r[q])].stamp;
+            wq_age_r[q] <= second_age_r[q];
           end else begin
             wq_age_r[q] <= AGE_W'(wq_push[q]);
           end
@@ -362,6 +397,13 @@ module pvh_req_in_wait
         wq_push[q] |-> (wq_cnt_r[q] < WCNT_W'(AGENTS)) || wq_pop[q]);
     a_wq_pop_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_pop[q] |-> wq_nz[q]);
+
+    a_second_age :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wq_cnt_r[q] > WCNT_W'(1'b1) |->
+        second_age_r[q] == AGE_W'(now_r + 1'b1 - wq_mem_r[q][next_wptr(
+        wq_rd_r[q]
+    )].stamp));
 
     // Registered flags agree with the head ages
     a_aged_flag :
