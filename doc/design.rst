@@ -979,6 +979,14 @@ loads of the AR and FWD registers keep their one cycle.
      - None at zero load, because the register's cycle is the one the
        tracker write and the compare took before.
    * - pvh_req_in
+     - The grant choice reads registered flags for each wait queue's head
+       (past the age limit) and for each pair of heads (which is older,
+       with the class order on equal ages). They are worked out from the
+       ages the heads will have in the next cycle, with and without a pop,
+       and the age of each queue's second entry is kept in a register for
+       the case of a pop.
+     - The same grants. A new age limit applies a cycle after its write.
+   * - pvh_req_in
      - RETRY and CRD_GRANT go into a two-entry response queue that feeds
        pvh_fwd. A RETRY or a grant is decided only while the queue has
        room, which its registered count tells, so the RSP-out ready and
