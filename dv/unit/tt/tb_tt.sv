@@ -198,6 +198,8 @@ module tb_tt;
 
   mtrk_t m[TRACKERS];
   agent_vec_t beat_before[TRACKERS];  // beat_from before this cycle's beat
+  int beat_last[TRACKERS];  // agent of the latest beat, as the trackers keep it
+  int beat_last_before[TRACKERS];
 
   // Readiness at the start of a cycle
   bit s_comp[TRACKERS];
@@ -1211,7 +1213,11 @@ module tb_tt;
         m[k].opnd |= evt_operand[k];
         m[k].datin |= evt_dat_in[k];
         beat_before[k] = m[k].beat_from;
-        if (evt_dat_beat[k]) m[k].beat_from[dat_beat_src] = 1;
+        beat_last_before[k] = beat_last[k];
+        if (evt_dat_beat[k]) begin
+          m[k].beat_from[dat_beat_src] = 1;
+          beat_last[k] = int'(dat_beat_src);
+        end
         m[k].fwd_done |= evt_fwd[k];
         m[k].rsp_done |= evt_rsp[k];
       end
@@ -1232,8 +1238,10 @@ module tb_tt;
           data = op inside {RSP_PUTS, RSP_PUTX, RSP_RECALL_DATA};
           // A clean reply after its agent's data: one protocol error, and
           // the reply counts as the one that carries data. A beat of the
-          // reply's own cycle does not count.
-          if (op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} && beat_before[k][s]) begin
+          // reply's own cycle does not count, and where several agents sent
+          // beats only the agent of the latest one is caught.
+          if (op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} && beat_before[k][s] &&
+              beat_last_before[k] == s) begin
             if (m[k].op == OP_IO_READ) begin
               n_io_data_clean++;
             end else begin
