@@ -147,22 +147,13 @@ module pvh_data_lw
   logic  [TRACKERS-1:0] pick_onehot_r;
   slot_t                pick_slot_r;
 
-  function automatic logic [TRACKERS-1:0] round_robin(logic [TRACKERS-1:0] request,
-                                                      logic [TRACKERS-1:0] above);
-    pick_vec_t masked_first;
-    pick_vec_t request_first;
-    masked_first  = lowest_onehot(PICK_W'(request & above));
-    request_first = lowest_onehot(PICK_W'(request));
-    return TRACKERS'(((request & above) != '0) ? masked_first : request_first);
-  endfunction
-
   function automatic logic [TRACKERS-1:0] above_pick(logic [TRACKERS-1:0] pick);
     return TRACKERS'(prefix_or(PICK_W'(pick)) << 1);
   endfunction
 
   assign rr_mask_nxt = lw_take ? rr_above_r : rr_mask_r;
-  assign pick_kept = round_robin(ready_kept, rr_mask_r);
-  assign pick_taken = round_robin(ready_taken, rr_above_r);
+  assign pick_kept = TRACKERS'(round_robin_onehot(PICK_W'(ready_kept), PICK_W'(rr_mask_r)));
+  assign pick_taken = TRACKERS'(round_robin_onehot(PICK_W'(ready_taken), PICK_W'(rr_above_r)));
   assign pick_nxt = lw_take ? pick_taken : pick_kept;
 
   always_ff @(posedge i_clk) begin

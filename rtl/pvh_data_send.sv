@@ -200,15 +200,6 @@ module pvh_data_send
   // candidate's slot is left out here
   assign send_ready = send_ready_r & ~cand_mask_r;
 
-  function automatic logic [TRACKERS-1:0] round_robin(logic [TRACKERS-1:0] request,
-                                                      logic [TRACKERS-1:0] above);
-    pick_vec_t masked_first;
-    pick_vec_t request_first;
-    masked_first  = lowest_onehot(PICK_W'(request & above));
-    request_first = lowest_onehot(PICK_W'(request));
-    return TRACKERS'(((request & above) != '0) ? masked_first : request_first);
-  endfunction
-
   agent_t [TRACKERS-1:0] job_dst;
 
   always_comb begin
@@ -229,12 +220,12 @@ module pvh_data_send
   // A pick into an empty candidate register has no candidate to leave out,
   // so it is made again from the registered jobs alone. This keeps the
   // candidate's mask off its own next state.
-  assign send_grant = round_robin(send_ready, rr_mask_r);
+  assign send_grant = TRACKERS'(round_robin_onehot(PICK_W'(send_ready), PICK_W'(rr_mask_r)));
   assign send_pick = slot_t'(onehot_index(PICK_W'(send_grant)));
   assign send_any = (send_ready != '0);
   assign pick_dst = grant_dst(send_grant, job_dst);
 
-  assign direct_grant = round_robin(send_ready_r, rr_mask_r);
+  assign direct_grant = TRACKERS'(round_robin_onehot(PICK_W'(send_ready_r), PICK_W'(rr_mask_r)));
   assign direct_pick = slot_t'(onehot_index(PICK_W'(direct_grant)));
   assign direct_any = (send_ready_r != '0);
   assign direct_dst = grant_dst(direct_grant, job_dst);

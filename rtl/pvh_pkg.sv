@@ -622,6 +622,11 @@ package pvh_pkg;
     return vec & ~(prefix_or(vec) << 1);
   endfunction
 
+  // Round robin: the lowest request above the last pick, else the lowest
+  function automatic pick_vec_t round_robin_onehot(pick_vec_t request, pick_vec_t above);
+    return ((request & above) != '0) ? lowest_onehot(request & above) : lowest_onehot(request);
+  endfunction
+
   // Each index bit is a reduction OR over the positions that have it set,
   // which synthesis builds as a balanced tree rather than a chain
   function automatic logic [PICK_IDX_W-1:0] onehot_index(pick_vec_t onehot);
