@@ -1036,99 +1036,116 @@ Timing at the slow corner
 
 The table gives the worst setup slack of each unit's endpoints after
 full-size synthesis at the slow corner with the 1,739 ps clock, from
-``make synth`` (its ``units.rpt``), over three rounds of pipelining. The
+``make synth`` (its ``units.rpt``), over four rounds of pipelining. The
 first run had to raise the synthesis memory limit to 8,192 bits, because
 the tracker information array was then 4,352 bits of flops; the later runs
-ran at the 4,096-bit limit. The third column is the tree as it ships, and
+ran at the 4,096-bit limit. The fourth column is the tree as it ships, and
 the registers column is that run's.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 11 11 11 11 42
+   :widths: 12 9 9 9 9 9 43
 
    * - Unit
      - First (ps)
      - Second (ps)
      - Third (ps)
+     - Fourth (ps)
      - Registers
-     - Worst path in the third run, start to end
-   * - pvh_req_in
-     - -818
-     - -639
-     - -669
-     - 6,706
-     - the intake's pending-grant counters, through the room check and
-       the RETRY and grant decision, to the wait-queue counters
+     - Worst path in the fourth run, start to end
    * - pvh_tt
      - -1,033
      - -474
      - -505
-     - 11,774
-     - the same counters, through allocation, to the tracker control
+     - -242
+     - 12,121
+     - RSP in, through the reply check, to the timeout unit's error
+       record; next the completion readiness register to the tracker
+       control (-232) and RSP in to the tracker control (-202)
    * - pvh_data
      - -1,304
      - -391
      - -407
-     - 19,856
-     - the same counters to the slot clear; slot valid flags to a bank's
-       read address (-275)
-   * - pvh_iocoh
-     - -701
-     - -267
-     - -361
-     - 3,977
-     - the response engine's ready set to its beat count
-   * - pvh_fwd
-     - -1,130
-     - -244
-     - -266
-     - 6,913
-     - the registered forward ready set, through the arbiter, to its mask
+     - -232
+     - 20,120
+     - a bank pipeline's external read register, through the memory
+       write take, to the early memory write pick; next the intake's queue
+       read to the slot clear (-201)
+   * - pvh_req_in
+     - -818
+     - -639
+     - -669
+     - -195
+     - 6,871
+     - a source queue's read, through the pick, to the pools' room flags
    * - pvh_axim
      - -1,177
      - -206
      - -242
-     - 14,700
-     - queued reads to the pick mask
-   * - pvh_ras
-     - -973
-     - -319
-     - -230
-     - 1,308
-     - the intake's counters, through the maintenance request's ready, to
-       its outstanding count
+     - -118
+     - 14,699
+     - the D3 decision's scrub flag to the AR register
    * - pvh_dcache
      - -469
      - -155
      - -195
+     - -104
      - 12,931
-     - a new tracker's line address, through the bad-address check, to
-       the D1 pass
+     - the trackers' candidate valid to the D1 set register
+   * - pvh_fwd
+     - -1,130
+     - -244
+     - -266
+     - -71
+     - 6,901
+     - the credits taken last cycle to a target's FWD credit count
    * - pvh_dmem
      - -1,075
      - -10
      - -24
-     - 10,919
-     - the fill read's valid to the fill state
+     - -8
+     - 10,983
+     - the fill check's block register to the address split
+   * - pvh_ras
+     - -973
+     - -319
+     - -230
+     - +61
+     - 1,310
+     - none failing
+   * - pvh_iocoh
+     - -701
+     - -267
+     - -361
+     - +98
+     - 3,968
+     - none failing
    * - pvh_atomic
      - -1,042
      - -255
      - +96
+     - +241
      - 2,428
      - none failing
 
-The design had 456,466 cells in the first run, 448,877 in the second and
-451,406 in the third (91,476 registers). In the second run the worst paths
-started at pvh_fwd's RSP-out credit counters, whose ready gated the
-intake's RETRY and grant decision. The two-entry response queue in
-pvh_req_in cut that path, and the registered stages of pvh_fwd, pvh_axim,
-pvh_data, pvh_ras, pvh_atomic and pvh_dcache listed above came with it.
-What is left is the intake's decision itself: the room of each pool is
-worked out from the used and pending counters, and the decision feeds the
-wait queues and allocation in the same cycle. The estimate moves by a
-couple of hundred picoseconds between trees that differ in unrelated logic:
-the tree just before the last change to the trackers' reply handling gave
--496 ps on the same path, and a rerun of one tree gives the same figures.
+The design had 456,466 cells in the first run, 448,877 in the second,
+451,406 in the third and 458,008 in the fourth (92,296 registers). The
+fourth round brought in the intake's allocation register, which took the
+pool counters out of the RETRY, grant and allocation decisions, and then
+registered the wait queues' aged flags and age order, the timeout unit's
+group ages, the I/O read engine's length, the forward sender's pick
+pointer, the memory master's read pointer, pvh_data's slot flags, early
+memory write pick and send candidate read, the maintenance engine's
+request count and the fill state's first step (see "Registered paths").
+The worst path fell from -669 ps to -242 ps, and the synthesis tool's
+layout estimate now meets the clock with 52 ps to spare, but 4,171
+endpoints still fail. What is left is spread over the trackers' reply
+and completion logic, the data buffer's pick after the atomic read take,
+and the intake's pick into its room flags.
+
+The estimate moves by 150 to 250 ps between trees that differ in
+unrelated logic, and a rerun of one tree gives the same figures. The
+third round's best figure was -496 ps.
 
 RAMs
 ----

@@ -303,7 +303,10 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
    * - req_in
      - pvh_req_in, 2 agents, 4 trackers
      - credits, one decision per request in order, granted resends never
-       retried, grants only where owed, reservations and caps
+       retried, grants only where owed, reservations and caps; the
+       allocation register repeats the pick, the free count never goes
+       below zero, and a granted resend at a queue head always finds a
+       free tracker
      - unbounded (k-induction)
      - pass, 81 s
    * - req_in_cover
@@ -318,7 +321,9 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        older tracker on its line completed, and one tracker a line at a
        time; a parked tracker has no pass anywhere, and the first matching
        wake-up makes it ask for exactly one replay; the last expected reply
-       turns into a RESOLVE or RECOVER request in the next cycle
+       turns into a RESOLVE or RECOVER request in the next cycle; a
+       tracker holds its address check's result and a bad one is never a
+       chain tail
      - unbounded (k-induction)
      - pass, 14 s
    * - tt_offer
