@@ -872,12 +872,14 @@ at once and never wait for a DATA in credit, and the DBID itself waits about
 
 The read-data figures of the first three columns are those of ``make
 dv-read_bw_warm-s1``, ``dv-read_bw_evict_clean-s1`` and
-``dv-read_bw_evict_dirty-s1``. The other rows come from the same tests run
-with counters on the pipeline, the trackers and the agents, which were added
-to the testbench for this measurement only, and the zero-load PUTX comes
-from ``dv-table_wb-s1`` run with the same counters. The random order is the
-eviction tests with their reads shuffled, run the same way, and is not in
-the suite.
+``dv-read_bw_evict_dirty-s1`` on the tree before the allocation register.
+On the current tree the same tests give 0.878, 0.595 and 0.593. The other
+rows come from the same tests run with counters on the pipeline, the
+trackers and the agents, which were added to the testbench for this
+measurement only, and the zero-load PUTX comes from ``dv-table_wb-s1`` run
+with the same counters. The random order is the eviction tests with their
+reads shuffled, run the same way, and is not in the suite.
+
 Memory stays far from its limits. The dirty mix keeps about 37 writes in
 flight, and AR, AW and W never wait for ready. Note that the warm test also
 retries about 0.4 requests a cycle, so RSP out carries 0.8 messages a cycle

@@ -289,17 +289,17 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - pvh_axim, 2 trackers, 2 reads, 2 writes
      - read-after-write and write-after-read order to one line, AW order
      - bounded, depth 15
-     - pass, 183 s
+     - pass, 138 s
    * - axim_flow
      - pvh_axim, 4 trackers, 4 reads, 4 writes
      - AXI IDs, reads and writes in flight, data routed to its tracker
      - bounded, depth 13
-     - pass, 91 s
+     - pass, 112 s
    * - axim_cover
      - as axim_flow
      - the scenarios both bounded checks rely on
      - cover, depth 13
-     - pass, 9 s
+     - pass, 8 s
    * - req_in
      - pvh_req_in, 2 agents, 4 trackers
      - credits, one decision per request in order, granted resends never
@@ -308,12 +308,12 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        below zero, and a granted resend at a queue head always finds a
        free tracker
      - unbounded (k-induction)
-     - pass, 81 s
+     - pass, 50 s
    * - req_in_cover
      - as req_in
      - retries, grants, granted resends, full reservations
      - cover, depth 14
-     - pass, 84 s
+     - pass, 17 s
    * - tt
      - pvh_tt, 4 trackers, 2 agents, 2 lines
      - allocation and completion once each; nothing from the pipeline for a
@@ -325,26 +325,26 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        tracker holds its address check's result and a bad one is never a
        chain tail
      - unbounded (k-induction)
-     - pass, 14 s
+     - pass, 17 s
    * - tt_offer
      - as tt
      - a tracker at the head of its line is offered to D0 within
        TRACKERS + 2 cycles in which D0 is ready
      - bounded, depth 22
-     - pass, 188 s
+     - pass, 15 s
    * - tt_done
      - as tt
      - any pass request is offered to D0 within TRACKERS + 2 cycles in which
        D0 is ready; a tracker whose needs are all met is granted completion
        within TRACKERS cycles and freed in the next
      - bounded, depth 22
-     - pass, 93 s
+     - pass, 10 s
    * - tt_cover
      - as tt
      - a chained tracker served, a killed pass, a reused tracker, a woken
        tracker's replay let through D1, a last reply
      - cover, depth 16
-     - pass, 9 s
+     - pass, 18 s
    * - proto
      - pvh_proto, 4 agents
      - every entry written: P has one owner inside the build and no sharer,
@@ -355,7 +355,7 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        owner and reaches every other holder with FWD_INV or FWD_GETX; a
        look-up drops no holder that its forward does not reach
      - unbounded (combinational, every pass and entry)
-     - pass, 3 s
+     - pass, 2 s
    * - proto_cover
      - as proto
      - an upgrade with invalidations, an owner forwarded to, a PS waiter, a
@@ -371,13 +371,13 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        marks its set for a way-free wake-up, and only that wake-up clears
        the mark
      - unbounded (PDR)
-     - pass, 129 s
+     - pass, 134 s
    * - dcache_park_cover
      - as dcache_park
      - an install that wakes a parked tracker, a protection release, a
        way-free wake-up
      - cover, depth 12
-     - pass, 6 s
+     - pass, 7 s
    * - dcache_decide
      - pvh_dcache_decide, 4 agents, 16 sets
      - every tracker pass in D3 has exactly one outcome: a tag error
@@ -391,17 +391,16 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        credit, the park table, the tag write and the word write go with
        exactly these outcomes
      - unbounded (PDR)
-     - pass, 16 s
+     - pass, 2 s
    * - dcache_decide_cover
      - as dcache_decide
      - a served hit that writes its word, a dirty allocation, each park
        reason, both replays of the re-check, a posted entry
      - cover, depth 4
-     - pass, 16 s
+     - pass, 3 s
 
-The times come from one ``make formal`` with three runs at a time, which
-took 312 s in all. The two dcache_decide runs were added later and timed in
-a run of their own on a busy machine.
+The times come from one ``make formal`` with three runs at a time, in the
+``make check`` of a clean clone of this tree, which took 149 s in all.
 
 The proofs rest on these rules of the neighbouring units, each of which is
 checked by an assertion in simulation, in the unit or in its simulation
