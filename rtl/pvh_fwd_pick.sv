@@ -26,10 +26,6 @@ module pvh_fwd_pick
   logic [SLOTS-1:0] ready_r;
   logic             busy_r;
   logic [SLOTS-1:0] request;
-  logic [SLOTS-1:0] masked;
-  logic [SLOTS-1:0] upto_masked;
-  logic [SLOTS-1:0] upto_all;
-  logic             any_masked;
   logic             any_request;
   logic [SLOTS-1:0] grant;
   logic [SLOTS-1:0] mask_r;
@@ -53,12 +49,8 @@ module pvh_fwd_pick
 
   // Round robin: the lowest request above the pointer, else the lowest
   assign request = ready_r & ~cand_onehot_r;
-  assign masked = request & mask_r;
-  assign upto_masked = SLOTS'(prefix_or(PICK_W'(masked)));
-  assign upto_all = SLOTS'(prefix_or(PICK_W'(request)));
-  assign any_masked = (masked != '0);
   assign any_request = (request != '0);
-  assign grant = any_masked ? (masked & ~(upto_masked << 1)) : (request & ~(upto_all << 1));
+  assign grant = SLOTS'(round_robin_onehot(PICK_W'(request), PICK_W'(mask_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
