@@ -164,20 +164,22 @@ package pvh_pkg;
   // RSP channels (home to agent, agent to home and agent to agent)
   // ---------------------------------------------------------------------
   typedef enum logic [3:0] {
-    RSP_RETRY       = 4'd0,
-    RSP_CRD_GRANT   = 4'd1,
-    RSP_DBID        = 4'd2,
-    RSP_WB_ACK      = 4'd3,
-    RSP_UPG_ACK     = 4'd4,
-    RSP_ERROR       = 4'd5,
-    RSP_ACCEPTS     = 4'd6,
-    RSP_PUTS        = 4'd7,
-    RSP_EJECT       = 4'd8,
-    RSP_PUTX        = 4'd9,
-    RSP_INV_ACK     = 4'd10,
-    RSP_RECALL_ACK  = 4'd11,
-    RSP_RECALL_DATA = 4'd12,
-    RSP_COMP_ACK    = 4'd13
+    RSP_RETRY         = 4'd0,
+    RSP_CRD_GRANT     = 4'd1,
+    RSP_DBID          = 4'd2,
+    RSP_WB_ACK        = 4'd3,
+    RSP_UPG_ACK       = 4'd4,
+    RSP_ERROR         = 4'd5,
+    RSP_ACCEPTS       = 4'd6,
+    RSP_PUTS          = 4'd7,
+    RSP_EJECT         = 4'd8,
+    RSP_PUTX          = 4'd9,
+    RSP_INV_ACK       = 4'd10,
+    RSP_RECALL_ACK    = 4'd11,
+    RSP_RECALL_DATA   = 4'd12,
+    RSP_COMP_ACK      = 4'd13,
+    RSP_STASH_KEPT    = 4'd14,
+    RSP_STASH_DROPPED = 4'd15
   } rsp_op_e;
 
   typedef struct packed {
@@ -200,7 +202,8 @@ package pvh_pkg;
     DAT_ATOMIC_RESULT = 3'd2,
     DAT_WB_DATA       = 3'd3,  // write-back or owner data to the home
     DAT_OPERAND       = 3'd4,  // atomic operands to the home
-    DAT_OWNER_DATA    = 3'd5   // owner to requester, agent to agent
+    DAT_OWNER_DATA    = 3'd5,  // owner to requester, agent to agent
+    DAT_DATA_STASH    = 3'd6   // stashed line to the target agent
   } dat_op_e;
 
   typedef struct packed {
@@ -237,6 +240,15 @@ package pvh_pkg;
 
   typedef logic [AXI_ADDR_W-1:0] axi_addr_t;
 
+  // Stash hint of an I/O write, AWUSER of the slave. The target is 6 bits
+  // so that a 64-agent mode can use the same field.
+  localparam int unsigned STASH_TGT_W = 6;
+  typedef struct packed {
+    logic                   stash;
+    logic [STASH_TGT_W-1:0] target;
+  } stash_hint_t;
+  localparam int unsigned IO_AWUSER_W = $bits(stash_hint_t);
+
   // ---------------------------------------------------------------------
   // Trackers
   // ---------------------------------------------------------------------
@@ -272,14 +284,15 @@ package pvh_pkg;
 
   // Allocation request from pvh_req_in to pvh_tt
   typedef struct packed {
-    trk_op_e    op;
-    agent_t     src;
-    txn_t       txn;
-    line_addr_t addr;
-    qos_t       qos;
-    amo_op_e    amo;
-    dword_idx_t dword;
-    pool_e      pool;
+    trk_op_e     op;
+    agent_t      src;
+    txn_t        txn;
+    line_addr_t  addr;
+    qos_t        qos;
+    amo_op_e     amo;
+    dword_idx_t  dword;
+    pool_e       pool;
+    stash_hint_t hint;   // I/O writes only, zero otherwise
   } trk_req_t;
 
   // Request held in a source queue of pvh_req_in; the queue names the source
@@ -295,9 +308,10 @@ package pvh_pkg;
 
   // Internal request from the I/O port or the RAS engine
   typedef struct packed {
-    trk_op_e    op;
-    line_addr_t addr;
-    txn_t       tag;
+    trk_op_e     op;
+    line_addr_t  addr;
+    txn_t        tag;
+    stash_hint_t hint;  // I/O writes only, zero otherwise
   } int_req_t;
 
   // ---------------------------------------------------------------------
@@ -310,19 +324,20 @@ package pvh_pkg;
   } pass_kind_e;
 
   typedef struct packed {
-    pass_kind_e kind;
-    trk_t       trk;
-    trk_op_e    op;
-    agent_t     src;
-    txn_t       txn;
-    line_addr_t addr;
-    amo_op_e    amo;
-    dword_idx_t dword;
-    agent_t     owner;       // RESOLVE: the agent that replied as owner
-    rsp_op_e    reply;       // RESOLVE: the owner reply
-    logic       reply_data;  // RESOLVE: a reply carried data to the slot
-    agent_vec_t acked;       // RESOLVE: agents whose acks or replies came in
-    logic       bad_addr;    // line outside this slice or the directory's range
+    pass_kind_e  kind;
+    trk_t        trk;
+    trk_op_e     op;
+    agent_t      src;
+    txn_t        txn;
+    line_addr_t  addr;
+    amo_op_e     amo;
+    dword_idx_t  dword;
+    agent_t      owner;       // RESOLVE: the agent that replied as owner
+    rsp_op_e     reply;       // RESOLVE: the owner reply
+    logic        reply_data;  // RESOLVE: a reply carried data to the slot
+    agent_vec_t  acked;       // RESOLVE: agents whose acks or replies came in
+    logic        bad_addr;    // line outside this slice or the directory's range
+    stash_hint_t hint;        // stash hint of an I/O write
   } pass_t;
 
   // Where a parked pass waits
@@ -350,6 +365,7 @@ package pvh_pkg;
     logic alu;  // atomic executed
     logic io;  // the I/O port released the slot
     logic operand;  // atomic operand received
+    logic stash;  // the target's STASH_KEPT, or STASH_DROPPED and its RESOLVE
   } need_t;
 
   // D3 decision, one per pass, fanned out to every unit. No receiver may
@@ -362,11 +378,11 @@ package pvh_pkg;
     park_e                park_on;
     logic [SET_W_MAX-1:0] park_set;
     logic [WAY_W-1:0]     park_way;
-    logic                 replay;       // pass killed, ask again at once
-    logic                 recover;      // broadcast recovery started, RECOVER pass when acked
-    logic                 error;        // bad address or protocol error, entry unchanged
+    logic                 replay;         // pass killed, ask again at once
+    logic                 recover;        // broadcast recovery started, RECOVER pass when acked
+    logic                 error;          // bad address or protocol error, entry unchanged
     need_t                need;
-    agent_vec_t           reply_from;   // agents whose reply or ack the home waits for
+    agent_vec_t           reply_from;     // agents whose reply or ack the home waits for
     // FWD out
     logic                 fwd_valid;
     fwd_op_e              fwd_op;
@@ -384,6 +400,14 @@ package pvh_pkg;
     ack_cnt_t             send_acks;
     // Memory write from the slot
     wr_cond_e             wr_cond;
+    // Stashing write: DATA_STASH goes out as a send job (send_op
+    // DAT_DATA_STASH) to stash_target instead of src. stash_read marks mem_rd
+    // as the read for the copy alone, whose data fills only the bytes the
+    // write left invalid and whose poison drops the stash without poisoning
+    // the slot. stash_refused counts a hint the final pass did not take.
+    agent_t               stash_target;
+    logic                 stash_read;
+    logic                 stash_refused;
     // Copy of the request for the receivers
     agent_t               src;
     txn_t                 txn;
@@ -527,6 +551,10 @@ package pvh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_MAINT_END_LO = 12'h08C;
   localparam logic [APB_ADDR_W-1:0] REG_MAINT_END_HI = 12'h090;
   localparam logic [APB_ADDR_W-1:0] REG_SCRUB_RATE = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_CTRL = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_MASK = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_KEPT = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_DROPPED = 12'h0B4;
 
   localparam logic [31:0] HN_ID = 32'h5048_0100;
 
@@ -557,6 +585,8 @@ package pvh_pkg;
     logic [LIDX_W-1:0] hash1;
     logic [LIDX_W-1:0] hash2;
     logic [15:0]       scrub_rate;
+    logic              stash_en;
+    agent_vec_t        stash_mask;
   } cfg_t;
 
   // ---------------------------------------------------------------------

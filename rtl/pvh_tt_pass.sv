@@ -127,7 +127,8 @@ module pvh_tt_pass
           reply: i_ctl[t].reply,
           reply_data: i_ctl[t].rdata,
           acked: i_ctl[t].acked,
-          bad_addr: i_bad_v[t]
+          bad_addr: i_bad_v[t],
+          hint: '0
       };
       if (i_ctl[t].pkind == PASS_LOOKUP) begin
         one.owner = '0;
@@ -157,7 +158,8 @@ module pvh_tt_pass
           reply: RSP_RETRY,
           reply_data: 1'b0,
           acked: '0,
-          bad_addr: 1'b0
+          bad_addr: 1'b0,
+          hint: '0
       };
 
   // Candidate. A new lookup that was not taken keeps its compare result
