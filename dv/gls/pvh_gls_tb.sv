@@ -11,121 +11,122 @@ module pvh_gls_tb;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned CHECK_CYCLES = 200;
 
-  logic                  i_clk;
-  logic                  i_rst_n;
+  logic                        i_clk;
+  logic                        i_rst_n;
 
-  logic                  i_req_valid;
-  logic                  o_req_ready;
-  req_msg_t              i_req;
-  logic     [AGENTS-1:0] o_req_crd;
+  logic                        i_req_valid;
+  logic                        o_req_ready;
+  req_msg_t                    i_req;
+  logic      [     AGENTS-1:0] o_req_crd;
 
-  logic                  o_fwd_valid;
-  logic                  i_fwd_ready;
-  fwd_msg_t              o_fwd;
-  logic     [AGENTS-1:0] i_fwd_crd;
+  logic                        o_fwd_valid;
+  logic                        i_fwd_ready;
+  fwd_msg_t                    o_fwd;
+  logic      [     AGENTS-1:0] i_fwd_crd;
 
-  logic                  o_rsp_out_valid;
-  logic                  i_rsp_out_ready;
-  rsp_msg_t              o_rsp_out;
-  logic     [AGENTS-1:0] i_rsp_out_crd;
+  logic                        o_rsp_out_valid;
+  logic                        i_rsp_out_ready;
+  rsp_msg_t                    o_rsp_out;
+  logic      [     AGENTS-1:0] i_rsp_out_crd;
 
-  logic                  i_rsp_in_valid;
-  logic                  o_rsp_in_ready;
-  rsp_msg_t              i_rsp_in;
-  logic     [AGENTS-1:0] o_rsp_in_crd;
+  logic                        i_rsp_in_valid;
+  logic                        o_rsp_in_ready;
+  rsp_msg_t                    i_rsp_in;
+  logic      [     AGENTS-1:0] o_rsp_in_crd;
 
-  logic                  o_dat_out_valid;
-  logic                  i_dat_out_ready;
-  dat_msg_t              o_dat_out;
-  logic     [AGENTS-1:0] i_dat_out_crd;
+  logic                        o_dat_out_valid;
+  logic                        i_dat_out_ready;
+  dat_msg_t                    o_dat_out;
+  logic      [     AGENTS-1:0] i_dat_out_crd;
 
-  logic                  i_dat_in_valid;
-  logic                  o_dat_in_ready;
-  dat_msg_t              i_dat_in;
-  logic     [AGENTS-1:0] o_dat_in_crd;
+  logic                        i_dat_in_valid;
+  logic                        o_dat_in_ready;
+  dat_msg_t                    i_dat_in;
+  logic      [     AGENTS-1:0] o_dat_in_crd;
 
-  logic                  o_m_awvalid;
-  logic                  i_m_awready;
-  logic [  AXI_ID_W-1:0] o_m_awid;
-  axi_addr_t             o_m_awaddr;
-  logic [           7:0] o_m_awlen;
-  logic [           2:0] o_m_awsize;
-  logic [           1:0] o_m_awburst;
-  logic                  o_m_wvalid;
-  logic                  i_m_wready;
-  logic [AXI_DATA_W-1:0] o_m_wdata;
-  logic [AXI_STRB_W-1:0] o_m_wstrb;
-  logic                  o_m_wlast;
-  logic                  o_m_wuser;
-  logic                  i_m_bvalid;
-  logic                  o_m_bready;
-  logic [  AXI_ID_W-1:0] i_m_bid;
-  logic [           1:0] i_m_bresp;
-  logic                  o_m_arvalid;
-  logic                  i_m_arready;
-  logic [  AXI_ID_W-1:0] o_m_arid;
-  axi_addr_t             o_m_araddr;
-  logic [           7:0] o_m_arlen;
-  logic [           2:0] o_m_arsize;
-  logic [           1:0] o_m_arburst;
-  logic                  i_m_rvalid;
-  logic                  o_m_rready;
-  logic [  AXI_ID_W-1:0] i_m_rid;
-  logic [AXI_DATA_W-1:0] i_m_rdata;
-  logic [           1:0] i_m_rresp;
-  logic                  i_m_rlast;
-  logic                  i_m_ruser;
+  logic                        o_m_awvalid;
+  logic                        i_m_awready;
+  logic      [   AXI_ID_W-1:0] o_m_awid;
+  axi_addr_t                   o_m_awaddr;
+  logic      [            7:0] o_m_awlen;
+  logic      [            2:0] o_m_awsize;
+  logic      [            1:0] o_m_awburst;
+  logic                        o_m_wvalid;
+  logic                        i_m_wready;
+  logic      [ AXI_DATA_W-1:0] o_m_wdata;
+  logic      [ AXI_STRB_W-1:0] o_m_wstrb;
+  logic                        o_m_wlast;
+  logic                        o_m_wuser;
+  logic                        i_m_bvalid;
+  logic                        o_m_bready;
+  logic      [   AXI_ID_W-1:0] i_m_bid;
+  logic      [            1:0] i_m_bresp;
+  logic                        o_m_arvalid;
+  logic                        i_m_arready;
+  logic      [   AXI_ID_W-1:0] o_m_arid;
+  axi_addr_t                   o_m_araddr;
+  logic      [            7:0] o_m_arlen;
+  logic      [            2:0] o_m_arsize;
+  logic      [            1:0] o_m_arburst;
+  logic                        i_m_rvalid;
+  logic                        o_m_rready;
+  logic      [   AXI_ID_W-1:0] i_m_rid;
+  logic      [ AXI_DATA_W-1:0] i_m_rdata;
+  logic      [            1:0] i_m_rresp;
+  logic                        i_m_rlast;
+  logic                        i_m_ruser;
 
-  logic                  i_s_awvalid;
-  logic                  o_s_awready;
-  logic [   IO_ID_W-1:0] i_s_awid;
-  axi_addr_t             i_s_awaddr;
-  logic [           7:0] i_s_awlen;
-  logic [           2:0] i_s_awsize;
-  logic [           1:0] i_s_awburst;
-  logic                  i_s_wvalid;
-  logic                  o_s_wready;
-  logic [AXI_DATA_W-1:0] i_s_wdata;
-  logic [AXI_STRB_W-1:0] i_s_wstrb;
-  logic                  i_s_wlast;
-  logic                  o_s_bvalid;
-  logic                  i_s_bready;
-  logic [   IO_ID_W-1:0] o_s_bid;
-  logic [           1:0] o_s_bresp;
-  logic                  i_s_arvalid;
-  logic                  o_s_arready;
-  logic [   IO_ID_W-1:0] i_s_arid;
-  axi_addr_t             i_s_araddr;
-  logic [           7:0] i_s_arlen;
-  logic [           2:0] i_s_arsize;
-  logic [           1:0] i_s_arburst;
-  logic                  o_s_rvalid;
-  logic                  i_s_rready;
-  logic [   IO_ID_W-1:0] o_s_rid;
-  logic [AXI_DATA_W-1:0] o_s_rdata;
-  logic [           1:0] o_s_rresp;
-  logic                  o_s_rlast;
+  logic                        i_s_awvalid;
+  logic                        o_s_awready;
+  logic      [    IO_ID_W-1:0] i_s_awid;
+  axi_addr_t                   i_s_awaddr;
+  logic      [            7:0] i_s_awlen;
+  logic      [            2:0] i_s_awsize;
+  logic      [            1:0] i_s_awburst;
+  logic      [IO_AWUSER_W-1:0] i_s_awuser;
+  logic                        i_s_wvalid;
+  logic                        o_s_wready;
+  logic      [ AXI_DATA_W-1:0] i_s_wdata;
+  logic      [ AXI_STRB_W-1:0] i_s_wstrb;
+  logic                        i_s_wlast;
+  logic                        o_s_bvalid;
+  logic                        i_s_bready;
+  logic      [    IO_ID_W-1:0] o_s_bid;
+  logic      [            1:0] o_s_bresp;
+  logic                        i_s_arvalid;
+  logic                        o_s_arready;
+  logic      [    IO_ID_W-1:0] i_s_arid;
+  axi_addr_t                   i_s_araddr;
+  logic      [            7:0] i_s_arlen;
+  logic      [            2:0] i_s_arsize;
+  logic      [            1:0] i_s_arburst;
+  logic                        o_s_rvalid;
+  logic                        i_s_rready;
+  logic      [    IO_ID_W-1:0] o_s_rid;
+  logic      [ AXI_DATA_W-1:0] o_s_rdata;
+  logic      [            1:0] o_s_rresp;
+  logic                        o_s_rlast;
 
-  logic                  i_psel;
-  logic                  i_penable;
-  logic                  i_pwrite;
-  logic [APB_ADDR_W-1:0] i_paddr;
-  logic [          31:0] i_pwdata;
-  logic [          31:0] o_prdata;
-  logic                  o_pready;
-  logic                  o_pslverr;
+  logic                        i_psel;
+  logic                        i_penable;
+  logic                        i_pwrite;
+  logic      [ APB_ADDR_W-1:0] i_paddr;
+  logic      [           31:0] i_pwdata;
+  logic      [           31:0] o_prdata;
+  logic                        o_pready;
+  logic                        o_pslverr;
 
-  logic                  o_irq;
+  logic                        o_irq;
 
 `ifdef PVH_GLS_RTL
   pvh_top #(
-    .AGENTS    (PNR_AGENTS),
-    .TRACKERS  (PNR_TRACKERS),
-    .SETS      (PNR_SETS),
-    .AXI_READS (PNR_AXI_READS),
-    .AXI_WRITES(PNR_AXI_WRITES)
+      .AGENTS    (PNR_AGENTS),
+      .TRACKERS  (PNR_TRACKERS),
+      .SETS      (PNR_SETS),
+      .AXI_READS (PNR_AXI_READS),
+      .AXI_WRITES(PNR_AXI_WRITES)
   ) u_dut (
-    .*
+      .*
   );
 `else
   pvh_top u_dut (.*);
@@ -173,6 +174,7 @@ module pvh_gls_tb;
     i_s_awlen       = '0;
     i_s_awsize      = '0;
     i_s_awburst     = '0;
+    i_s_awuser      = '0;
     i_s_wvalid      = 1'b0;
     i_s_wdata       = '0;
     i_s_wstrb       = '0;

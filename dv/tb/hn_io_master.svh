@@ -8,6 +8,7 @@ typedef struct {
   logic [7:0]            awlen;
   logic [2:0]            awsize;
   logic [1:0]            awburst;
+  logic [IO_AWUSER_W-1:0] awuser;
   logic                  wvalid;
   logic [AXI_DATA_W-1:0] wdata;
   logic [AXI_STRB_W-1:0] wstrb;

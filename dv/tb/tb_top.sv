@@ -145,6 +145,7 @@ module tb_top
       .i_s_awlen(s_req.awlen),
       .i_s_awsize(s_req.awsize),
       .i_s_awburst(s_req.awburst),
+      .i_s_awuser(s_req.awuser),
       .i_s_wvalid(s_req.wvalid),
       .o_s_wready(s_rsp.wready),
       .i_s_wdata(s_req.wdata),
