@@ -65,6 +65,17 @@ def candidate_lines(path):
             yield number, code
 
 
+def changed_lines(path, rev):
+    """Line numbers of path that git diff shows as added since rev."""
+    out = subprocess.run(["git", "diff", "-U0", rev, "--", str(path)],
+                         capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.MULTILINE):
+        start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def apply_operator(code):
     for name, pattern, replacement in OPERATORS:
         if re.search(pattern, code):
@@ -90,6 +101,8 @@ def main():
     parser.add_argument("--units", nargs="+", required=True,
                         help="unit=test pairs, e.g. pvh_tt=unit_tt")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -101,8 +114,11 @@ def main():
     pools = {"control": [], "data": []}
     for unit in tests:
         for path in sorted(pathlib.Path("rtl").glob(f"{unit}*.sv")):
+            changed = changed_lines(path, args.since) if args.since else None
             for number, code in candidate_lines(path):
                 if (str(path), str(number)) in taken:
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 kind = "data" if is_data(code) else "control"
                 unit_name = unit
