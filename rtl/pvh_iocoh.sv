@@ -4,7 +4,7 @@
 // and the previous write of its AWID has completed. Its data is then copied
 // from the W queue into the tracker's slot. B and R leave in order per ID
 // from pvh_iocoh_resp, and read beats come from the slot after the tracker
-// reports done.
+// reports done. A write's AWUSER stash hint rides with its line operation.
 module pvh_iocoh
   import pvh_pkg::*;
 #(
@@ -15,35 +15,36 @@ module pvh_iocoh
     input cfg_t i_cfg,
 
     // AXI4 slave
-    input  logic                       i_awvalid,
-    output logic                       o_awready,
-    input  logic      [   IO_ID_W-1:0] i_awid,
-    input  axi_addr_t                  i_awaddr,
-    input  logic      [           7:0] i_awlen,
-    input  logic      [           2:0] i_awsize,
-    input  logic      [           1:0] i_awburst,
-    input  logic                       i_wvalid,
-    output logic                       o_wready,
-    input  logic      [AXI_DATA_W-1:0] i_wdata,
-    input  logic      [AXI_STRB_W-1:0] i_wstrb,
-    input  logic                       i_wlast,
-    output logic                       o_bvalid,
-    input  logic                       i_bready,
-    output logic      [   IO_ID_W-1:0] o_bid,
-    output logic      [           1:0] o_bresp,
-    input  logic                       i_arvalid,
-    output logic                       o_arready,
-    input  logic      [   IO_ID_W-1:0] i_arid,
-    input  axi_addr_t                  i_araddr,
-    input  logic      [           7:0] i_arlen,
-    input  logic      [           2:0] i_arsize,
-    input  logic      [           1:0] i_arburst,
-    output logic                       o_rvalid,
-    input  logic                       i_rready,
-    output logic      [   IO_ID_W-1:0] o_rid,
-    output logic      [AXI_DATA_W-1:0] o_rdata,
-    output logic      [           1:0] o_rresp,
-    output logic                       o_rlast,
+    input  logic                        i_awvalid,
+    output logic                        o_awready,
+    input  logic      [    IO_ID_W-1:0] i_awid,
+    input  axi_addr_t                   i_awaddr,
+    input  logic      [            7:0] i_awlen,
+    input  logic      [            2:0] i_awsize,
+    input  logic      [            1:0] i_awburst,
+    input  logic      [IO_AWUSER_W-1:0] i_awuser,
+    input  logic                        i_wvalid,
+    output logic                        o_wready,
+    input  logic      [ AXI_DATA_W-1:0] i_wdata,
+    input  logic      [ AXI_STRB_W-1:0] i_wstrb,
+    input  logic                        i_wlast,
+    output logic                        o_bvalid,
+    input  logic                        i_bready,
+    output logic      [    IO_ID_W-1:0] o_bid,
+    output logic      [            1:0] o_bresp,
+    input  logic                        i_arvalid,
+    output logic                        o_arready,
+    input  logic      [    IO_ID_W-1:0] i_arid,
+    input  axi_addr_t                   i_araddr,
+    input  logic      [            7:0] i_arlen,
+    input  logic      [            2:0] i_arsize,
+    input  logic      [            1:0] i_arburst,
+    output logic                        o_rvalid,
+    input  logic                        i_rready,
+    output logic      [    IO_ID_W-1:0] o_rid,
+    output logic      [ AXI_DATA_W-1:0] o_rdata,
+    output logic      [            1:0] o_rresp,
+    output logic                        o_rlast,
 
     // Line operations through pvh_req_in
     output logic     o_req_valid,
@@ -139,6 +140,7 @@ module pvh_iocoh
   line_addr_t op_line_r[OPS];
   logic [OFF_W-1:0] op_off_r[OPS];
   logic [7:0] op_len_r[OPS];
+  stash_hint_t op_hint_r[OPS];
   trk_t op_trk_r[OPS];
   op_vec_t older_r[OPS];
 
@@ -255,11 +257,11 @@ module pvh_iocoh
   end
 
   // Bytes below the start address of the first beat are not written
-  assign w_strb = (w_cnt_r == '0) ? (i_wstrb & (ALL_STRB << op_off_r[w_slot][4:0])) : i_wstrb;
-  assign w_beat = op_off_r[w_slot][5] || w_cnt_r[0];
+  assign w_strb  = (w_cnt_r == '0) ? (i_wstrb & (ALL_STRB << op_off_r[w_slot][4:0])) : i_wstrb;
+  assign w_beat  = op_off_r[w_slot][5] || w_cnt_r[0];
 
   assign wq_push = w_fire && !w_bad;
-  assign wq_in = '{beat: w_beat, strb: w_strb, data: i_wdata};
+  assign wq_in   = '{beat: w_beat, strb: w_strb, data: i_wdata};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -311,6 +313,7 @@ module pvh_iocoh
   assign o_req.op = !rq_is_wr ? OP_IO_READ : op_full_r[rq_slot] ? OP_IO_WR_FULL : OP_IO_WR_PART;
   assign o_req.addr = op_line_r[rq_slot];
   assign o_req.tag = txn_t'({rq_slot, op_id_r[rq_slot]});
+  assign o_req.hint = op_hint_r[rq_slot];
   assign rq_fire = o_req_valid && i_req_ready;
 
   // Slot fill: the queue head holds the data of the write just issued
@@ -442,6 +445,7 @@ module pvh_iocoh
         op_line_r[i] <= aw_vec[i] ? i_awaddr[PA_W-1:6] : i_araddr[PA_W-1:6];
         op_off_r[i]  <= aw_vec[i] ? i_awaddr[5:0] : i_araddr[5:0];
         op_len_r[i]  <= aw_vec[i] ? i_awlen : i_arlen;
+        op_hint_r[i] <= aw_vec[i] ? stash_hint_t'(i_awuser) : '0;
       end
       if (rq_fire && rq_old[i]) begin
         op_trk_r[i] <= i_req_trk;
@@ -532,6 +536,9 @@ module pvh_iocoh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> $onehot(done_hit));
   a_w_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_tgt_r == oldest(w_open, older_r));
+  a_read_no_hint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid && !rq_is_wr |-> o_req.hint == '0);
 `endif
 
 endmodule

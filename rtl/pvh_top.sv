@@ -716,6 +716,7 @@ module pvh_top
       .i_awlen        (i_s_awlen),
       .i_awsize       (i_s_awsize),
       .i_awburst      (i_s_awburst),
+      .i_awuser       (i_s_awuser),
       .i_wvalid       (i_s_wvalid),
       .o_wready       (o_s_wready),
       .i_wdata        (i_s_wdata),
@@ -798,10 +799,5 @@ module pvh_top
       .i_err           (err),
       .i_err_cnt       (err_cnt)
   );
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic [IO_AWUSER_W-1:0] unused_awuser;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_awuser = i_s_awuser;
 
 endmodule

@@ -1,6 +1,6 @@
 // I/O port bench: an AXI master with legal and rejected transfers, a
 // request-intake model handing out trackers, and a tracker and slot model
-// that completes operations out of order.
+// that completes operations out of order. Writes carry random stash hints.
 `timescale 1ns / 1ps
 
 module tb_iocoh
@@ -24,6 +24,7 @@ module tb_iocoh
   logic [7:0] awlen;
   logic [2:0] awsize;
   logic [1:0] awburst;
+  logic [IO_AWUSER_W-1:0] awuser;
   logic wvalid;
   logic wready;
   logic [AXI_DATA_W-1:0] wdata;
@@ -83,6 +84,7 @@ module tb_iocoh
       .i_awlen        (awlen),
       .i_awsize       (awsize),
       .i_awburst      (awburst),
+      .i_awuser       (awuser),
       .i_wvalid       (wvalid),
       .o_wready       (wready),
       .i_wdata        (wdata),
@@ -148,6 +150,7 @@ module tb_iocoh
     int              len;
     int              size;
     int              burst;
+    stash_hint_t     hint;
     bit              bad;
     logic [255:0]    wdata[2];
     logic [31:0]     wstrb[2];
@@ -197,6 +200,10 @@ module tb_iocoh
   int n_b = 0;
   int n_r = 0;
   int n_both_bad = 0;
+  int n_hint = 0;
+  int n_hint_part = 0;
+  int n_rd_beside_hint = 0;
+  int n_bad_hint = 0;
 
   // Phase controls
   int gen_pct = 30;
@@ -265,6 +272,12 @@ module tb_iocoh
         end
       endcase
     end
+    // A hint on a write, usually with STASH set; reads get none
+    x.hint = '0;
+    if (wr) begin
+      x.hint.stash  = ($urandom_range(0, 2) != 0);
+      x.hint.target = STASH_TGT_W'($urandom);
+    end
     x.bad = !(x.size == 5 && x.burst == 1 && (x.len == 0 || (x.len == 1 && x.addr[5] == 0)));
     for (int b = 0; b < 2; b++) begin
       x.wdata[b] = rand256();
@@ -311,7 +324,9 @@ module tb_iocoh
       gen_xfer($urandom_range(0, 1));
     end
 
+    // AWUSER is noise while AWVALID is low
     awvalid = 1'b0;
+    awuser  = IO_AWUSER_W'($urandom);
     if (aw_pend.size() > 0) begin
       xfer_t x = xf[aw_pend[0]];
       awvalid = 1'b1;
@@ -320,6 +335,7 @@ module tb_iocoh
       awlen = 8'(x.len);
       awsize = 3'(x.size);
       awburst = 2'(x.burst);
+      awuser = x.hint;
     end
 
     arvalid = 1'b0;
@@ -424,6 +440,8 @@ module tb_iocoh
       int s = aw_pend.pop_front();
       b_order[xf[s].id].push_back(s);
       n_bad += int'(xf[s].bad);
+      if (xf[s].bad && xf[s].hint.stash) n_bad_hint++;
+      if (ar_hs && xf[s].hint.stash) n_rd_beside_hint++;
       if (xf[s].bad) begin
         exp_proto_errs++;
         cnt_next++;
@@ -462,6 +480,13 @@ module tb_iocoh
         trk_op_e op = !x.wr ? OP_IO_READ : x.full ? OP_IO_WR_FULL : OP_IO_WR_PART;
         if (req.op != op) fail($sformatf("request op %s, expected %s", req.op.name(), op.name()));
         if (req.addr != line_addr_t'(x.addr >> 6)) fail("request line");
+        // The AW hint rides with a write, a read carries none
+        if (req.hint != (x.wr ? x.hint : stash_hint_t'('0)))
+          fail($sformatf("request hint %0h, expected %0h", req.hint, x.wr ? x.hint : '0));
+        if (x.wr && x.hint.stash) begin
+          n_hint++;
+          if (!x.full) n_hint_part++;
+        end
         if (x.wr) begin
           // The previous write of the AWID has completed
           foreach (b_order[x.id][i]) begin
@@ -726,8 +751,11 @@ module tb_iocoh
     $display("B %0d, R %0d, failed ops %0d, poisoned beats %0d, same-ID waits %0d", n_b, n_r,
              n_done_err, n_poison, n_same_id_waits);
     $display("cycles with two rejected transfers %0d", n_both_bad);
+    $display("stashing writes %0d (%0d partial), rejected %0d, reads taken beside one %0d",
+             n_hint, n_hint_part, n_bad_hint, n_rd_beside_hint);
     if (n_full < 50 || n_part < 200 || n_rd < 500 || n_done_err < 20 || n_poison < 10 ||
-        n_same_id_waits < 50 || seen_proto_errs < 50 || n_both_bad < 10)
+        n_same_id_waits < 50 || seen_proto_errs < 50 || n_both_bad < 10 || n_hint < 200 ||
+        n_hint_part < 100 || n_bad_hint < 20 || n_rd_beside_hint < 50)
       fail("coverage of the random run too thin");
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL errors=%0d", errors);
