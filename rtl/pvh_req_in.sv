@@ -346,6 +346,7 @@ module pvh_req_in
       pick_req.op   = win_io ? i_io_req.op : i_ras_req.op;
       pick_req.txn  = win_io ? i_io_req.tag : i_ras_req.tag;
       pick_req.addr = win_io ? i_io_req.addr : i_ras_req.addr;
+      pick_req.hint = win_io ? i_io_req.hint : '0;
       pick_req.amo  = AMO_ADD;
       pick_req.pool = win_io ? POOL_IO : POOL_RAS;
     end else begin
@@ -590,9 +591,10 @@ module pvh_req_in
 
   assign o_err = err_r;
 
-  // Register fields other units use, and the response queue's count
+  // Register fields other units use, the response queue's count and the
+  // RAS request's hint, which is always clear
   logic unused_in;
-  assign unused_in = ^{i_cfg, can1[POOL_IO], can1[POOL_RAS], rsp_q_count};
+  assign unused_in = ^{i_cfg, can1[POOL_IO], can1[POOL_RAS], rsp_q_count, i_ras_req.hint};
 
   always_comb begin
     o_err_cnt = '0;

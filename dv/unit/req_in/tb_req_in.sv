@@ -209,6 +209,8 @@ module tb_req_in;
   int n_wb_over_grant = 0;
   int n_io = 0;
   int n_ras = 0;
+  int n_io_hint = 0;
+  int n_ras_hint = 0;
   int n_amo_cap = 0;
   int n_granted_alloc = 0;
   int n_nocrd[3] = '{0, 0, 0};
@@ -524,6 +526,12 @@ module tb_req_in;
             r.alloc.pool != (r.io_ready ? POOL_IO : POOL_RAS)) begin
           fail("internal allocation fields");
         end
+        // The stash hint comes from the I/O port alone
+        if (r.alloc.hint != (r.io_ready ? ir.hint : stash_hint_t'('0))) begin
+          fail($sformatf("internal allocation hint %0h", r.alloc.hint));
+        end
+        if (r.io_ready && ir.hint.stash) n_io_hint++;
+        if (r.ras_ready && ir.hint != '0) n_ras_hint++;
         if ((r.io_ready && r.io_trk != r.alloc_trk) || (r.ras_ready && r.ras_trk != r.alloc_trk)) begin
           fail("internal tracker id");
         end
@@ -548,7 +556,7 @@ module tb_req_in;
           pool = hd_wb[s] ? POOL_WB : pool_e'(pool_of_class(hd_cls[s]));
           if (r.alloc.op != trk_op_e'({1'b0, h.op}) || r.alloc.txn != h.txn ||
               r.alloc.addr != h.addr || r.alloc.amo != h.amo || r.alloc.dword != h.dword ||
-              r.alloc.pool != pool || int'(r.alloc.qos) != hd_cls[s]) begin
+              r.alloc.pool != pool || int'(r.alloc.qos) != hd_cls[s] || r.alloc.hint != '0) begin
             fail($sformatf("allocation fields of source %0d", s));
           end
           m_queue[s].pop_front();
@@ -892,12 +900,15 @@ module tb_req_in;
       io_hold.op   = trk_op_e'(4'(OP_IO_READ) + 4'($urandom_range(2)));
       io_hold.addr = line_addr_t'({$urandom(), $urandom()});
       io_hold.tag  = txn_t'($urandom_range(255));
+      io_hold.hint = stash_hint_t'($urandom);
     end
     if (!ras_pending && gen_on && $urandom_range(99) < 2) begin
       ras_pending   = 1;
       ras_hold.op   = trk_op_e'(4'(OP_FLUSH) + 4'($urandom_range(2)));
       ras_hold.addr = line_addr_t'({$urandom(), $urandom()});
       ras_hold.tag  = txn_t'($urandom_range(255));
+      // Noise that the intake must not pass on
+      ras_hold.hint = stash_hint_t'($urandom);
     end
     io_valid = io_pending;
     io_req = io_hold;
@@ -1293,7 +1304,7 @@ module tb_req_in;
         n_grant[3] == 0 || n_grant_aged == 0 || n_wb_wait == 0 || n_io == 0 || n_ras == 0 ||
         n_amo_cap == 0 || n_nocrd[0] == 0 || n_nocrd[1] == 0 || n_nocrd[2] == 0 ||
         n_free_retry == 0 || n_free_grant == 0 || n_free_pick == 0 || n_free_grant_pick == 0 ||
-        n_free_b2b_full == 0 || n_grant_pick == 0) begin
+        n_free_b2b_full == 0 || n_grant_pick == 0 || n_io_hint == 0 || n_ras_hint == 0) begin
       fail("coverage goal missed");
     end
     $display("allocs %0d retries %0d (atomic %0d, at cap %0d) grants c0 %0d c1 %0d c2 %0d amo %0d",
@@ -1303,6 +1314,8 @@ module tb_req_in;
              n_wb_wait, n_wb_over_grant);
     $display("granted allocations %0d, io %0d, ras %0d, protocol errors %0d", n_granted_alloc,
              n_io, n_ras, obs_err);
+    $display("I/O allocations with STASH set %0d, RAS requests with a stray hint %0d", n_io_hint,
+             n_ras_hint);
     $display("transfers without a credit: REQ %0d, RSP in %0d, DATA in %0d", n_nocrd[0],
              n_nocrd[1], n_nocrd[2]);
     $display("frees beside a retry %0d, a grant %0d, a pick %0d, a grant and a pick %0d",
