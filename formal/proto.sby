@@ -1,5 +1,6 @@
 # pvh_proto at 4 agents: single owner in P, the waiter in PS, no owner in
-# S, one writer per grant and no copy dropped, for every pass and entry.
+# S, one writer per grant or stash, no copy dropped and a stash hint that
+# changes nothing but its own fields, for every pass and entry.
 # The table holds no state, so the one-step proof covers every input.
 [options]
 mode prove

@@ -1,5 +1,7 @@
 # pvh_proto at 4 agents: an upgrade with invalidations, an owner forwarded
-# to, a PS waiter, a RESOLVE to two sharers and a recovery are reached
+# to, a PS waiter, a RESOLVE to two sharers, a recovery, stashes at the
+# look-up and at RESOLVE, a refused hint and the RESOLVE after a drop are
+# reached
 [options]
 mode cover
 depth 1

@@ -2,7 +2,9 @@
 // corrected entry and the request; RESOLVE and RECOVER passes write their
 // entry from what the tracker collected, without reading the old one. The
 // table is combinational and decodes by event and state only, because its
-// outputs load the AR and FWD output registers in the same cycle.
+// outputs load the AR and FWD output registers in the same cycle. The final
+// pass of an I/O write with a stash hint records the target as owner and
+// sends it the line, unless the stash registers refuse the hint.
 module pvh_proto
   import pvh_pkg::*;
 #(
@@ -13,6 +15,8 @@ module pvh_proto
     input  logic       i_hit,
     input  dir_entry_t i_entry,
     input  logic       i_entry_ue,
+    input  logic       i_stash_en,
+    input  agent_vec_t i_stash_mask,
     output dir_entry_t o_entry,
     output logic       o_entry_we,
     output act_t       o_act,
@@ -100,6 +104,18 @@ module pvh_proto
   assign ejected     = (i_pass.reply == RSP_EJECT);
   assign putx        = (i_pass.reply == RSP_PUTX);
 
+  // Stash hint against the registers. A target beyond the build is refused
+  // before its mask bit is looked at.
+  agent_t stash_target;
+  logic   stash_known;
+  logic   stash_ok;
+  logic   stash_dropped;
+
+  assign stash_target = agent_t'(i_pass.hint.target);
+  assign stash_known = (32'(i_pass.hint.target) < AGENTS);
+  assign stash_ok = i_stash_en && stash_known && i_stash_mask[stash_target];
+  assign stash_dropped = (i_pass.reply == RSP_STASH_DROPPED);
+
   // ---------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------
@@ -107,12 +123,14 @@ module pvh_proto
   dir_entry_t entry;
   logic entry_we;
   logic [3:0] why;
+  logic write_final;
 
   always_comb begin
     act = '0;
     entry = i_entry;
     entry_we = 1'b0;
     why = '0;
+    write_final = 1'b0;
 
     act.valid = i_valid;
     act.trk = i_pass.trk;
@@ -321,15 +339,18 @@ module pvh_proto
               endcase
             end
 
-            // I/O writes. The owner's data is sorted out on RESOLVE.
+            // I/O writes. The owner's data is sorted out on RESOLVE. A
+            // line with no copy has no RESOLVE, so its look-up is final.
             OP_IO_WR_FULL, OP_IO_WR_PART: begin
               act.need.io = 1'b1;
               unique case (i_entry.state)
                 DIR_I: begin
                   act.wr_cond = WR_IO;
                   act.need.mem_wr = 1'b1;
+                  write_final = 1'b1;
                 end
                 DIR_S: begin
+                  write_final = (sharers == '0);
                   act.fwd_valid = (sharers != '0);
                   act.fwd_op = FWD_INV;
                   act.fwd_targets = sharers;
@@ -439,8 +460,10 @@ module pvh_proto
           end
 
           // Recalls: the I/O bytes win over the owner's, which only fill
-          // the bytes a partial write left invalid
+          // the bytes a partial write left invalid. After the recall or the
+          // last INV_ACK the pass is final. A dropped stash only writes I.
           OP_IO_WR_FULL: begin
+            write_final = !stash_dropped;
             if (recalled) begin
               act.wr_cond = WR_IO;
               act.need.mem_wr = 1'b1;
@@ -448,6 +471,7 @@ module pvh_proto
           end
 
           OP_IO_WR_PART: begin
+            write_final = !stash_dropped;
             if (recalled) begin
               act.wr_cond = i_pass.reply_data ? WR_FULL : WR_IO;
               act.need.mem_wr = 1'b1;
@@ -498,6 +522,27 @@ module pvh_proto
         why = WHY_PASS;
       end
     endcase
+
+    // Stashing write: the target owns the line in place of I, and gets it
+    // from the slot. A partial write without the owner's dirty data reads
+    // the line from memory for the copy alone.
+    if (write_final && i_pass.hint.stash) begin
+      if (stash_ok) begin
+        entry = entry_p(stash_target);
+        entry_we = 1'b1;
+        act.need.stash = 1'b1;
+        act.send_valid = 1'b1;
+        act.send_op = DAT_DATA_STASH;
+        act.stash_target = stash_target;
+        if ((i_pass.op == OP_IO_WR_PART) &&
+            ((i_pass.kind == PASS_LOOKUP) || !i_pass.reply_data)) begin
+          act.mem_rd = 1'b1;
+          act.stash_read = 1'b1;
+        end
+      end else begin
+        act.stash_refused = 1'b1;
+      end
+    end
   end
 
   assign o_act = act;
@@ -544,6 +589,20 @@ module pvh_proto
     if (o_act.valid && o_act.need.replies) begin
       a_reply_from :
       assert (o_act.fwd_valid && o_act.reply_from != '0 && o_act.reply_from == o_act.fwd_targets);
+    end
+    if (o_act.valid && o_act.send_valid && (o_act.send_op == DAT_DATA_STASH)) begin
+      a_stash_owner :
+      assert (o_entry_we && o_entry.state == DIR_P && o_entry.owner == o_act.stash_target &&
+              o_act.need.stash && !o_act.fwd_valid && !o_act.stash_refused);
+    end
+    if (o_act.valid && (o_act.stash_read || o_act.need.stash)) begin
+      a_stash_job : assert (o_act.send_valid && o_act.send_op == DAT_DATA_STASH);
+    end
+    if (o_act.valid && o_act.stash_read) begin
+      a_stash_read : assert (o_act.mem_rd && i_pass.op == OP_IO_WR_PART);
+    end
+    if (o_act.valid && o_act.stash_refused) begin
+      a_stash_refused : assert (i_pass.hint.stash && !stash_ok && !o_act.need.stash);
     end
     if (i_valid && i_pass.kind == PASS_RESOLVE) begin
       a_reply_data :

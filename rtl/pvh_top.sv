@@ -467,16 +467,18 @@ module pvh_top
   pvh_proto #(
       .AGENTS(AGENTS)
   ) u_proto (
-      .i_valid   (proto_valid),
-      .i_pass    (proto_pass),
-      .i_hit     (proto_hit),
-      .i_entry   (proto_entry_in),
-      .i_entry_ue(proto_ue),
-      .o_entry   (proto_entry_out),
-      .o_entry_we(proto_we),
-      .o_act     (proto_act),
-      .o_err     (err[ERR_SRC_PROTO]),
-      .o_err_cnt (err_cnt[ERR_SRC_PROTO])
+      .i_valid     (proto_valid),
+      .i_pass      (proto_pass),
+      .i_hit       (proto_hit),
+      .i_entry     (proto_entry_in),
+      .i_entry_ue  (proto_ue),
+      .i_stash_en  (cfg.stash_en),
+      .i_stash_mask(cfg.stash_mask),
+      .o_entry     (proto_entry_out),
+      .o_entry_we  (proto_we),
+      .o_act       (proto_act),
+      .o_err       (err[ERR_SRC_PROTO]),
+      .o_err_cnt   (err_cnt[ERR_SRC_PROTO])
   );
 
   // Directory memory

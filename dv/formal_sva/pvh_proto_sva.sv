@@ -1,6 +1,7 @@
 // Simulation form of the pvh_proto proof, bound into the top level where
 // the table's decision is sampled on the clock. The assumption of the
-// proof on the entries read is checked here as an assertion.
+// proof on the entries read is checked here as an assertion, and a copy of
+// the table sees each pass without its stash hint.
 module pvh_proto_sva
   import pvh_pkg::*;
 #(
@@ -13,6 +14,8 @@ module pvh_proto_sva
     input logic       i_hit,
     input dir_entry_t i_entry,
     input logic       i_entry_ue,
+    input logic       i_stash_en,
+    input agent_vec_t i_stash_mask,
     input dir_entry_t o_entry,
     input logic       o_entry_we,
     input act_t       o_act
@@ -39,6 +42,17 @@ module pvh_proto_sva
   logic       lookup;
   logic       agent_op;
   logic       exclusive;
+  logic       io_write;
+  logic       stash_ok;
+  logic       stash_grant;
+  logic       stash_drop;
+  pass_t      plain_pass;
+  dir_entry_t plain_entry;
+  logic       plain_we;
+  act_t       plain_act;
+  dir_entry_t plain_result;
+  act_t       act_but_refusal;
+  act_t       act_but_stash;
 
   assign req_bit = agent_vec_t'(1) << i_pass.src;
   assign one_waiter = (o_entry.sharers & (o_entry.sharers - 1'b1)) == '0;
@@ -52,6 +66,53 @@ module pvh_proto_sva
       ((o_act.send_valid && (o_act.send_op == DAT_DATA_E)) ||
        (o_act.rsp_valid && (o_act.rsp_op == RSP_UPG_ACK)) ||
        (o_act.fwd_valid && (o_act.fwd_op == FWD_GETX)));
+
+  // The same pass without a hint
+  always_comb begin
+    plain_pass = i_pass;
+    plain_pass.hint = '0;
+  end
+
+  pvh_proto #(
+      .AGENTS(AGENTS)
+  ) u_plain (
+      .i_valid     (i_valid),
+      .i_pass      (plain_pass),
+      .i_hit       (i_hit),
+      .i_entry     (i_entry),
+      .i_entry_ue  (i_entry_ue),
+      .i_stash_en  (i_stash_en),
+      .i_stash_mask(i_stash_mask),
+      .o_entry     (plain_entry),
+      .o_entry_we  (plain_we),
+      .o_act       (plain_act),
+      .o_err       (),
+      .o_err_cnt   ()
+  );
+
+  // Stashing: the registers take the hint, the decision sends DATA_STASH,
+  // or the pass is the RESOLVE after a drop
+  assign io_write = (i_pass.op == OP_IO_WR_FULL) || (i_pass.op == OP_IO_WR_PART);
+  assign stash_ok = i_stash_en && (int'(i_pass.hint.target) < AGENTS) &&
+      i_stash_mask[agent_t'(i_pass.hint.target)];
+  assign stash_grant = o_act.valid && o_act.send_valid && (o_act.send_op == DAT_DATA_STASH);
+  assign stash_drop = i_valid && (i_pass.kind == PASS_RESOLVE) && io_write &&
+      (i_pass.reply == RSP_STASH_DROPPED);
+  assign plain_result = plain_we ? plain_entry : i_entry;
+
+  // The decision with the fields a taken hint may change set as without it
+  always_comb begin
+    act_but_refusal = o_act;
+    act_but_refusal.stash_refused = 1'b0;
+    act_but_stash = act_but_refusal;
+    act_but_stash.need.stash = 1'b0;
+    act_but_stash.send_valid = plain_act.send_valid;
+    act_but_stash.send_op = plain_act.send_op;
+    act_but_stash.send_acks = plain_act.send_acks;
+    act_but_stash.stash_target = '0;
+    act_but_stash.mem_rd = plain_act.mem_rd;
+    act_but_stash.stash_read = 1'b0;
+  end
 
   // Entries and passes the pipeline delivers
   a_entry_read :
@@ -83,7 +144,9 @@ module pvh_proto_sva
       o_entry_we && (o_entry.state == DIR_I) |-> (o_entry.owner == '0) && (o_entry.sharers == '0));
   a_p_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_entry_we && (o_entry.state == DIR_P) |-> lookup && exclusive && (o_entry.owner == i_pass.src));
+      o_entry_we && (o_entry.state == DIR_P)
+      |-> (lookup && exclusive && (o_entry.owner == i_pass.src)) ||
+          (stash_grant && (o_entry.owner == o_act.stash_target)));
 
   // Never two writers
   a_grant_owner :
@@ -101,19 +164,66 @@ module pvh_proto_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_entry_we && lookup |-> (old_holders & ~new_holders & ~giver & ~reached) == '0);
 
+  // A stash makes the target the one owner, where the pass without the
+  // hint would leave the line in I, and writes memory as without it
+  a_stash_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stash_grant |-> o_entry_we && (o_entry.state == DIR_P) &&
+          (o_entry.owner == o_act.stash_target) &&
+          (o_act.stash_target == agent_t'(i_pass.hint.target)) && o_act.need.stash);
+  a_stash_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stash_grant |-> io_write && i_pass.hint.stash && stash_ok && !o_act.stash_refused);
+  a_stash_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stash_grant |-> !exclusive && !o_act.fwd_valid && (plain_result.state == DIR_I) &&
+          (!lookup || (old_holders == '0)) && !stash_drop);
+  a_stash_memory :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stash_grant |-> (o_act.wr_cond == plain_act.wr_cond) &&
+          (o_act.need.mem_wr == plain_act.need.mem_wr) && !plain_act.send_valid &&
+          !plain_act.mem_rd);
+  a_stash_rest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stash_grant |-> act_but_stash == plain_act);
+  a_stash_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_act.valid && o_act.stash_read |-> stash_grant && o_act.mem_rd &&
+          (i_pass.op == OP_IO_WR_PART));
+
+  // Otherwise a hint changes nothing, and a refused one is only counted
+  a_hint_inert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !stash_grant |-> (o_entry_we == plain_we) &&
+          (!o_entry_we || (o_entry == plain_entry)) && (act_but_refusal == plain_act) &&
+          !o_act.need.stash && !o_act.stash_read);
+  a_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_act.valid && o_act.stash_refused |-> io_write && i_pass.hint.stash && !stash_ok);
+
+  // The RESOLVE after a drop writes I and asks for nothing
+  a_drop_to_i :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stash_drop |-> o_entry_we && (o_entry.state == DIR_I) && (o_entry.owner == '0) &&
+          (o_entry.sharers == '0) && o_act.valid && !o_act.error && !o_act.fwd_valid &&
+          !o_act.rsp_valid && !o_act.send_valid && !o_act.mem_rd && (o_act.wr_cond == WR_NONE) &&
+          (o_act.need == '0) && !o_act.stash_refused);
+
 endmodule
 
 bind pvh_top pvh_proto_sva #(
     .AGENTS(AGENTS)
 ) u_proto_sva (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_valid   (proto_valid),
-    .i_pass    (proto_pass),
-    .i_hit     (proto_hit),
-    .i_entry   (proto_entry_in),
-    .i_entry_ue(proto_ue),
-    .o_entry   (proto_entry_out),
-    .o_entry_we(proto_we),
-    .o_act     (proto_act)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (proto_valid),
+    .i_pass      (proto_pass),
+    .i_hit       (proto_hit),
+    .i_entry     (proto_entry_in),
+    .i_entry_ue  (proto_ue),
+    .i_stash_en  (cfg.stash_en),
+    .i_stash_mask(cfg.stash_mask),
+    .o_entry     (proto_entry_out),
+    .o_entry_we  (proto_we),
+    .o_act       (proto_act)
 );

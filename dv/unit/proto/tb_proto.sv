@@ -1,5 +1,6 @@
-// Unit test of pvh_proto: every row of the home transition table, checked
-// against an expected table kept here, over an enumeration and random passes.
+// Unit test of pvh_proto: every row of the home transition table and of the
+// stashing table, checked against an expected table kept here, over an
+// enumeration and random passes.
 module tb_proto;
   import pvh_pkg::*;
 
@@ -10,6 +11,8 @@ module tb_proto;
   logic hit;
   dir_entry_t entry_in;
   logic ue;
+  logic stash_en;
+  agent_vec_t stash_mask;
   dir_entry_t entry_out;
   logic entry_we;
   act_t act;
@@ -19,16 +22,18 @@ module tb_proto;
   pvh_proto #(
       .AGENTS(AGENTS)
   ) dut (
-      .i_valid   (i_valid),
-      .i_pass    (pass),
-      .i_hit     (hit),
-      .i_entry   (entry_in),
-      .i_entry_ue(ue),
-      .o_entry   (entry_out),
-      .o_entry_we(entry_we),
-      .o_act     (act),
-      .o_err     (err),
-      .o_err_cnt (err_cnt)
+      .i_valid     (i_valid),
+      .i_pass      (pass),
+      .i_hit       (hit),
+      .i_entry     (entry_in),
+      .i_entry_ue  (ue),
+      .i_stash_en  (stash_en),
+      .i_stash_mask(stash_mask),
+      .o_entry     (entry_out),
+      .o_entry_we  (entry_we),
+      .o_act       (act),
+      .o_err       (err),
+      .o_err_cnt   (err_cnt)
   );
 
   int errors = 0;
@@ -92,6 +97,35 @@ module tb_proto;
   } row_e;
 
   int row_hits[ROW_COUNT];
+
+  // Rows of the stashing table, and the hint's fate at a final pass
+  typedef enum int {
+    SR_NONE,
+    SR_I_FULL,
+    SR_I_PART,
+    SR_S_EMPTY,
+    SR_S_LOOKUP,
+    SR_P_LOOKUP,
+    SR_P_TARGET_LOOKUP,
+    SR_ACKS_FULL,
+    SR_ACKS_PART,
+    SR_RECALL_ACK_FULL,
+    SR_RECALL_ACK_PART,
+    SR_RECALL_DATA_FULL,
+    SR_RECALL_DATA_PART,
+    SR_DROPPED_FULL,
+    SR_DROPPED_PART,
+    SR_REFUSED_OFF,
+    SR_REFUSED_AGENT,
+    SR_REFUSED_ABSENT_MASKED_IN,
+    SR_REFUSED_MASK,
+    SR_REFUSED_SEVERAL,
+    SR_COUNT
+  } stash_row_e;
+
+  int stash_hits[SR_COUNT];
+  int refused_at_resolve = 0;
+  int refused_at_lookup = 0;
 
   function automatic bit is_agent_op(trk_op_e op);
     return op inside {OP_GETS, OP_GET_INSTR, OP_GETX, OP_UPGRADE, OP_PUTX, OP_EJECT, OP_ATOMIC};
@@ -176,6 +210,62 @@ module tb_proto;
     return ROW_UNKNOWN_OP;
   endfunction
 
+  // The hint is taken only at the final pass of an I/O write: the look-up
+  // of a line with no copy, or the RESOLVE after the last INV_ACK or the
+  // recall reply. The RESOLVE after a drop is never final.
+  function automatic bit is_io_write(trk_op_e op);
+    return op inside {OP_IO_WR_FULL, OP_IO_WR_PART};
+  endfunction
+
+  function automatic bit final_pass(row_e row);
+    if (!is_io_write(pass.op)) return 0;
+    if (row == ROW_IO_WR_I) return 1;
+    if (row == ROW_IO_WR_S) return (entry_in.sharers == '0);
+    if (pass.kind == PASS_RESOLVE) return (pass.reply != RSP_STASH_DROPPED);
+    return 0;
+  endfunction
+
+  // The three reasons to refuse a hint, each checked on its own
+  function automatic bit target_known();
+    return int'(pass.hint.target) < AGENTS;
+  endfunction
+
+  function automatic bit target_masked_in();
+    return (pass.hint.target < 16) && stash_mask[pass.hint.target[3:0]];
+  endfunction
+
+  function automatic bit hint_taken();
+    return stash_en && target_known() && target_masked_in();
+  endfunction
+
+  function automatic stash_row_e stash_classify(row_e row);
+    bit part = (pass.op == OP_IO_WR_PART);
+    if (!i_valid || !is_io_write(pass.op)) return SR_NONE;
+    if (pass.kind == PASS_RESOLVE && pass.reply == RSP_STASH_DROPPED) begin
+      return part ? SR_DROPPED_PART : SR_DROPPED_FULL;
+    end
+    if (!pass.hint.stash) return SR_NONE;
+    if (final_pass(row)) begin
+      bit off = !stash_en;
+      bit absent = !target_known();
+      bit masked_out = target_known() && !target_masked_in();
+      if (int'(off) + int'(absent) + int'(masked_out) > 1) return SR_REFUSED_SEVERAL;
+      if (off) return SR_REFUSED_OFF;
+      if (absent) return target_masked_in() ? SR_REFUSED_ABSENT_MASKED_IN : SR_REFUSED_AGENT;
+      if (masked_out) return SR_REFUSED_MASK;
+      if (row == ROW_IO_WR_I) return part ? SR_I_PART : SR_I_FULL;
+      if (row == ROW_IO_WR_S) return SR_S_EMPTY;
+      if (pass.reply == RSP_RECALL_DATA) return part ? SR_RECALL_DATA_PART : SR_RECALL_DATA_FULL;
+      if (pass.reply == RSP_RECALL_ACK) return part ? SR_RECALL_ACK_PART : SR_RECALL_ACK_FULL;
+      return part ? SR_ACKS_PART : SR_ACKS_FULL;
+    end
+    if (row == ROW_IO_WR_S) return SR_S_LOOKUP;
+    if (row == ROW_IO_WR_P) begin
+      return (entry_in.owner == agent_t'(pass.hint.target)) ? SR_P_TARGET_LOOKUP : SR_P_LOOKUP;
+    end
+    return SR_NONE;
+  endfunction
+
   // ---------------------------------------------------------------------
   // Expected outcome of a row
   // ---------------------------------------------------------------------
@@ -197,9 +287,12 @@ module tb_proto;
     dat_op_e    send_op;
     ack_cnt_t   send_acks;
     wr_cond_e   wr_cond;
-    bit         blind;        // the entry must be written
-    dir_entry_t result;       // entry after the pass
+    bit         blind;          // the entry must be written
+    dir_entry_t result;         // entry after the pass
     bit         log;
+    agent_t     stash_target;
+    bit         stash_read;
+    bit         stash_refused;
   } expect_t;
 
   function automatic dir_entry_t mk(dir_state_e st, agent_t owner, agent_vec_t sharers,
@@ -466,12 +559,36 @@ module tb_proto;
     return x;
   endfunction
 
+  // A final pass that takes the hint writes P(target) where it would write
+  // I, adds the stash reply to its needs and sends DATA_STASH to the
+  // target. A partial write without the owner's dirty data also reads the
+  // line for the copy. A refused hint leaves the pass as it was and is
+  // counted. Nothing else changes: memory gets what it gets without a hint.
+  function automatic void add_stash(ref expect_t x, input row_e row);
+    if (!x.valid || !final_pass(row) || !pass.hint.stash) return;
+    if (!hint_taken()) begin
+      x.stash_refused = 1;
+      return;
+    end
+    x.blind = 1;
+    x.result = mk(DIR_P, agent_t'(pass.hint.target), 0, 0);
+    x.need.stash = 1;
+    x.send = 1;
+    x.send_op = DAT_DATA_STASH;
+    x.send_acks = 0;
+    x.stash_target = agent_t'(pass.hint.target);
+    if (pass.op == OP_IO_WR_PART && (pass.kind == PASS_LOOKUP || !pass.reply_data)) begin
+      x.mem_rd = 1;
+      x.stash_read = 1;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------
   // Compare
   // ---------------------------------------------------------------------
   function automatic string describe(row_e row);
     return $sformatf(
-        "%s: kind %s op %s src %0d entry %s o%0d sh %h rec %0d ue %0d hit %0d bad %0d reply %s",
+        "%s: kind %s op %s src %0d entry %s o%0d sh %h rec %0d ue %0d hit %0d bad %0d reply %s hint %0d:%0d en %0d mask %h",
         row.name(),
         pass.kind.name(),
         pass.op.name(),
@@ -483,7 +600,11 @@ module tb_proto;
         ue,
         hit,
         pass.bad_addr,
-        pass.reply.name()
+        pass.reply.name(),
+        pass.hint.stash,
+        pass.hint.target,
+        stash_en,
+        stash_mask
     );
   endfunction
 
@@ -502,7 +623,13 @@ module tb_proto;
     #1;
     row = classify();
     x   = expected(row);
+    add_stash(x, row);
     row_hits[row]++;
+    stash_hits[stash_classify(row)]++;
+    if (x.stash_refused) begin
+      if (pass.kind == PASS_LOOKUP) refused_at_lookup++;
+      else refused_at_resolve++;
+    end
     expect_eq(act.valid == x.valid, "act valid", row);
     // Every protocol error is counted once, in its own cycle
     for (int e = 0; e < ERR_TYPES; e++) begin
@@ -541,6 +668,12 @@ module tb_proto;
                 "send %s %0d", act.send_op.name(), act.send_acks), row);
     end
     expect_eq(act.wr_cond == x.wr_cond, $sformatf("wr_cond %s", act.wr_cond.name()), row);
+    expect_eq(
+        act.stash_target == x.stash_target && act.stash_read == x.stash_read &&
+                  act.stash_refused == x.stash_refused,
+        $sformatf(
+        "stash target %0d read %0d refused %0d", act.stash_target, act.stash_read, act.stash_refused
+        ), row);
     // The entry after the pass; blind passes must write
     result = entry_we ? entry_out : entry_in;
     expect_eq(result == x.result, $sformatf(
@@ -568,6 +701,16 @@ module tb_proto;
     return agent_vec_t'($urandom) & EVERYONE;
   endfunction
 
+  // A hint on every pass, which only I/O writes may act on, and stash
+  // registers that take about half of the hints
+  task automatic rand_stash();
+    pass.hint.stash = $urandom_range(1, 0);
+    pass.hint.target = ($urandom_range(3, 0) == 0) ? STASH_TGT_W'($urandom) :
+        STASH_TGT_W'(rand_agent());
+    stash_en = ($urandom_range(5, 0) != 0);
+    stash_mask = ($urandom_range(3, 0) == 0) ? agent_vec_t'($urandom) : '1;
+  endtask
+
   task automatic base_pass(pass_kind_e kind, trk_op_e op);
     pass = '0;
     pass.kind = kind;
@@ -579,6 +722,7 @@ module tb_proto;
     pass.amo = amo_op_e'($urandom_range(6, 0));
     pass.dword = dword_idx_t'($urandom);
     pass.reply = RSP_RETRY;
+    rand_stash();
   endtask
 
   // Sharer patterns around the requester
@@ -629,17 +773,18 @@ module tb_proto;
   endtask
 
   task automatic run_resolves();
-    rsp_op_e replies[7] = '{
+    rsp_op_e replies[8] = '{
         RSP_RETRY,
         RSP_ACCEPTS,
         RSP_PUTS,
         RSP_EJECT,
         RSP_PUTX,
         RSP_RECALL_ACK,
-        RSP_RECALL_DATA
+        RSP_RECALL_DATA,
+        RSP_STASH_DROPPED
     };
     for (int op = 0; op < 16; op++) begin
-      for (int y = 0; y < 7; y++) begin
+      for (int y = 0; y < 8; y++) begin
         for (int n = 0; n < 40; n++) begin
           base_pass(PASS_RESOLVE, trk_op_e'(op));
           pass.reply = replies[y];
@@ -692,6 +837,7 @@ module tb_proto;
         pass.bad_addr = 1'b0;
         pass.owner = rand_agent();
         pass.reply = rsp_op_e'($urandom_range(13, 0));
+        if ($urandom_range(9, 0) == 0) pass.reply = RSP_STASH_DROPPED;
         pass.reply_data = (pass.reply inside {RSP_PUTS, RSP_PUTX, RSP_RECALL_DATA});
       end
       apply_and_check();
@@ -724,12 +870,12 @@ module tb_proto;
       case (n % 4)
         0: ue = 1'b1;
         1: begin
-          entry_in.state = DIR_PS;
-          entry_in.owner = rand_agent();
+          entry_in.state   = DIR_PS;
+          entry_in.owner   = rand_agent();
           entry_in.sharers = rand_sharers() | bit_of(rand_agent());
         end
         2: begin
-          entry_in.state = DIR_S;
+          entry_in.state   = DIR_S;
           entry_in.recover = 1'b1;
           entry_in.sharers = EVERYONE;
         end
@@ -777,8 +923,111 @@ module tb_proto;
       if (act.need.operand) operands++;
 
       expect_eq(dbids == 1, $sformatf("atomic through recovery sent %0d DBIDs", dbids), ROW_AMO_I);
-      expect_eq(operands == 1, $sformatf("atomic through recovery asked for %0d operands",
-                                         operands), ROW_AMO_I);
+      expect_eq(operands == 1, $sformatf("atomic through recovery asked for %0d operands", operands
+                ), ROW_AMO_I);
+    end
+  endtask
+
+  // Stashing writes: every row of the stashing table against every way the
+  // registers can take or refuse the hint, for targets at both ends of the
+  // build and beyond it
+  task automatic set_registers(int variant, agent_t tgt);
+    stash_en   = 1'b1;
+    stash_mask = '1;
+    case (variant)
+      1: stash_en = 1'b0;
+      2: pass.hint.target = STASH_TGT_W'($urandom_range(63, AGENTS));
+      3: stash_mask[tgt] = 1'b0;
+      4: stash_mask = '0;
+      default: ;
+    endcase
+    // Mask bits of the other agents must not matter
+    if (variant != 4 && $urandom_range(1, 0) == 1) begin
+      stash_mask = stash_mask & (agent_vec_t'($urandom) | bit_of(tgt));
+    end
+  endtask
+
+  task automatic run_stash();
+    for (int op = int'(OP_IO_WR_FULL); op <= int'(OP_IO_WR_PART); op++) begin
+      for (int scene = 0; scene < 11; scene++) begin
+        for (int variant = 0; variant < 5; variant++) begin
+          for (int n = 0; n < 12; n++) begin
+            agent_t tgt = (n == 0) ? agent_t'(0) : (n == 1) ? agent_t'(AGENTS - 1) : rand_agent();
+            base_pass((scene < 6) ? PASS_LOOKUP : PASS_RESOLVE, trk_op_e'(op));
+            pass.hint.stash  = 1'b1;
+            pass.hint.target = STASH_TGT_W'(tgt);
+            set_registers(variant, tgt);
+            i_valid = 1'b1;
+            hit = 1'b1;
+            ue = 1'b0;
+            entry_in = '0;
+            case (scene)
+              // Look-ups: I, S with and without the target, S without
+              // sharers, P(o) and P(target)
+              0: ;
+              1: begin
+                entry_in.state   = DIR_S;
+                entry_in.sharers = rand_sharers() | bit_of(tgt);
+              end
+              2: begin
+                entry_in.state = DIR_S;
+                entry_in.sharers = (rand_sharers() & ~bit_of(tgt)) |
+                    bit_of(agent_t'((tgt + 1) % AGENTS));
+              end
+              3: entry_in.state = DIR_S;
+              4: begin
+                entry_in.state = DIR_P;
+                entry_in.owner = agent_t'((tgt + 1 + $urandom_range(AGENTS - 2, 0)) % AGENTS);
+              end
+              5: begin
+                entry_in.state = DIR_P;
+                entry_in.owner = tgt;
+              end
+              // RESOLVE after the INV_ACKs, RECALL_ACK, RECALL_DATA, a drop
+              // and a cancel (which the tracker also reports as a drop)
+              6: pass.reply = RSP_RETRY;
+              7: pass.reply = RSP_RECALL_ACK;
+              8: pass.reply = RSP_RECALL_DATA;
+              default: pass.reply = RSP_STASH_DROPPED;
+            endcase
+            if (pass.kind == PASS_RESOLVE) begin
+              pass.reply_data = (pass.reply == RSP_RECALL_DATA);
+              pass.owner = (scene == 7 || scene == 8) && n[0] ? tgt : rand_agent();
+              pass.acked = rand_sharers();
+              hit = $urandom_range(1, 0);
+              entry_in = (scene >= 9) ? mk(DIR_P, tgt, 0, 0) : dir_entry_t'($urandom);
+              entry_in.sharers &= EVERYONE;
+            end else begin
+              // A look-up has no reply, whatever its reply fields hold
+              pass.reply_data = $urandom_range(1, 0);
+            end
+            apply_and_check();
+          end
+        end
+      end
+    end
+
+    // No hint, or a hint on a pass that is not final, changes nothing
+    for (int n = 0; n < 2000; n++) begin
+      base_pass(($urandom_range(1, 0) == 0) ? PASS_LOOKUP : PASS_RESOLVE, ($urandom_range(1, 0
+                ) == 0) ? OP_IO_WR_FULL : OP_IO_WR_PART);
+      pass.hint.stash = 1'b0;
+      pass.hint.target = STASH_TGT_W'($urandom);
+      i_valid = 1'b1;
+      hit = 1'b1;
+      ue = 1'b0;
+      entry_in = '0;
+      entry_in.state = dir_state_e'($urandom_range(2, 0));
+      if (entry_in.state == DIR_S) entry_in.sharers = rand_sharers() | bit_of(rand_agent());
+      if (entry_in.state == DIR_P) entry_in.owner = rand_agent();
+      if (pass.kind == PASS_RESOLVE) begin
+        pass.reply = ($urandom_range(1, 0) == 0) ? RSP_RECALL_ACK : RSP_RECALL_DATA;
+        pass.reply_data = (pass.reply == RSP_RECALL_DATA);
+        pass.owner = rand_agent();
+      end
+      apply_and_check();
+      expect_eq(!act.stash_refused && !act.need.stash && act.send_op != DAT_DATA_STASH,
+                "stash without a hint", ROW_IO_WR_I);
     end
   endtask
 
@@ -788,17 +1037,21 @@ module tb_proto;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     foreach (row_hits[i]) row_hits[i] = 0;
+    foreach (stash_hits[i]) stash_hits[i] = 0;
 
     i_valid = 1'b0;
     pass = '0;
     hit = 1'b0;
     ue = 1'b0;
     entry_in = '0;
+    stash_en = 1'b0;
+    stash_mask = '1;
     apply_and_check();
 
     run_lookups();
     run_resolves();
     run_atomic_recovery();
+    run_stash();
     run_random(200000);
 
     // Every row of the table must have been seen
@@ -809,7 +1062,20 @@ module tb_proto;
         $display("ERROR row %s never exercised", row_e'(r));
       end
     end
-    $display("%0d rows, %0d checks", ROW_COUNT, checks);
+    for (int r = 1; r < SR_COUNT; r++) begin
+      // Only a reduced build has mask bits of absent agents
+      if (stash_hits[r] == 0 && !(r == SR_REFUSED_ABSENT_MASKED_IN && AGENTS == 16)) begin
+        missing++;
+        $display("ERROR stashing row %s never exercised", stash_row_e'(r));
+      end
+    end
+    if (refused_at_lookup == 0 || refused_at_resolve == 0) begin
+      missing++;
+      $display("ERROR refusals at look-up %0d, at RESOLVE %0d", refused_at_lookup,
+               refused_at_resolve);
+    end
+    $display("%0d rows, %0d stashing rows, %0d checks", ROW_COUNT, SR_COUNT - 1, checks);
+    for (int r = 1; r < SR_COUNT; r++) $display("  %s %0d", stash_row_e'(r), stash_hits[r]);
     if (errors == 0 && missing == 0) begin
       $display("TEST unit_proto PASS (%0d checks, seed %0d)", checks, seed);
     end else begin
