@@ -3,7 +3,7 @@
 // accesses have no wait states: read data is taken in the setup phase, and
 // the address is registered there too, so that writes decode from a flop.
 // Error events from every unit are counted per type, and the first one is
-// kept with its address.
+// kept with its address. Stash replies and drops are counted beside them.
 module pvh_ras
   import pvh_pkg::*;
 #(
@@ -50,7 +50,13 @@ module pvh_ras
 
     // Error events
     input err_evt_t [ERR_SRCS-1:0] i_err,
-    input err_cnt_t [ERR_SRCS-1:0] i_err_cnt
+    input err_cnt_t [ERR_SRCS-1:0] i_err_cnt,
+
+    // Stash events
+    input logic i_stash_kept,
+    input logic i_stash_dropped,
+    input logic i_stash_cancel,
+    input logic i_stash_refused
 );
 
   localparam int unsigned SRC_CNT_W = ERR_CNT_W + unsigned'($clog2(ERR_SRCS + 1));
@@ -60,6 +66,9 @@ module pvh_ras
   localparam int unsigned FIRST_VALID = 8;
   localparam int unsigned FIRST_OVF = 9;
   localparam int unsigned HALF_W = 16;
+  localparam int unsigned STASH_CNTS = 2;
+  localparam int unsigned STASH_KEPT = 0;
+  localparam int unsigned STASH_DROPPED = 1;
 
   // Build checks
   if ((TRACKERS < RAS_TRK_CAP) || (AGENTS > AGENTS_MAX) || (SETS > (1 << SET_W_MAX))) begin : g_bad_build
@@ -79,6 +88,9 @@ module pvh_ras
   logic [31:0] err_count_r[ERR_TYPES];
   logic [31:0] err_lost_r;
   logic irq_r;
+
+  // Stash counters
+  logic [31:0] stash_count_r[STASH_CNTS];
 
   // Submodule outputs
   line_addr_t maint_addr;
@@ -167,6 +179,10 @@ module pvh_ras
       REG_MAINT_END_LO: rd_data = maint_end[31:0];
       REG_MAINT_END_HI: rd_data = 32'(maint_end[LINE_W-1:32]);
       REG_SCRUB_RATE: rd_data = 32'(o_cfg.scrub_rate);
+      REG_STASH_CTRL: rd_data = 32'(o_cfg.stash_en);
+      REG_STASH_MASK: rd_data = 32'(o_cfg.stash_mask);
+      REG_STASH_KEPT: rd_data = stash_count_r[STASH_KEPT];
+      REG_STASH_DROPPED: rd_data = stash_count_r[STASH_DROPPED];
       default: begin
         if (cnt_sel) begin
           for (int unsigned t = 0; t < ERR_TYPES; t++) begin
@@ -437,6 +453,57 @@ module pvh_ras
   end
 
   // ---------------------------------------------------------------------
+  // Stash counters. The events are registered like the error counts, so a
+  // write acts before the events that reach the counter in its cycle. A
+  // cycle can bring one kept reply and up to three drops: a reply, a
+  // cancelled DATA_STASH and a refused hint.
+  // ---------------------------------------------------------------------
+  logic [ 1:0] stash_add_r[STASH_CNTS];
+  logic [31:0] stash_next [STASH_CNTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_add_r[STASH_KEPT]    <= '0;
+      stash_add_r[STASH_DROPPED] <= '0;
+    end else begin
+      stash_add_r[STASH_KEPT] <= 2'(i_stash_kept);
+      stash_add_r[STASH_DROPPED] <= 2'(i_stash_dropped) + 2'(i_stash_cancel) + 2'(i_stash_refused);
+    end
+  end
+
+  for (genvar c = 0; c < STASH_CNTS; c++) begin : g_stash
+    logic [HALF_W:0] low_sum;
+    logic [HALF_W-1:0] high;
+    logic [HALF_W-1:0] high_up;
+    logic clear;
+
+    assign low_sum = {1'b0, stash_count_r[c][HALF_W-1:0]} + (HALF_W + 1)'(stash_add_r[c]);
+    assign high = stash_count_r[c][31:HALF_W];
+    assign high_up = high + 1'b1;
+    assign clear = wr_at(paddr_r, (c == STASH_KEPT) ? REG_STASH_KEPT : REG_STASH_DROPPED, apb_wr);
+
+    always_comb begin
+      if (!low_sum[HALF_W]) begin
+        stash_next[c] = {high, low_sum[HALF_W-1:0]};
+      end else if (high == '1) begin
+        stash_next[c] = '1;
+      end else begin
+        stash_next[c] = {high_up, low_sum[HALF_W-1:0]};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stash_count_r[c] <= '0;
+      end else if (clear) begin
+        stash_count_r[c] <= 32'(stash_add_r[c]);
+      end else begin
+        stash_count_r[c] <= stash_next[c];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Maintenance, recovery and scrubbing
   // ---------------------------------------------------------------------
   pvh_ras_maint u_maint (
@@ -510,6 +577,16 @@ module pvh_ras
     a_count_split :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_next[t] == (whole[32] ? '1 : whole[31:0]));
+  end
+
+  for (genvar c = 0; c < STASH_CNTS; c++) begin : g_stash_check
+    logic [32:0] whole;
+
+    assign whole = {1'b0, stash_count_r[c]} + 33'(stash_add_r[c]);
+
+    a_stash_split :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stash_next[c] == (whole[32] ? '1 : whole[31:0]));
   end
 
   a_apb_setup_first :

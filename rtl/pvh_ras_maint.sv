@@ -169,10 +169,12 @@ module pvh_ras_maint
       req_r.op   <= OP_RECOVER;
       req_r.addr <= rebuild_line(i_cfg, line_index(ueq_line));
       req_r.tag  <= txn_t'(1);
+      req_r.hint <= '0;
     end else if (load_maint) begin
       req_r.op   <= maint_op_r ? OP_INVAL : OP_FLUSH;
       req_r.addr <= maint_range_r ? rebuild_line(i_cfg, cur_idx) : maint_cur_r;
       req_r.tag  <= txn_t'(0);
+      req_r.hint <= '0;
     end
   end
 

@@ -1,7 +1,7 @@
 // Configuration registers of pvh_ras: control, directory carve-out, tracker
-// reserves, slice hash, maintenance addresses and scrub rate. Writes are
-// decoded from the APB address registered in the setup phase, and the boot
-// sweep is started and its completion kept here.
+// reserves, slice hash, maintenance addresses, scrub rate and stashing.
+// Writes are decoded from the APB address registered in the setup phase,
+// and the boot sweep is started and its completion kept here.
 module pvh_ras_regs
   import pvh_pkg::*;
 (
@@ -29,6 +29,8 @@ module pvh_ras_regs
   localparam logic [3:0] RESV_C2_RESET = 4'd1;
   localparam logic [15:0] AGE_LIMIT_RESET = 16'd256;
   localparam logic [15:0] SCRUB_RATE_RESET = 16'd1024;
+  localparam agent_vec_t STASH_MASK_RESET = '1;
+  localparam int unsigned STASH_ENABLE = 0;
   localparam int unsigned ADDR_HI_W = LINE_W - 32;
   localparam int unsigned HASH_HI_W = LIDX_W - 32;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
@@ -50,6 +52,8 @@ module pvh_ras_regs
   line_addr_t maint_addr_r;
   line_addr_t maint_end_r;
   logic [15:0] scrub_rate_r;
+  logic stash_en_r;
+  agent_vec_t stash_mask_r;
 
   logic sweep_go;
 
@@ -72,6 +76,8 @@ module pvh_ras_regs
       maint_addr_r  <= '0;
       maint_end_r   <= '0;
       scrub_rate_r  <= SCRUB_RATE_RESET;
+      stash_en_r    <= 1'b0;
+      stash_mask_r  <= STASH_MASK_RESET;
     end else begin
       sweep_start_r <= sweep_go;
       if (wr_at(i_addr, REG_CTRL, i_wr)) begin
@@ -134,6 +140,12 @@ module pvh_ras_regs
       if (wr_at(i_addr, REG_SCRUB_RATE, i_wr)) begin
         scrub_rate_r <= i_wdata[15:0];
       end
+      if (wr_at(i_addr, REG_STASH_CTRL, i_wr)) begin
+        stash_en_r <= i_wdata[STASH_ENABLE];
+      end
+      if (wr_at(i_addr, REG_STASH_MASK, i_wr)) begin
+        stash_mask_r <= i_wdata[AGENTS_MAX-1:0];
+      end
     end
   end
 
@@ -172,6 +184,8 @@ module pvh_ras_regs
     o_cfg.hash1      = hash_r[1];
     o_cfg.hash2      = hash_r[2];
     o_cfg.scrub_rate = scrub_rate_r;
+    o_cfg.stash_en   = stash_en_r;
+    o_cfg.stash_mask = stash_mask_r;
   end
 
   assign o_maint_addr = maint_addr_r;

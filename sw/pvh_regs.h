@@ -34,6 +34,10 @@
 #define PVH_REG_MAINT_END_LO  0x08Cu
 #define PVH_REG_MAINT_END_HI  0x090u
 #define PVH_REG_SCRUB_RATE    0x094u
+#define PVH_REG_STASH_CTRL    0x0A0u
+#define PVH_REG_STASH_MASK    0x0A4u
+#define PVH_REG_STASH_KEPT    0x0B0u
+#define PVH_REG_STASH_DROPPED 0x0B4u
 
 #define PVH_ID_VALUE 0x50480100u
 
@@ -104,5 +108,13 @@
 
 /* MAINT_ADDR and MAINT_END hold line addresses PA[47:6], END inclusive */
 #define PVH_MAINT_ADDR_HI_MASK 0x3FFu
+
+/* STASH_CTRL and STASH_MASK, one bit per agent */
+#define PVH_STASH_CTRL_ENABLE (1u << 0)
+#define PVH_STASH_MASK_MASK   0x0000FFFFu
+#define PVH_STASH_MASK_RESET  0x0000FFFFu
+
+/* STASH_KEPT and STASH_DROPPED saturate, any write clears them */
+#define PVH_STASH_COUNT_MAX 0xFFFFFFFFu
 
 #endif

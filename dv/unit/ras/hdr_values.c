@@ -58,6 +58,14 @@ static const unsigned hdr_table[] = {
     PVH_STATUS_ENABLED,
     PVH_STATUS_MAINT_BUSY,
     PVH_ERR_LOST_MAX,
+    PVH_REG_STASH_CTRL,
+    PVH_REG_STASH_MASK,
+    PVH_REG_STASH_KEPT,
+    PVH_REG_STASH_DROPPED,
+    PVH_STASH_CTRL_ENABLE,
+    PVH_STASH_MASK_MASK,
+    PVH_STASH_MASK_RESET,
+    PVH_STASH_COUNT_MAX,
 };
 
 #ifdef __cplusplus

@@ -1,6 +1,7 @@
 // Register block bench: an APB master, a register model, random error
-// events and counts from every source, a request-intake model for
-// maintenance and recovery, a scrub target and a sweep model.
+// events and counts from every source, random stash events, a
+// request-intake model for maintenance and recovery, a scrub target and a
+// sweep model.
 `timescale 1ns / 1ps
 
 module tb_ras
@@ -42,6 +43,10 @@ module tb_ras
   line_addr_t scrub_ue_line;
   err_evt_t [ERR_SRCS-1:0] err_in;
   err_cnt_t [ERR_SRCS-1:0] err_cnt_in;
+  logic stash_kept;
+  logic stash_dropped;
+  logic stash_cancel;
+  logic stash_refused;
 
   pvh_ras #(
       .SETS(SETS)
@@ -73,7 +78,11 @@ module tb_ras
       .i_scrub_ue_valid(scrub_ue_valid),
       .i_scrub_ue_line (scrub_ue_line),
       .i_err           (err_in),
-      .i_err_cnt       (err_cnt_in)
+      .i_err_cnt       (err_cnt_in),
+      .i_stash_kept    (stash_kept),
+      .i_stash_dropped (stash_dropped),
+      .i_stash_cancel  (stash_cancel),
+      .i_stash_refused (stash_refused)
   );
 
   int errors = 0;
@@ -117,6 +126,9 @@ module tb_ras
     logic [41:0]     maint_end;
     logic [15:0]     scrub_rate;
     bit              sweep_done;
+    bit              stash_en;
+    logic [15:0]     stash_mask;
+    longint unsigned stash_count[2];  // kept, dropped
   } regs_t;
 
   regs_t m;
@@ -128,6 +140,9 @@ module tb_ras
     m.resv_c2 = 1;
     m.age_limit = 256;
     m.scrub_rate = 1024;
+    m.stash_mask = 16'hFFFF;
+    m.stash_count[0] = 0;
+    m.stash_count[1] = 0;
     for (int i = 0; i < 3; i++) m.hash[i] = '0;
     for (int t = 0; t < 7; t++) m.count[t] = 0;
   endfunction
@@ -184,6 +199,12 @@ module tb_ras
       12'h08C: v = m.maint_end[31:0];
       12'h090: v = 32'(m.maint_end[41:32]);
       12'h094: v = 32'(m.scrub_rate);
+      12'h0A0: v = {31'd0, m.stash_en};
+      12'h0A4: v = {16'd0, m.stash_mask};
+      12'h0B0, 12'h0B4: begin
+        longint unsigned c = m.stash_count[a[2]];
+        v = (c > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(c);
+      end
       default: begin
         if (a >= 12'h060 && a < 12'h07C && a[1:0] == 0) begin
           longint unsigned c = m.count[(a-12'h060)>>2];
@@ -226,6 +247,8 @@ module tb_ras
       12'h08C: m.maint_end[31:0] = d;
       12'h090: m.maint_end[41:32] = d[9:0];
       12'h094: m.scrub_rate = d[15:0];
+      12'h0A0: m.stash_en = d[0];
+      12'h0A4: m.stash_mask = d[15:0];
       default: ;
     endcase
   endfunction
@@ -299,6 +322,16 @@ module tb_ras
   longint lost_peak = 0;
   int n_reg_writes[64];
 
+  // Stash events: a kept reply, and a dropped reply, a cancel and a
+  // refused hint, each counted as one drop
+  int stash_pct = 0;
+  bit [3:0] stash_prev;
+  int n_stash_events = 0;
+  int n_three_drops = 0;
+  int n_stash_clear_busy = 0;
+  int n_stash_saturated = 0;
+  int stash_all = 0;
+
   task automatic drive();
     // APB
     if (apb_state == 1) begin
@@ -347,6 +380,12 @@ module tb_ras
       end
     end
 
+    stash_kept    = rst_n && ((stash_all > 0) || ($urandom_range(0, 99) < stash_pct));
+    stash_dropped = rst_n && ((stash_all > 0) || ($urandom_range(0, 99) < stash_pct));
+    stash_cancel  = rst_n && ((stash_all > 0) || ($urandom_range(0, 99) < stash_pct));
+    stash_refused = rst_n && ((stash_all > 0) || ($urandom_range(0, 99) < stash_pct));
+    if (stash_all > 0) stash_all--;
+
     // Request intake with the RAS cap of two, completions later
     req_ready = ($urandom_range(0, 99) < req_ready_pct) && (maint_out + rec_out < 2);
     op_done   = 1'b0;
@@ -381,7 +420,8 @@ module tb_ras
         cfg.dir_blocks != m.dir_blocks || cfg.resv_wb != m.resv_wb || cfg.resv_c1 != m.resv_c1 ||
         cfg.resv_c2 != m.resv_c2 || cfg.age_limit != m.age_limit || cfg.timeout != m.timeout ||
         cfg.slice != m.slice || cfg.hash0 != m.hash[0] || cfg.hash1 != m.hash[1] ||
-        cfg.hash2 != m.hash[2] || cfg.scrub_rate != m.scrub_rate)
+        cfg.hash2 != m.hash[2] || cfg.scrub_rate != m.scrub_rate || cfg.stash_en != m.stash_en ||
+        cfg.stash_mask != m.stash_mask)
       fail("configuration output differs from the registers");
 
     if (irq != irq_expect) fail($sformatf("IRQ %0b, expected %0b", irq, irq_expect));
@@ -472,6 +512,24 @@ module tb_ras
       for (int s = 0; s < ERR_SRCS; s++) begin
         evt_prev[s] = err_in[s];
         cnt_prev[s] = err_cnt_in[s];
+      end
+
+      // Stash counters: a write clears, then the events of the cycle
+      // before add, one kept and up to three drops
+      begin
+        int kept = int'(stash_prev[0]);
+        int drops = int'(stash_prev[1]) + int'(stash_prev[2]) + int'(stash_prev[3]);
+        for (int c = 0; c < 2; c++) begin
+          if (apb_wr && a == 12'(12'h0B0 + 4 * c)) begin
+            m.stash_count[c] = 0;
+            if ((c == 0) ? (kept > 0) : (drops > 0)) n_stash_clear_busy++;
+          end
+        end
+        m.stash_count[0] += kept;
+        m.stash_count[1] += drops;
+        n_stash_events += kept + drops;
+        if (drops == 3) n_three_drops++;
+        stash_prev = {stash_refused, stash_cancel, stash_dropped, stash_kept};
       end
 
       if (apb_wr) begin
@@ -613,7 +671,7 @@ module tb_ras
 
   task automatic read_all();
     logic [31:0] d;
-    for (int a = 0; a < 12'h0A0; a += 4) apb_read(12'(a), d);
+    for (int a = 0; a < 12'h0B8; a += 4) apb_read(12'(a), d);
   endtask
 
   task automatic reset_all(int cycles);
@@ -642,6 +700,7 @@ module tb_ras
       cnt_prev[s] = '0;
       late_evt[s] = '0;
     end
+    stash_prev = '0;
     maint_left.delete();
     maint_active = 1'b0;
     maint_out = 0;
@@ -757,6 +816,14 @@ module tb_ras
           1 << 1,
           1 << 2,
           1 << 3,
+          32'hFFFF_FFFF,
+          REG_STASH_CTRL,
+          REG_STASH_MASK,
+          REG_STASH_KEPT,
+          REG_STASH_DROPPED,
+          1 << 0,
+          32'h0000_FFFF,
+          32'h0000_FFFF,
           32'hFFFF_FFFF
       };
       if (hdr_count() != pkg.size()) fail("header table length");
@@ -773,13 +840,38 @@ module tb_ras
     apb_read(12'h3FC, d);
     apb_read(12'h006, d);
 
+    // Stash registers: reset values, then the fields a write keeps
+    apb_read(12'h0A0, d);
+    if (d != 32'h0) fail($sformatf("STASH_CTRL reset %08h", d));
+    apb_read(12'h0A4, d);
+    if (d != 32'h0000_FFFF) fail($sformatf("STASH_MASK reset %08h", d));
+    apb_read(12'h0B0, d);
+    if (d != 32'h0) fail($sformatf("STASH_KEPT reset %08h", d));
+    apb_read(12'h0B4, d);
+    if (d != 32'h0) fail($sformatf("STASH_DROPPED reset %08h", d));
+    if (cfg.stash_en || cfg.stash_mask != 16'hFFFF) fail("stash configuration out of reset");
+    apb_write(12'h0A0, 32'hFFFF_FFFE);
+    apb_read(12'h0A0, d);
+    if (d != 32'h0 || cfg.stash_en) fail("STASH_CTRL took bits other than ENABLE");
+    apb_write(12'h0A0, 32'h0000_0001);
+    apb_read(12'h0A0, d);
+    if (d != 32'h1 || !cfg.stash_en) fail("STASH_CTRL.ENABLE not set");
+    apb_write(12'h0A4, 32'hABCD_1234);
+    apb_read(12'h0A4, d);
+    if (d != 32'h0000_1234 || cfg.stash_mask != 16'h1234) fail("STASH_MASK field");
+    apb_write(12'h0A4, 32'h0000_0000);
+    apb_read(12'h0A4, d);
+    if (d != 32'h0 || cfg.stash_mask != '0) fail("STASH_MASK cleared");
+    apb_write(12'h0A4, 32'hFFFF_FFFF);
+    apb_write(12'h0A0, 32'h0);
+
     // Every offset written in a fresh order each round and read back, with
     // error events arriving from every source. CTRL and MAINT_CMD start
     // engines and are written in their own sections below.
     err_pct = 5;
     for (int round = 0; round < 6; round++) begin
       logic [11:0] order[$];
-      for (int a = 0; a < 12'h0A0; a += 4) begin
+      for (int a = 0; a < 12'h0B8; a += 4) begin
         if (a != 12'h004 && a != 12'h080) order.push_back(12'(a));
       end
       order.shuffle();
@@ -794,12 +886,12 @@ module tb_ras
     // Random accesses, mapped or not
     for (int i = 0; i < 300; i++) begin
       logic [11:0] a;
-      a = 12'($urandom_range(0, 12'h0A0 / 4)) * 4;
+      a = 12'($urandom_range(0, 12'h0B8 / 4)) * 4;
       if ($urandom_range(0, 9) == 0) a = 12'($urandom_range(0, 12'hFFF));
       if (a == 12'h004 || a == 12'h080) a = 12'h040;
       if ($urandom_range(0, 1) == 0) begin
         apb_write(a, $urandom);
-        if (a < 12'h0A0 && a[1:0] == 0) n_reg_writes[a[7:2]]++;
+        if (a < 12'h0B8 && a[1:0] == 0) n_reg_writes[a[7:2]]++;
       end else begin
         apb_read(a, d);
       end
@@ -847,6 +939,72 @@ module tb_ras
     apb_write(12'h048, 32'h300);
     run(4);
     if (irq) fail("IRQ after clearing every status bit");
+
+    // Stash counters: random events with reads and clears, so that clears
+    // meet events of their own cycle
+    stash_pct = 40;
+    for (int i = 0; i < 300; i++) begin
+      apb_read(12'h0B0, d);
+      apb_read(12'h0B4, d);
+      if ($urandom_range(0, 3) == 0)
+        apb_write(($urandom_range(0, 1) == 0) ? 12'h0B0 : 12'h0B4, $urandom);
+      if ($urandom_range(0, 9) == 0) run($urandom_range(1, 5));
+    end
+
+    // One kept reply and three drops in a single cycle, counted exactly
+    stash_pct = 0;
+    run(4);
+    apb_write(12'h0B0, 0);
+    apb_write(12'h0B4, 0);
+    run(4);
+    stash_all = 1;
+    run(6);
+    apb_read(12'h0B0, d);
+    if (d != 32'd1) fail($sformatf("STASH_KEPT %0d after one kept reply", d));
+    apb_read(12'h0B4, d);
+    if (d != 32'd3) fail($sformatf("STASH_DROPPED %0d after three drops in one cycle", d));
+
+    // A clear in the cycles of a run of events keeps the events that reach
+    // the counter with it
+    stash_all = 12;
+    run(3);
+    apb_write(12'h0B4, 0);
+    apb_read(12'h0B4, d);
+    if (d == 0) fail("STASH_DROPPED clear lost the events of its cycle");
+    run(12);
+
+    // Carry into the high half, then saturation, from values placed in
+    // the counters while no event is in flight
+    for (int step = 0; step < 2; step++) begin
+      logic [31:0] start;
+      start = (step == 0) ? 32'h0000_FFFE : 32'hFFFF_FFF9;
+      stash_pct = 0;
+      run(4);
+      dut.stash_count_r[0] = start;
+      dut.stash_count_r[1] = start;
+      m.stash_count[0] = 64'(start);
+      m.stash_count[1] = 64'(start);
+      stash_all = 8;
+      run(12);
+      apb_read(12'h0B0, d);
+      if (d != ((step == 0) ? 32'h0001_0006 : 32'hFFFF_FFFF))
+        fail($sformatf("STASH_KEPT %08h from %08h after eight kept replies", d, start));
+      apb_read(12'h0B4, d);
+      if (d != ((step == 0) ? 32'h0001_0016 : 32'hFFFF_FFFF))
+        fail($sformatf("STASH_DROPPED %08h from %08h after 24 drops", d, start));
+      if (d == 32'hFFFF_FFFF) n_stash_saturated++;
+    end
+    stash_pct = 50;
+    run(20);
+    apb_read(12'h0B0, d);
+    apb_read(12'h0B4, d);
+    if (d != 32'hFFFF_FFFF) fail("STASH_DROPPED left saturation");
+    apb_write(12'h0B0, $urandom);
+    apb_write(12'h0B4, $urandom);
+    apb_read(12'h0B0, d);
+    apb_read(12'h0B4, d);
+    if (d > 32'd12) fail($sformatf("STASH_DROPPED %0d after its clear", d));
+    stash_pct = 5;
 
     // Sweep
     apb_write(12'h004, 32'h2);
@@ -926,13 +1084,16 @@ module tb_ras
     $display(
         "counts without detail %0d, late details %0d, floods %0d, lost steps down %0d, peak %0d",
         n_cnt_only, n_late, n_flood, n_lost_down, lost_peak);
+    $display("stash events %0d, cycles with three drops %0d, clears beside events %0d",
+             n_stash_events, n_three_drops, n_stash_clear_busy);
     if (n_maint < 100 || n_recover < 20 || n_scrub < 500 || n_multi < 50 || n_slverr < 10 ||
         !irq_seen || scrub_min_gap != 2 || n_cnt_only < 50 || n_late < 20 || n_flood < 2 ||
-        n_lost_down < 5 || lost_peak < 200)
+        n_lost_down < 5 || lost_peak < 200 || n_three_drops < 20 || n_stash_clear_busy < 20 ||
+        n_stash_saturated != 1)
       fail("coverage of the run too thin");
     // Every register but CTRL and MAINT_CMD written with random data at
     // least five times; those two are written in their own sections
-    for (int a = 0; a < 12'h0A0; a += 4) begin
+    for (int a = 0; a < 12'h0B8; a += 4) begin
       if (a != 12'h004 && a != 12'h080 && n_reg_writes[a/4] < 5)
         fail($sformatf("offset %03h written %0d times", a, n_reg_writes[a/4]));
     end
