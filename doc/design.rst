@@ -1280,9 +1280,42 @@ REG_STASH_MASK (12'h0A4), REG_STASH_KEPT (12'h0B0) and REG_STASH_DROPPED
 (12'h0B4). It will also get an AW hint structure with the stash bit first
 and the 6-bit target below it.
 
+pvh_iocoh keeps the hint with the rest of AW in the op table and puts it
+into the write's request. A read carries a clear hint, and a rejected
+transfer makes no request at all. pvh_req_in passes the hint of an I/O
+request on to the allocation and gives agent requests and RAS operations a
+clear one.
+
 The write's final pass checks the hint against STASH_CTRL.ENABLE, AGENTS
 and STASH_MASK. A refused hint leaves the pass as it is without a hint and
 counts one drop. The rows assume an accepted hint, and tgt is the target.
+pvh_proto takes ENABLE and the mask from the configuration as two inputs of
+its own. The final pass is the look-up of a line in I, and also of a line
+in S whose sharers hold no agent of the build, because that look-up sends
+no INV and no RESOLVE follows it. Entries never hold such an S, but we
+still count its hint. Otherwise the final pass is the RESOLVE of the write
+whose reply is anything but STASH_DROPPED. A partial write counts as
+having no dirty owner data when its pass has reply_data clear, and a
+look-up always counts so. The decision carries the stash in the fields
+below, and D3 broadcasts them to every unit with the rest of the decision.
+
+.. list-table:: Stash fields of the decision
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Field
+     - Meaning
+   * - send_valid, send_op DAT_DATA_STASH
+     - the pass's send job is DATA_STASH, which a stash never puts in
+       place of another send job
+   * - stash_target
+     - the agent that DATA_STASH goes to, in place of src
+   * - need.stash
+     - the tracker waits for the stash reply, or for a drop and its RESOLVE
+   * - mem_rd with stash_read
+     - a memory read that fills the slot for the copy alone
+   * - stash_refused
+     - the final pass refused the hint, and one drop is counted
 
 .. list-table:: Stashing writes
    :header-rows: 1
@@ -1373,6 +1406,12 @@ its timeout reports phase 14.
 A STASH_KEPT or STASH_DROPPED is checked like any reply, against the
 tracker's expected source (tgt) and kind. The counters take a kept reply,
 and up to three drops a cycle (a reply, a cancel and a refused hint).
+pvh_top ORs the cancel flags of all trackers into one drop, so pvh_data must
+cancel at most one DATA_STASH a cycle. pvh_ras registers the events before
+it adds them, as it does the error counts. An event therefore shows in its
+counter two cycles after it reaches pvh_ras, and a write to a counter acts
+before the events that reach the counter in the write's cycle. The counters
+are added in two 16-bit halves like ERR_COUNT.
 
 Protocol models
 ---------------

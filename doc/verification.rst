@@ -353,13 +353,21 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        look-up that grants the requester the line exclusive (DATA_E,
        UPG_ACK or FWD_GETX); such a grant records the requester as the one
        owner and reaches every other holder with FWD_INV or FWD_GETX; a
-       look-up drops no holder that its forward does not reach
+       look-up drops no holder that its forward does not reach; DATA_STASH
+       is sent only by the final pass of an I/O write whose hint the
+       registers take, which records its target inside the build as the one
+       owner where the same pass without the hint leaves I with no holder,
+       writes memory as without the hint and displaces no other send job
+       or memory read; a hint changes nothing else, a refused one is only
+       flagged, and the RESOLVE after a drop writes I and asks for nothing
      - unbounded (combinational, every pass and entry)
      - pass, 2 s
    * - proto_cover
      - as proto
      - an upgrade with invalidations, an owner forwarded to, a PS waiter, a
-       RESOLVE to two sharers, a recovery
+       RESOLVE to two sharers, a recovery, a stash at the look-up with its
+       memory read, stashes at the RESOLVE after INV_ACKs and after
+       RECALL_DATA, a hint refused at RESOLVE, the RESOLVE after a drop
      - cover
      - pass, 2 s
    * - dcache_park
