@@ -291,6 +291,11 @@ module pvh_top
   // DATA in split: operands to the atomic unit, the rest to the slots
   logic dat_in_is_operand;
 
+  // Stash replies and cancelled DATA_STASH jobs
+  logic stash_kept;
+  logic stash_dropped;
+  logic [TRACKERS-1:0] stash_cancel;
+
   assign rsp_in_fire = i_rsp_in_valid && o_rsp_in_ready && rsp_in_ok;
   assign dat_in_fire = i_dat_in_valid && o_dat_in_ready && dat_in_ok;
   assign dat_in_is_operand = (i_dat_in.op == DAT_OPERAND);
@@ -467,16 +472,18 @@ module pvh_top
   pvh_proto #(
       .AGENTS(AGENTS)
   ) u_proto (
-      .i_valid   (proto_valid),
-      .i_pass    (proto_pass),
-      .i_hit     (proto_hit),
-      .i_entry   (proto_entry_in),
-      .i_entry_ue(proto_ue),
-      .o_entry   (proto_entry_out),
-      .o_entry_we(proto_we),
-      .o_act     (proto_act),
-      .o_err     (err[ERR_SRC_PROTO]),
-      .o_err_cnt (err_cnt[ERR_SRC_PROTO])
+      .i_valid     (proto_valid),
+      .i_pass      (proto_pass),
+      .i_hit       (proto_hit),
+      .i_entry     (proto_entry_in),
+      .i_entry_ue  (proto_ue),
+      .i_stash_en  (cfg.stash_en),
+      .i_stash_mask(cfg.stash_mask),
+      .o_entry     (proto_entry_out),
+      .o_entry_we  (proto_we),
+      .o_act       (proto_act),
+      .o_err       (err[ERR_SRC_PROTO]),
+      .o_err_cnt   (err_cnt[ERR_SRC_PROTO])
   );
 
   // Directory memory
@@ -716,6 +723,7 @@ module pvh_top
       .i_awlen        (i_s_awlen),
       .i_awsize       (i_s_awsize),
       .i_awburst      (i_s_awburst),
+      .i_awuser       (i_s_awuser),
       .i_wvalid       (i_s_wvalid),
       .o_wready       (o_s_wready),
       .i_wdata        (i_s_wdata),
@@ -796,12 +804,18 @@ module pvh_top
       .i_scrub_ue_valid(scrub_ue_valid),
       .i_scrub_ue_line (scrub_ue_line),
       .i_err           (err),
-      .i_err_cnt       (err_cnt)
+      .i_err_cnt       (err_cnt),
+      .i_stash_kept    (stash_kept),
+      .i_stash_dropped (stash_dropped),
+      .i_stash_cancel  (|stash_cancel),
+      .i_stash_refused (act.valid && act.stash_refused)
   );
 
-  // verilator lint_off UNUSEDSIGNAL
-  logic [IO_AWUSER_W-1:0] unused_awuser;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_awuser = i_s_awuser;
+  // Stash outputs of the trackers (stash_kept, stash_dropped) and of the
+  // data buffer (stash_cancel) connect here. They are held low until those
+  // units have their stash ports, so no stash reply or cancel is counted.
+  assign stash_kept    = 1'b0;
+  assign stash_dropped = 1'b0;
+  assign stash_cancel  = '0;
 
 endmodule
