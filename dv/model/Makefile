@@ -5,7 +5,7 @@ BUILD := $(abspath $(MODEL_DIR)/../../build/model_c)
 
 CC ?= cc
 CFLAGS := -O2 -Wall -Wextra -Werror -std=gnu11 -fPIC
-SRCS := $(MODEL_DIR)/hn_model.c $(MODEL_DIR)/hn_model_axi.c
+SRCS := $(MODEL_DIR)/hn_model.c $(MODEL_DIR)/hn_model_axi.c $(MODEL_DIR)/hn_model_stash.c
 HDRS := $(MODEL_DIR)/hn_model.h $(MODEL_DIR)/hn_model_int.h
 OBJS := $(patsubst $(MODEL_DIR)/%.c,$(BUILD)/%.o,$(SRCS))
 

@@ -46,9 +46,11 @@ static const char *const fwd_name[] = {"FWD_GETS", "FWD_GET_INSTR",
 static const char *const rsp_name[] = {
     "RETRY",   "CRD_GRANT",   "DBID",          "WB_ACK",  "UPG_ACK",
     "ERROR",   "ACCEPTS",     "PUTS",          "EJECT",   "PUTX",
-    "INV_ACK", "RECALL_ACK",  "RECALL_DATA",   "COMP_ACK"};
-static const char *const dat_name[] = {"DATA_S",  "DATA_E",  "ATOMIC_RESULT",
-                                       "WB_DATA", "OPERAND", "OWNER_DATA"};
+    "INV_ACK", "RECALL_ACK",  "RECALL_DATA",   "COMP_ACK", "STASH_KEPT",
+    "STASH_DROPPED"};
+static const char *const dat_name[] = {"DATA_S",  "DATA_E",     "ATOMIC_RESULT",
+                                       "WB_DATA", "OPERAND",    "OWNER_DATA",
+                                       "DATA_STASH"};
 static const char *const state_name[] = {"I", "S", "P", "PS"};
 
 #define NAME(tab, v) \
@@ -90,7 +92,10 @@ static void describe(const txn_t *x, char *buf, size_t n) {
     buf[0] = 0;
     return;
   }
-  if (x->kind == OP_IO_READ || x->kind == OP_IO_WRITE)
+  if (x->kind == OP_IO_WRITE && x->stash_tgt >= 0)
+    snprintf(buf, n, " [%s id %d stash to %d, #%d]", hn_kind_name(x->kind),
+             x->io_id, x->stash_tgt, x->serial);
+  else if (x->kind == OP_IO_READ || x->kind == OP_IO_WRITE)
     snprintf(buf, n, " [%s id %d, #%d]", hn_kind_name(x->kind), x->io_id,
              x->serial);
   else if (is_home_op(x->kind))
@@ -245,6 +250,8 @@ txn_t *hn_txn_new(int kind, uint64_t line) {
   x->dat_op = -1;
   x->io_id = -1;
   x->clean_src = -1;
+  x->stash_tgt = -1;
+  x->stash_st = SS_NONE;
   x->gnext = hn.all;
   hn.all = x;
   return x;
@@ -303,6 +310,7 @@ int hn_inputs_left(const txn_t *x) {
   if (x->operand_need && !x->operand_got) return 1;
   if (x->data_need && !hn_data_in(x)) return 1;
   if (x->kind == OP_IO_WRITE && !x->io_w_done) return 1;
+  if (hn_stash_owed(x)) return 1;
   return 0;
 }
 
@@ -314,6 +322,7 @@ static int outputs_left(const txn_t *x) {
   if (x->fwd_left || x->rsp_left || x->dat_left || x->ar_left || x->io_left)
     return 1;
   if (x->wr_left && !write_optional(x)) return 1;
+  if (x->stash_st == SS_MAYBE) return 1;
   return 0;
 }
 
@@ -334,6 +343,7 @@ int hn_write_ready(const txn_t *x) {
 
 void hn_check_done(txn_t *x) {
   if (x->phase != PH_BOUND) return;
+  if (x->kind == OP_IO_WRITE) hn_stash_data_check(x);
   if (x->in_amap && agent_side_done(x)) release_amap(x);
   if (outputs_left(x) || hn_inputs_left(x)) return;
   /* DATA in is reported after RSP in, so a transaction ended by a clean
@@ -350,6 +360,25 @@ void hn_check_done(txn_t *x) {
   TRACE("done #%d %s", x->serial, hn_kind_name(x->kind));
 }
 
+/* A read on the tracker of a stashing write that came before the model
+ * knew the tracker */
+static void attach_copy_read(txn_t *x) {
+  mread_t **pp;
+
+  for (pp = &x->ln->floating; *pp; pp = &(*pp)->float_next) {
+    mread_t *m = *pp;
+    if ((m->id & (TRK_MAX - 1)) != x->trk) continue;
+    if (!x->stash_read && !hn_stash_reader(x->ln, x->trk)) return;
+    if (!x->ar_left) return;
+    *pp = m->float_next;
+    m->float_next = NULL;
+    x->mr = m;
+    x->ar_left = 0;
+    m->owner = x;
+    return;
+  }
+}
+
 void hn_note_trk(txn_t *x, int trk) {
   if (trk < 0 || trk >= hn.trackers) {
     hn_err(x, x->lidx, "tracker %d out of range", trk);
@@ -364,6 +393,7 @@ void hn_note_trk(txn_t *x, int trk) {
              trk, y->serial, (unsigned long long)y->lidx);
     x->trk = trk;
     hn.trk_map[trk] = x;
+    if (x->kind == OP_IO_WRITE && x->ln && !x->mr) attach_copy_read(x);
   } else if (x->trk != trk) {
     hn_err(x, x->lidx, "tracker %d seen, this request holds tracker %d", trk,
            x->trk);
@@ -451,6 +481,8 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
   int owned = st->state == HN_DIR_P || st->state == HN_DIR_PS;
 
   memset(p, 0, sizeof *p);
+  p->stash = SS_NONE;
+  p->stash_tgt = -1;
   p->fwd_op = -1;
   p->rsp_op = -1;
   p->dat_op = -1;
@@ -595,6 +627,11 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
       if (st->state == HN_DIR_I) {
         p->wr = 1;
         p->wr_cond = WR_IO;
+        /* the look-up is the final pass */
+        if (x->stash_st == SS_OPEN && x->io_w_done) {
+          p->stash = hn_stash_decide(x, x->t_wdone);
+          p->stash_tgt = x->stash_tgt;
+        }
       } else if (st->state == HN_DIR_S) {
         p->fwd_op = HN_FWD_INV;
         p->fwd_targets = st->sharers;
@@ -612,6 +649,10 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
         p->wb_ok = 1;
       }
       p->next = (dstate_t){HN_DIR_I, 0, 0, 0};
+      if (p->stash == SS_SEND) {
+        p->next = (dstate_t){HN_DIR_P, x->stash_tgt, 0, 0};
+        if (hn_stash_partial(x)) p->mem_rd = 1;
+      }
       break;
 
     case OP_FLUSH:
@@ -650,7 +691,7 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
   p->silent = p->fwd_op < 0 && !p->mem_rd && !p->need_comp_ack &&
               !p->reply_from && !p->wb_need && !p->operand_need &&
               !p->data_need && x->kind != OP_IO_READ &&
-              (x->kind != OP_IO_WRITE || x->io_w_done);
+              (x->kind != OP_IO_WRITE || x->io_w_done) && p->stash != SS_SEND;
   return 0;
 }
 
@@ -663,6 +704,9 @@ static int plan_matches(const plan_t *p, const ev_t *e) {
       return p->rsp_op == e->op &&
              (e->op != HN_RSP_UPG_ACK || p->rsp_acks == e->acks);
     case EV_DAT:
+      if (e->op == HN_DAT_DATA_STASH)
+        return (p->stash == SS_SEND || p->stash == SS_MAYBE) &&
+               e->targets == (1 << p->stash_tgt) && e->beat >= 0 && e->beat < 2;
       return p->dat_op == e->op && e->beat >= 0 && e->beat < 2 &&
              ((p->dat_beats >> e->beat) & 1) &&
              (e->op != HN_DAT_DATA_E || p->dat_acks == e->acks);
@@ -724,6 +768,9 @@ static void plan_str(const plan_t *p, char *buf, size_t n) {
   if (k < n && p->mem_rd) k += (size_t)snprintf(buf + k, n - k, "memory read; ");
   if (k < n && p->wr) k += (size_t)snprintf(buf + k, n - k, "memory write; ");
   if (k < n && p->io_resp) k += (size_t)snprintf(buf + k, n - k, "I/O response; ");
+  if (k < n && (p->stash == SS_SEND || p->stash == SS_MAYBE))
+    k += (size_t)snprintf(buf + k, n - k, "%sDATA_STASH to %d; ",
+                          p->stash == SS_MAYBE ? "maybe " : "", p->stash_tgt);
   if (k < n)
     snprintf(buf + k, n - k, "next %s", NAME(state_name, p->next.state));
 }
@@ -785,6 +832,18 @@ static void commit(line_t *ln, txn_t *x, const plan_t *p, mread_t *want,
    * that an open atomic took from P to I still had to wait for it. */
   int neutral = p->silent && ln && same_state(&p->next, &ln->st);
 
+  /* A stash the ports left open was refused, or this request could not be
+   * served yet */
+  if (ln && !x->bad) {
+    txn_t *next;
+    for (txn_t *y = ln->head; y; y = next) {
+      next = y->lnext;
+      if (y == x || y->phase != PH_BOUND || y->stash_st != SS_MAYBE) continue;
+      hn_stash_refuse(y);
+      hn_check_done(y);
+    }
+  }
+
   if (ln && !x->bad) {
     for (txn_t *y = ln->head; y; y = y->lnext) {
       if (y == x || y->phase != PH_BOUND || !hn_inputs_left(y)) continue;
@@ -823,7 +882,10 @@ static void commit(line_t *ln, txn_t *x, const plan_t *p, mread_t *want,
   x->data_need = p->data_need;
   if (p->io_resp) x->io_left = x->kind == OP_IO_READ ? x->io_len + 1 : 1;
   if (ln && !x->bad) hn_set_state(ln, &p->next);
-  if (x->ar_left) {
+  if (x->kind == OP_IO_WRITE && x->stash_st == SS_OPEN && p->stash != SS_NONE)
+    hn_stash_begin(x, p->stash);
+  /* the read for a stash copy is known by its tracker alone */
+  if (x->ar_left && !(x->stash_read && trk < 0)) {
     mread_t *m = take_floating(ln, want, trk);
     if (m) hn_attach_mread(x, m);
   }
@@ -924,14 +986,14 @@ int hn_bind(line_t *ln, txn_t *x, const ev_t *e, int force, mread_t *want) {
  * forward to one of them; when later evidence names the other, the binding
  * moves over with what has been seen of it. */
 
-static void resolve_recall(txn_t *x);
 
 static int home_forward_only(const txn_t *y) {
   return y->phase == PH_BOUND && y->fwd_to_home && y->fwd_op >= 0 &&
          (y->kind == OP_ATOMIC || y->kind == OP_IO_WRITE) && !y->aw_seen &&
          !(y->kind == OP_IO_WRITE && !y->io_left) &&
          (y->rsp_op < 0 || y->rsp_left) && (y->dat_op < 0 || y->dat_left == 1) &&
-         !y->operand_got && !y->mr;
+         !y->operand_got && !y->mr &&
+         (y->stash_st == SS_NONE || y->stash_st == SS_OPEN);
 }
 
 /* A bound atomic that has not yet sent its DBID */
@@ -998,6 +1060,7 @@ int hn_rebind(txn_t *y, txn_t *x) {
   y->any_data = 0;
   y->poison = 0;
   y->ser_flagged = 0;
+  hn_stash_unbind(y);
   if (trk >= 0 && hn.trk_map[trk] == y) hn.trk_map[trk] = NULL;
   y->trk = -1;
 
@@ -1011,7 +1074,8 @@ int hn_rebind(txn_t *y, txn_t *x) {
   x->poison = poison;
   if (any_data) x->wb_need = 1;
   if (trk >= 0) hn_note_trk(x, trk);
-  if (reply_kind == RK_RECALL && !reply_from) resolve_recall(x);
+  if (reply_kind == RK_RECALL && !reply_from) hn_resolve_recall(x);
+  if (x->kind == OP_IO_WRITE && !reply_from) hn_stash_final(x);
   hn_check_done(x);
   return 1;
 }
@@ -1071,6 +1135,7 @@ void hn_model_init(int agents, int trackers) {
   hn.resv_wb = 2;
   hn.resv_c1 = 1;
   hn.resv_c2 = 1;
+  hn_stash_reset();
 }
 
 void hn_model_config(long long dir_base, long long dir_blocks, int slice,
@@ -1122,13 +1187,14 @@ void hn_model_set_option(int option, int value) {
 void hn_model_reset(long long cycle) {
   hn_at(cycle);
   clear_state();
+  hn_stash_reset();
   TRACE("reset");
 }
 
 /* ------------------------------------------------------------------ */
 /* Credits */
 
-static int agent_ok(int a, const char *what) {
+int hn_agent_ok(int a, const char *what) {
   if (a >= 0 && a < hn.agents) return 1;
   hn_err(NULL, 0, "%s names agent %d, outside the build", what, a);
   return 0;
@@ -1145,7 +1211,7 @@ static int take_in_credit(int ch, int src, const char *what) {
   return 1;
 }
 
-static void take_out_credit(int ch, int vec, const char *what) {
+void hn_take_out_credit(int ch, int vec, const char *what) {
   if (!hn.crd_on[ch]) return;
   for (int a = 0; a < hn.agents; a++) {
     if (!((vec >> a) & 1)) continue;
@@ -1190,7 +1256,7 @@ void hn_model_req(long long cycle, int op, int src, int txn, long long addr,
   hn_at(cycle);
   TRACE("REQ %s src %d txn %d line 0x%llx qos %d granted %d",
         NAME(req_name, op), src, txn, (unsigned long long)line, qos, granted);
-  if (!agent_ok(src, "REQ")) return;
+  if (!hn_agent_ok(src, "REQ")) return;
   if (op < HN_REQ_GETS || op > HN_REQ_ATOMIC) {
     hn_bad_input("REQ with opcode %d", op);
     return;
@@ -1270,7 +1336,7 @@ void hn_model_fwd(long long cycle, int op, int targets, int to_home,
   TRACE("FWD %s to 0x%04x home %d req %d txn %d trk %d line 0x%llx",
         NAME(fwd_name, op), targets, to_home, requester, txn, trk,
         (unsigned long long)line);
-  take_out_credit(HN_CH_FWD, targets, "FWD");
+  hn_take_out_credit(HN_CH_FWD, targets, "FWD");
   if (targets & ~hn.all_agents)
     hn_err(NULL, lidx, "FWD targets 0x%04x name absent agents", targets);
 
@@ -1410,8 +1476,8 @@ void hn_model_rsp_out(long long cycle, int op, int src, int dst, int txn,
   hn_at(cycle);
   TRACE("RSP out %s to %d txn %d trk %d qos %d amo %d acks %d",
         NAME(rsp_name, op), dst, txn, trk, qos, amo, acks);
-  if (!agent_ok(dst, "RSP out")) return;
-  take_out_credit(HN_CH_RSP_OUT, 1 << dst, "RSP");
+  if (!hn_agent_ok(dst, "RSP out")) return;
+  hn_take_out_credit(HN_CH_RSP_OUT, 1 << dst, "RSP");
 
   switch (op) {
     case HN_RSP_RETRY:
@@ -1469,13 +1535,17 @@ void hn_model_dat_out(long long cycle, int op, int src, int dst, int txn,
   ev_t e = {EV_DAT, op, 0, 0, acks, beat, trk};
   txn_t *x;
 
+  if (op == HN_DAT_DATA_STASH) {
+    hn_model_dat_stash(cycle, src, dst, txn, trk, acks, dirty, beat, poison, -1);
+    return;
+  }
   (void)src;
   (void)dirty;
   hn_at(cycle);
   TRACE("DATA out %s to %d txn %d trk %d acks %d beat %d poison %d",
         NAME(dat_name, op), dst, txn, trk, acks, beat, poison);
-  if (!agent_ok(dst, "DATA out")) return;
-  take_out_credit(HN_CH_DAT_OUT, 1 << dst, "DATA");
+  if (!hn_agent_ok(dst, "DATA out")) return;
+  hn_take_out_credit(HN_CH_DAT_OUT, 1 << dst, "DATA");
   if (op != HN_DAT_DATA_S && op != HN_DAT_DATA_E && op != HN_DAT_ATOMIC_RESULT) {
     hn_err(NULL, 0, "home sent %s on DATA out", NAME(dat_name, op));
     return;
@@ -1569,7 +1639,7 @@ static void resolve_owner(txn_t *x, int op, int o) {
   hn_set_state(ln, &st);
 }
 
-static void resolve_recall(txn_t *x) {
+void hn_resolve_recall(txn_t *x) {
   switch (x->kind) {
     case OP_ATOMIC:
       if (!x->any_data) x->ar_left = 1;
@@ -1608,7 +1678,7 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
   (void)dst;
   hn_at(cycle);
   TRACE("RSP in %s from %d txn %d trk %d", NAME(rsp_name, op), src, txn, trk);
-  if (!agent_ok(src, "RSP in")) return;
+  if (!hn_agent_ok(src, "RSP in")) return;
   if (!take_in_credit(HN_CH_RSP_IN, src, "RSP")) return;
   x = trk >= 0 && trk < TRK_MAX ? hn.trk_map[trk] : NULL;
   if (!x || x->phase != PH_BOUND) {
@@ -1636,6 +1706,7 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
     case HN_RSP_INV_ACK:
       if (x->reply_kind != RK_INV || !(x->reply_from & bit)) break;
       x->reply_from &= ~bit;
+      if (!x->reply_from && x->kind == OP_IO_WRITE) hn_stash_final(x);
       hn_check_done(x);
       return;
     case HN_RSP_RECALL_ACK:
@@ -1654,7 +1725,17 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
         x->clean_at = hn.now;
         x->clean_src = src;
       }
-      if (!x->reply_from) resolve_recall(x);
+      if (!x->reply_from) {
+        hn_resolve_recall(x);
+        if (x->kind == OP_IO_WRITE) hn_stash_final(x);
+      }
+      hn_check_done(x);
+      return;
+    case HN_RSP_STASH_KEPT:
+    case HN_RSP_STASH_DROPPED:
+      if (x->kind != OP_IO_WRITE || x->stash_st != SS_REPLY || x->stash_tgt != src)
+        break;
+      hn_stash_reply(x, op);
       hn_check_done(x);
       return;
     default:
@@ -1689,7 +1770,8 @@ static void data_with_clean_reply(txn_t *x, int src) {
     if (!x->reply_from) {
       /* the memory read an atomic wanted without data is owed no longer */
       if (x->kind == OP_ATOMIC && !x->mr) x->ar_left = 0;
-      resolve_recall(x);
+      hn_resolve_recall(x);
+      if (x->kind == OP_IO_WRITE) hn_stash_final(x);
     }
   }
 }
@@ -1703,7 +1785,7 @@ void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
   hn_at(cycle);
   TRACE("DATA in %s from %d trk %d beat %d poison %d", NAME(dat_name, op), src,
         trk, beat, poison);
-  if (!agent_ok(src, "DATA in")) return;
+  if (!hn_agent_ok(src, "DATA in")) return;
   if (!take_in_credit(HN_CH_DAT_IN, src, "DATA")) return;
   x = trk >= 0 && trk < TRK_MAX ? hn.trk_map[trk] : NULL;
   if (!x || x->phase != PH_BOUND || beat < 0 || beat > 1) {
@@ -1759,6 +1841,12 @@ static void report_open(txn_t *x) {
     k += (size_t)snprintf(buf + k, sizeof buf - k, "memory write; ");
   if (k < sizeof buf && x->io_left)
     k += (size_t)snprintf(buf + k, sizeof buf - k, "I/O response; ");
+  if (k < sizeof buf && x->stash_st == SS_SEND)
+    k += (size_t)snprintf(buf + k, sizeof buf - k, "DATA_STASH beats 0x%x to %d; ",
+                          x->stash_left, x->stash_tgt);
+  if (k < sizeof buf && x->stash_st == SS_REPLY)
+    k += (size_t)snprintf(buf + k, sizeof buf - k, "stash reply from %d; ",
+                          x->stash_tgt);
   if (k < sizeof buf && hn_inputs_left(x))
     snprintf(buf + k, sizeof buf - k, "still waits for inputs");
   hn_err(x, x->lidx, "unfinished at the end (bound at cycle %lld): owes %s",
@@ -1767,6 +1855,7 @@ static void report_open(txn_t *x) {
 
 int hn_model_finish(long long cycle) {
   hn_at(cycle);
+  hn_model_stash_settle(cycle);
   for (mrange_t *r = hn.ranges; r; r = r->next)
     if (r->open) hn_maint_close(r);
   for (txn_t *x = hn.all; x; x = x->gnext)
@@ -1783,6 +1872,9 @@ int hn_model_finish(long long cycle) {
   }
   printf("hn_model: %d error(s), %d dropped input(s), %d retries, %d lines\n",
          hn.errors, hn.bad_inputs, hn.retries, hn.n_lines);
+  if (hn.stash_sent || hn.stash_kept || hn.stash_dropped)
+    printf("hn_model: %d stashes sent, %d kept, %d dropped\n", hn.stash_sent,
+           hn.stash_kept, hn.stash_dropped);
   return hn.errors;
 }
 

@@ -39,11 +39,18 @@ extern "C" {
  *        c. credit pulses: hn_model_credit (only nonzero vectors needed)
  *      Outbound first, because nothing the home sends in a cycle can depend
  *      on what it accepts in that same cycle.
+ *      A DATA_STASH beat goes to hn_model_dat_stash instead of
+ *      hn_model_dat_out, in the same place of the order, with the line the
+ *      testbench took it for (the message names no address).
  *   4. Maintenance started over APB: hn_model_maint when the command is
  *      written, hn_model_maint_done once its completion is read back.
  *      Directory errors injected on purpose: hn_model_set_option
  *      (HN_OPT_RECOVERY, 1) before injecting, so that a broadcast recovery
  *      is accepted.
+ *      Stashing registers: hn_model_stash_config when STASH_CTRL or
+ *      STASH_MASK is written (with both values after the write), and
+ *      hn_model_stash_clear when STASH_KEPT or STASH_DROPPED is written.
+ *      hn_model_stash_settle once the testbench has drained.
  *   5. At the end: hn_model_finish(cycle) reports every predicted message
  *      never seen and every request never answered, and returns the error
  *      count. Query functions may be called at any time.
@@ -94,7 +101,9 @@ enum {
   HN_RSP_INV_ACK = 10,
   HN_RSP_RECALL_ACK = 11,
   HN_RSP_RECALL_DATA = 12,
-  HN_RSP_COMP_ACK = 13
+  HN_RSP_COMP_ACK = 13,
+  HN_RSP_STASH_KEPT = 14,
+  HN_RSP_STASH_DROPPED = 15
 };
 
 /* dat_op_e */
@@ -104,7 +113,8 @@ enum {
   HN_DAT_ATOMIC_RESULT = 2,
   HN_DAT_WB_DATA = 3,
   HN_DAT_OPERAND = 4,
-  HN_DAT_OWNER_DATA = 5
+  HN_DAT_OWNER_DATA = 5,
+  HN_DAT_DATA_STASH = 6
 };
 
 /* dir_state_e */
@@ -160,6 +170,12 @@ void hn_model_rsp_out(long long cycle, int op, int src, int dst, int txn,
                       int trk, int qos, int amo, int acks);
 void hn_model_dat_out(long long cycle, int op, int src, int dst, int txn,
                       int trk, int acks, int dirty, int beat, int poison);
+/* One DATA_STASH beat. line is the line address PA[47:6] of the stashing
+ * write the testbench matched the beat to, or -1 to let the model find the
+ * write by its tracker alone. */
+void hn_model_dat_stash(long long cycle, int src, int dst, int txn, int trk,
+                        int acks, int dirty, int beat, int poison,
+                        long long line);
 
 /* Credit pulses, vec = bit per agent */
 void hn_model_credit(long long cycle, int channel, int vec);
@@ -174,8 +190,9 @@ void hn_model_m_w(long long cycle, long long strb, int last, int user);
 void hn_model_m_b(long long cycle, int id, int resp);
 
 /* I/O slave (i_s_* / o_s_*) */
+/* user is AWUSER: [6] STASH, [5:0] TARGET */
 void hn_model_s_aw(long long cycle, int id, long long addr, int len,
-                   int size, int burst);
+                   int size, int burst, int user);
 void hn_model_s_w(long long cycle, long long strb, int last);
 void hn_model_s_b(long long cycle, int id, int resp);
 void hn_model_s_ar(long long cycle, int id, long long addr, int len,
@@ -192,6 +209,18 @@ void hn_model_maint(long long cycle, int inval, long long first_index,
  * is reported. */
 void hn_model_maint_done(long long cycle);
 
+/* Stashing registers. hn_model_stash_config gives STASH_CTRL.ENABLE and
+ * STASH_MASK[15:0] as they are after a write to either. A final pass within
+ * a short window of a change may have used either value, and the model
+ * accepts both there. hn_model_stash_clear(cycle, 0) clears the kept count,
+ * (cycle, 1) the dropped count, as a write to the register does. A reset of
+ * the home sets ENABLE to 0, the mask to 0xFFFF and both counts to 0. */
+void hn_model_stash_config(long long cycle, int enable, int mask);
+void hn_model_stash_clear(long long cycle, int which);
+/* Every hint whose outcome the ports left open is now taken as refused.
+ * Call it only while nothing is in flight. */
+void hn_model_stash_settle(long long cycle);
+
 /* End of test: final checks, returns the error count */
 int hn_model_finish(long long cycle);
 
@@ -205,6 +234,10 @@ int hn_model_open(void);                       /* requests not finished */
 long long hn_model_oldest_age(long long cycle); /* cycles, 0 if none */
 int hn_model_retries(void);                    /* RETRY messages seen */
 int hn_model_bad_inputs(void); /* inbound transfers that broke the rules */
+int hn_model_stash_kept(void);     /* STASH_KEPT as the home must count it */
+int hn_model_stash_dropped(void);  /* STASH_DROPPED as the home must count it */
+int hn_model_stash_open(void);     /* stashing writes not yet counted */
+int hn_model_stash_sent(void);     /* DATA_STASH lines sent (both beats) */
 
 #ifdef __cplusplus
 }

@@ -168,6 +168,7 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
       }
       if (!first) first = y;
     }
+    if (!first) first = hn_stash_reader(ln, id & (TRK_MAX - 1));
     if (first) {
       hn_attach_mread(first, m);
       return;
@@ -406,6 +407,7 @@ static void apply_sw(txn_t *x, uint64_t strb, int last) {
            x->io_len);
   if (last || beat >= x->io_len) {
     x->io_w_done = 1;
+    x->t_wdone = hn.now;
     if (!x->bad) hn_txn_link_line(x);
     hn.s_w_head = x->io_wnext;
     x->io_wnext = NULL;
@@ -424,13 +426,18 @@ static void drain_early_w(void) {
 }
 
 void hn_model_s_aw(long long cycle, int id, long long addr, int len, int size,
-                   int burst) {
+                   int burst, int user) {
   txn_t *x;
 
   hn_at(cycle);
-  TRACE("I/O AW id %d addr 0x%llx len %d size %d", id,
-        (unsigned long long)addr, len, size);
+  TRACE("I/O AW id %d addr 0x%llx len %d size %d user 0x%02x", id,
+        (unsigned long long)addr, len, size, user);
   x = io_txn(OP_IO_WRITE, id, (uint64_t)addr, len, size, burst);
+  /* a transfer answered with SLVERR does nothing, so its hint neither */
+  if (((user >> 6) & 1) && !x->bad) {
+    x->stash_tgt = user & 63;
+    x->stash_st = SS_OPEN;
+  }
   fifo_push(&hn.s_b_head[x->io_id], x, 0);
   fifo_push(&hn.s_w_head, x, 1);
   drain_early_w();

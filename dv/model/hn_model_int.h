@@ -17,6 +17,12 @@
 #define IN_CREDITS 4
 #define OUT_CREDIT_MAX 15
 #define LINE_MASK_ALL (~(uint64_t)0)
+#define STASH_MASK_RESET 0xffff
+/* A final pass may come this many cycles after the reply the model takes
+ * as its cue, and a register write reaches the model this many cycles
+ * after it took effect */
+#define STASH_SLACK 256
+#define STASH_CFG_LAG 4
 
 /* trk_op_e */
 enum {
@@ -41,6 +47,22 @@ enum { WR_NONE = 0, WR_FULL = 1, WR_IO = 2, WR_ALU = 3 };
 enum { RK_NONE = 0, RK_OWNER, RK_INV, RK_RECALL };
 
 enum { PH_PENDING = 0, PH_BOUND, PH_DONE, PH_GONE };
+
+/* Stash hint of an I/O write. OPEN waits for the final pass; MAYBE is a
+ * final pass that the ports have not yet shown to be taken or refused,
+ * because the registers changed around it. SEND owes DATA_STASH, REPLY
+ * waits for the target's answer. */
+enum {
+  SS_NONE = 0,
+  SS_OPEN,
+  SS_MAYBE,
+  SS_REFUSED,
+  SS_SEND,
+  SS_REPLY,
+  SS_KEPT,
+  SS_DROPPED,
+  SS_CANCEL
+};
 
 /* Evidence: an observed outgoing transfer that a plan has to explain */
 enum { EV_FWD = 0, EV_RSP, EV_DAT, EV_AR, EV_AW, EV_SR, EV_SB };
@@ -96,6 +118,8 @@ typedef struct {
   int data_need;
   int io_resp;
   int silent;
+  int stash; /* SS_NONE, or the final pass's outcome for a line in I */
+  int stash_tgt;
   dstate_t next;
 } plan_t;
 
@@ -180,6 +204,14 @@ struct txn {
   int io_r_seen;
   uint64_t io_addr;
   uint64_t io_mask;
+  long long t_wdone; /* last W beat */
+
+  /* stash hint */
+  int stash_tgt;       /* TARGET, -1 without STASH */
+  int stash_st;        /* SS_* */
+  int stash_left;      /* DATA_STASH beats still owed */
+  int stash_read;      /* the memory read serves the copy alone */
+  long long stash_dec; /* cycle of the final pass's decision */
 
   txn_t *lnext;
   txn_t *gnext;
@@ -251,11 +283,21 @@ typedef struct {
   int trace;
   int opt_poison;
 
+  /* stashing registers, with the values before the last change */
+  int stash_en;
+  int stash_mask;
+  int stash_en_old;
+  int stash_mask_old;
+  long long stash_cfg_t;
+
   /* counts */
   int errors;
   int printed;
   int bad_inputs;
   int retries;
+  int stash_kept;
+  int stash_dropped;
+  int stash_sent;
   long long now;
   int serial;
   txn_t *held; /* done but for a write-back beat in its clean reply's cycle */
@@ -322,6 +364,23 @@ uint64_t hn_lidx(uint64_t line);
 uint64_t hn_rebuild(uint64_t lidx);
 int hn_bad_line(uint64_t line);
 const char *hn_kind_name(int kind);
+
+int hn_agent_ok(int a, const char *what);
+void hn_take_out_credit(int ch, int vec, const char *what);
+void hn_resolve_recall(txn_t *x);
+
+/* hn_model_stash.c */
+void hn_stash_reset(void);
+int hn_stash_decide(const txn_t *x, long long t0);
+int hn_stash_partial(const txn_t *x);
+void hn_stash_begin(txn_t *x, int outcome);
+void hn_stash_final(txn_t *x);
+void hn_stash_data_check(txn_t *x);
+void hn_stash_unbind(txn_t *x);
+void hn_stash_refuse(txn_t *x);
+void hn_stash_reply(txn_t *x, int op);
+int hn_stash_owed(const txn_t *x);
+txn_t *hn_stash_reader(const line_t *ln, int trk);
 
 /* hn_model_axi.c */
 void hn_axi_reset(void);

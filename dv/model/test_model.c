@@ -92,6 +92,13 @@ static void gets_on_i(int src, int txn, int trk, long long n) {
   rsp_in(HN_RSP_COMP_ACK, src, trk);
 }
 
+/* The rest of a GETS on I that has already been sent */
+static void gets_on_i_bound(int src, int txn, int trk, long long n) {
+  mem_read(trk, n);
+  data_out(HN_DAT_DATA_E, src, txn, trk, 0);
+  rsp_in(HN_RSP_COMP_ACK, src, trk);
+}
+
 /* S + GETS or I + GET_INSTR from src: memory read, DATA_S */
 static void read_shared(int op, int src, int txn, int trk, long long n) {
   req(op, src, txn, LN(n));
@@ -524,7 +531,7 @@ static void test_io_read(void) {
 static void test_io_partial_write_on_m(void) {
   setup(4, 16);
   gets_on_i(3, 5, 3, 0xc0);
-  hn_model_s_aw(cyc, 1, PA(0xc0) + 8, 0, 3, 1);
+  hn_model_s_aw(cyc, 1, PA(0xc0) + 8, 0, 3, 1, 0);
   hn_model_s_w(cyc, 0xffLL << 8, 1);
   tick(2);
   hn_model_fwd(cyc, HN_FWD_RECALL, 0x8, 1, 0, 0, 12, LN(0xc0));
@@ -540,7 +547,7 @@ static void test_io_partial_write_on_m(void) {
   /* with RECALL_ACK only the I/O bytes are written */
   setup(4, 16);
   gets_on_i(3, 5, 3, 0xc0);
-  hn_model_s_aw(cyc, 1, PA(0xc0) + 8, 0, 3, 1);
+  hn_model_s_aw(cyc, 1, PA(0xc0) + 8, 0, 3, 1, 0);
   hn_model_s_w(cyc, 0xffLL << 8, 1);
   tick(2);
   hn_model_fwd(cyc, HN_FWD_RECALL, 0x8, 1, 0, 0, 12, LN(0xc0));
@@ -555,7 +562,7 @@ static void test_io_partial_write_on_m(void) {
 static void test_io_write_early_b(void) {
   setup(4, 16);
   read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0xc1);
-  hn_model_s_aw(cyc, 1, PA(0xc1), 1, 5, 1);
+  hn_model_s_aw(cyc, 1, PA(0xc1), 1, 5, 1, 0);
   hn_model_s_w(cyc, ALL_STRB, 0);
   hn_model_s_w(cyc + 1, ALL_STRB, 1);
   tick(3);
@@ -788,7 +795,7 @@ static void recall_ack_flush(int before, int same_cycle) {
 static void recall_ack_io_partial(int before) {
   setup(4, 16);
   gets_on_i(3, 5, 3, 0xc4);
-  hn_model_s_aw(cyc, 1, PA(0xc4) + 8, 0, 3, 1);
+  hn_model_s_aw(cyc, 1, PA(0xc4) + 8, 0, 3, 1, 0);
   hn_model_s_w(cyc, 0xffLL << 8, 1);
   tick(2);
   hn_model_fwd(cyc, HN_FWD_RECALL, 0x8, 1, 0, 0, 12, LN(0xc4));
@@ -972,7 +979,7 @@ static void test_long_run(void) {
  * the same RECALL to the home, and the home may serve either first */
 static void io_write_and_atomic(long long n) {
   gets_on_i(2, 5, 3, n);
-  hn_model_s_aw(cyc, 1, PA(n), 1, 5, 1);
+  hn_model_s_aw(cyc, 1, PA(n), 1, 5, 1, 0);
   hn_model_s_w(cyc, ALL_STRB, 0);
   hn_model_s_w(cyc + 1, ALL_STRB, 1);
   tick(2);
@@ -1050,6 +1057,593 @@ static void test_io_write_meets_atomic(void) {
   CHECK(hn_model_errors() >= 1, "strobes of the I/O write not checked");
 }
 
+/* ------------------------------------------------------------------ */
+/* Stashing writes */
+
+#define STASH(t) (0x40 | (t))
+#define PART_STRB 0x00ff00ffLL
+
+/* A full-line write (two beats) or a partial one (beat 0, PART_STRB) */
+static void io_write(int id, long long n, int full, int user) {
+  if (full) {
+    hn_model_s_aw(cyc, id, PA(n), 1, 5, 1, user);
+    hn_model_s_w(cyc, ALL_STRB, 0);
+    hn_model_s_w(cyc + 1, ALL_STRB, 1);
+    tick(3);
+  } else {
+    hn_model_s_aw(cyc, id, PA(n), 0, 5, 1, user);
+    hn_model_s_w(cyc, PART_STRB, 1);
+    tick(2);
+  }
+}
+
+static void io_b(int id) {
+  hn_model_s_b(cyc, id, 0);
+  tick(1);
+}
+
+static void stash_beats(int dst, int trk, long long n) {
+  hn_model_dat_stash(cyc, HOME, dst, 0, trk, 0, 0, 0, 0, LN(n));
+  tick(1);
+  hn_model_dat_stash(cyc, HOME, dst, 0, trk, 0, 0, 1, 0, LN(n));
+  tick(1);
+}
+
+static void stash_setup(int enable, int mask) {
+  setup(4, 16);
+  hn_model_stash_config(cyc, enable, mask);
+  tick(300);
+}
+
+static void mem_read_poison(int trk, long long n, int resp, int user) {
+  hn_model_m_ar(cyc, trk, MEM(n), 1, 5, 1);
+  tick(3);
+  hn_model_m_r(cyc, trk, resp, 0, user);
+  tick(1);
+  hn_model_m_r(cyc, trk, 0, 1, 0);
+  tick(1);
+}
+
+static void check_counts(int kept, int dropped, const char *what) {
+  CHECK(hn_model_stash_kept() == kept && hn_model_stash_dropped() == dropped,
+        "%s: kept %d dropped %d, want %d and %d", what, hn_model_stash_kept(),
+        hn_model_stash_dropped(), kept, dropped);
+}
+
+static void check_entry(long long n, int state, int owner, const char *what) {
+  CHECK(hn_model_dir_state(LN(n)) == state &&
+            (state != HN_DIR_P || hn_model_dir_owner(LN(n)) == owner),
+        "%s: state %d owner %d, want %d owner %d", what,
+        hn_model_dir_state(LN(n)), hn_model_dir_owner(LN(n)), state, owner);
+}
+
+/* I, full: memory write, DATA_STASH, P(target), then STASH_KEPT */
+static void test_stash_on_i_full(void) {
+  stash_setup(1, 0xffff);
+  io_write(1, 0x200, 1, STASH(2));
+  mem_write(5, 0x200, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(2, 5, 0x200);
+  check_entry(0x200, HN_DIR_P, 2, "full write to I");
+  CHECK(hn_model_stash_open() == 1, "stash open %d", hn_model_stash_open());
+  rsp_in(HN_RSP_STASH_KEPT, 2, 5);
+  check_entry(0x200, HN_DIR_P, 2, "after STASH_KEPT");
+  check_counts(1, 0, "kept");
+  CHECK(hn_model_stash_sent() == 1, "sent %d", hn_model_stash_sent());
+  CHECK(finish() == 0, "full write to I");
+
+  /* DATA_STASH first, with the memory write and B late */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x201, 1, STASH(3));
+  stash_beats(3, 7, 0x201);
+  rsp_in(HN_RSP_STASH_DROPPED, 3, 7);
+  check_entry(0x201, HN_DIR_I, 0, "after STASH_DROPPED");
+  io_b(1);
+  mem_write(7, 0x201, ALL_STRB, ALL_STRB);
+  check_counts(0, 1, "dropped");
+  CHECK(finish() == 0, "DATA_STASH ahead of the memory write");
+
+  /* a partial memory write for a full line */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x202, 1, STASH(3));
+  mem_write(7, 0x202, ALL_STRB, PART_STRB);
+  CHECK(hn_model_errors() >= 1, "strobes of a full stashing write not checked");
+
+  /* DATA_STASH to an agent the hint does not name */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x203, 1, STASH(3));
+  stash_beats(1, 7, 0x203);
+  CHECK(hn_model_errors() >= 1, "DATA_STASH to the wrong agent not flagged");
+
+  /* fields other than the tracker must be zero */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x204, 1, STASH(3));
+  hn_model_dat_stash(cyc, HOME, 3, 9, 7, 0, 0, 0, 0, LN(0x204));
+  CHECK(hn_model_errors() == 1, "DATA_STASH with txn 9: %d errors",
+        hn_model_errors());
+}
+
+/* I, partial: the memory read for the copy comes before DATA_STASH, and the
+ * memory write keeps the write's own strobes */
+static void test_stash_on_i_partial(void) {
+  stash_setup(1, 0xffff);
+  io_write(2, 0x210, 0, STASH(1));
+  mem_read(6, 0x210);
+  mem_write(6, 0x210, PART_STRB, 0);
+  io_b(2);
+  stash_beats(1, 6, 0x210);
+  rsp_in(HN_RSP_STASH_KEPT, 1, 6);
+  check_entry(0x210, HN_DIR_P, 1, "partial write to I");
+  check_counts(1, 0, "partial kept");
+  CHECK(finish() == 0, "partial write to I");
+
+  /* the read and the write in the other order, B first */
+  stash_setup(1, 0xffff);
+  io_write(2, 0x211, 0, STASH(1));
+  io_b(2);
+  mem_write(6, 0x211, PART_STRB, 0);
+  mem_read(6, 0x211);
+  stash_beats(1, 6, 0x211);
+  rsp_in(HN_RSP_STASH_DROPPED, 1, 6);
+  CHECK(finish() == 0, "partial write to I, B and the write ahead of the read");
+
+  /* DATA_STASH before the read has returned */
+  stash_setup(1, 0xffff);
+  io_write(2, 0x212, 0, STASH(1));
+  hn_model_m_ar(cyc, 6, MEM(0x212), 1, 5, 1);
+  tick(2);
+  stash_beats(1, 6, 0x212);
+  CHECK(hn_model_errors() >= 1, "DATA_STASH ahead of its memory read not flagged");
+
+  /* the whole line written for a partial write */
+  stash_setup(1, 0xffff);
+  io_write(2, 0x213, 0, STASH(1));
+  mem_read(6, 0x213);
+  mem_write(6, 0x213, ALL_STRB, ALL_STRB);
+  CHECK(hn_model_errors() >= 1, "full strobes for a partial stashing write");
+
+  /* no read at all */
+  stash_setup(1, 0xffff);
+  io_write(2, 0x214, 0, STASH(1));
+  mem_write(6, 0x214, PART_STRB, 0);
+  io_b(2);
+  CHECK(finish() >= 1, "partial stashing write without its read or DATA_STASH");
+}
+
+/* A poisoned or failed read for the copy: nothing sent, one drop, I */
+static void stash_bad_read(int resp, int user) {
+  stash_setup(1, 0xffff);
+  hn_model_set_option(HN_OPT_POISON, 1);
+  io_write(2, 0x218, 0, STASH(1));
+  mem_read_poison(6, 0x218, resp, user);
+  mem_write(6, 0x218, PART_STRB, 0);
+  io_b(2);
+  check_entry(0x218, HN_DIR_I, 0, "poisoned read for the copy");
+  check_counts(0, 1, "poisoned read for the copy");
+  CHECK(hn_model_stash_open() == 0, "stash open %d", hn_model_stash_open());
+  /* the next request finds I */
+  gets_on_i(3, 4, 6, 0x218);
+  CHECK(finish() == 0, "poisoned read for the copy");
+
+  stash_setup(1, 0xffff);
+  hn_model_set_option(HN_OPT_POISON, 1);
+  io_write(2, 0x219, 0, STASH(1));
+  mem_read_poison(6, 0x219, resp, user);
+  stash_beats(1, 6, 0x219);
+  CHECK(hn_model_errors() >= 1, "DATA_STASH of a poisoned copy not flagged");
+}
+
+static void test_stash_bad_read(void) {
+  stash_bad_read(0, 1);
+  stash_bad_read(2, 0);
+}
+
+/* Refused hints: nothing sent, one drop, the write as without a hint */
+static void stash_refused(int enable, int mask, int target, const char *what) {
+  stash_setup(enable, mask);
+  io_write(2, 0x220, 0, STASH(target));
+  mem_write(6, 0x220, PART_STRB, 0);
+  io_b(2);
+  check_entry(0x220, HN_DIR_I, 0, what);
+  check_counts(0, 1, what);
+  CHECK(finish() == 0, "%s", what);
+
+  stash_setup(enable, mask);
+  io_write(2, 0x221, 1, STASH(target));
+  mem_write(6, 0x221, ALL_STRB, ALL_STRB);
+  io_b(2);
+  if (target < 4) {
+    stash_beats(target, 6, 0x221);
+    CHECK(hn_model_errors() >= 1, "%s: DATA_STASH not flagged", what);
+  }
+}
+
+static void test_stash_refused(void) {
+  stash_refused(0, 0xffff, 1, "stashing disabled");
+  stash_refused(1, 0xffff, 5, "target beyond the build");
+  stash_refused(1, 0xfffd, 1, "target masked");
+  stash_refused(1, 0xffff, 33, "target beyond 16");
+
+  /* no hint at all: nothing counted */
+  stash_setup(1, 0xffff);
+  io_write(2, 0x222, 1, 0x05);
+  mem_write(6, 0x222, ALL_STRB, ALL_STRB);
+  io_b(2);
+  check_counts(0, 0, "TARGET without STASH");
+  CHECK(finish() == 0, "TARGET without STASH");
+
+  /* a transfer answered with SLVERR: nothing counted */
+  stash_setup(1, 0xffff);
+  hn_model_s_aw(cyc, 3, PA(0x223) + 32, 1, 5, 1, STASH(1));
+  hn_model_s_w(cyc, ALL_STRB, 0);
+  hn_model_s_w(cyc + 1, ALL_STRB, 1);
+  tick(3);
+  hn_model_s_b(cyc, 3, 2);
+  tick(1);
+  check_counts(0, 0, "SLVERR transfer");
+  CHECK(finish() == 0, "SLVERR transfer with a hint");
+}
+
+/* S{0, tgt}: INV to both, DATA_STASH only after both INV_ACKs */
+static void test_stash_on_s(void) {
+  stash_setup(1, 0xffff);
+  read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0x230);
+  read_shared(HN_REQ_GETS, 2, 1, 2, 0x230);
+  io_write(1, 0x230, 1, STASH(2));
+  hn_model_fwd(cyc, HN_FWD_INV, 0x5, 1, 0, 0, 9, LN(0x230));
+  tick(1);
+  mem_write(9, 0x230, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_INV_ACK, 0, 9);
+  rsp_in(HN_RSP_INV_ACK, 2, 9);
+  io_b(1);
+  stash_beats(2, 9, 0x230);
+  rsp_in(HN_RSP_STASH_KEPT, 2, 9);
+  check_entry(0x230, HN_DIR_P, 2, "full write to S, sharer target");
+  /* a GETX from a third agent goes to the target as owner */
+  req(HN_REQ_GETX, 3, 7, LN(0x230));
+  hn_model_fwd(cyc, HN_FWD_GETX, 0x4, 0, 3, 7, 10, LN(0x230));
+  tick(3);
+  rsp_in(HN_RSP_COMP_ACK, 3, 10);
+  check_entry(0x230, HN_DIR_P, 3, "GETX after the stash");
+  CHECK(finish() == 0, "full write to S");
+
+  /* partial: the read for the copy after the acks */
+  stash_setup(1, 0xffff);
+  read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0x231);
+  io_write(1, 0x231, 0, STASH(3));
+  hn_model_fwd(cyc, HN_FWD_INV, 0x1, 1, 0, 0, 9, LN(0x231));
+  tick(1);
+  rsp_in(HN_RSP_INV_ACK, 0, 9);
+  mem_write(9, 0x231, PART_STRB, 0);
+  io_b(1);
+  mem_read(9, 0x231);
+  stash_beats(3, 9, 0x231);
+  rsp_in(HN_RSP_STASH_KEPT, 3, 9);
+  check_counts(1, 0, "partial write to S");
+  CHECK(finish() == 0, "partial write to S");
+
+  /* DATA_STASH to the sharer target ahead of its INV_ACK */
+  stash_setup(1, 0xffff);
+  read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0x232);
+  read_shared(HN_REQ_GETS, 2, 1, 2, 0x232);
+  io_write(1, 0x232, 1, STASH(2));
+  hn_model_fwd(cyc, HN_FWD_INV, 0x5, 1, 0, 0, 9, LN(0x232));
+  tick(1);
+  rsp_in(HN_RSP_INV_ACK, 0, 9);
+  stash_beats(2, 9, 0x232);
+  CHECK(hn_model_errors() >= 1, "DATA_STASH ahead of the target's INV_ACK");
+}
+
+/* P(o) with a clean or dirty owner, full and partial writes; o may be the
+ * target */
+static void stash_on_p(int full, int dirty, int owner, int tgt) {
+  long long n = 0x240;
+  stash_setup(1, 0xffff);
+  gets_on_i(owner, 5, 3, n);
+  io_write(1, n, full, STASH(tgt));
+  hn_model_fwd(cyc, HN_FWD_RECALL, 1 << owner, 1, 0, 0, 11, LN(n));
+  tick(2);
+  if (dirty) {
+    rsp_in(HN_RSP_RECALL_DATA, owner, 11);
+    wb_data(owner, 11);
+    mem_write(11, n, ALL_STRB, ALL_STRB);
+  } else {
+    rsp_in(HN_RSP_RECALL_ACK, owner, 11);
+    if (full) {
+      mem_write(11, n, ALL_STRB, ALL_STRB);
+    } else {
+      mem_write(11, n, PART_STRB, 0);
+      mem_read(11, n);
+    }
+  }
+  io_b(1);
+  stash_beats(tgt, 11, n);
+  check_entry(n, HN_DIR_P, tgt, "write to P before the reply");
+  rsp_in(HN_RSP_STASH_KEPT, tgt, 11);
+  check_counts(1, 0, "write to P");
+  CHECK(finish() == 0, "%s write to P(%d) %s, stash to %d", full ? "full" : "partial",
+        owner, dirty ? "dirty" : "clean", tgt);
+}
+
+static void test_stash_on_p(void) {
+  for (int full = 0; full < 2; full++)
+    for (int dirty = 0; dirty < 2; dirty++) {
+      stash_on_p(full, dirty, 2, 3);
+      stash_on_p(full, dirty, 2, 2);
+    }
+
+  /* partial over a dirty owner: DATA_STASH waits for the owner's beats */
+  stash_setup(1, 0xffff);
+  gets_on_i(2, 5, 3, 0x248);
+  io_write(1, 0x248, 0, STASH(3));
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x4, 1, 0, 0, 11, LN(0x248));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 11);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 11, 0, 0);
+  tick(1);
+  stash_beats(3, 11, 0x248);
+  CHECK(hn_model_errors() >= 1, "DATA_STASH ahead of the owner's data");
+
+  /* a partial over a dirty owner asks no memory read */
+  stash_setup(1, 0xffff);
+  gets_on_i(2, 5, 3, 0x249);
+  io_write(1, 0x249, 0, STASH(3));
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x4, 1, 0, 0, 11, LN(0x249));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 11);
+  wb_data(2, 11);
+  mem_write(11, 0x249, ALL_STRB, ALL_STRB);
+  io_b(1);
+  mem_read(11, 0x249);
+  CHECK(finish() >= 1, "memory read for a merged copy not flagged");
+}
+
+/* Poisoned owner data under a partial write: no DATA_STASH, one drop, and
+ * the next request finds I */
+static void test_stash_poisoned_owner(void) {
+  stash_setup(1, 0xffff);
+  hn_model_set_option(HN_OPT_POISON, 1);
+  gets_on_i(2, 5, 3, 0x250);
+  io_write(1, 0x250, 0, STASH(3));
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x4, 1, 0, 0, 11, LN(0x250));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 11);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 11, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 11, 1, 1);
+  tick(1);
+  mem_write(11, 0x250, ALL_STRB, ALL_STRB);
+  io_b(1);
+  check_entry(0x250, HN_DIR_I, 0, "poisoned owner data");
+  check_counts(0, 1, "poisoned owner data");
+  gets_on_i(1, 6, 11, 0x250);
+  CHECK(finish() == 0, "poisoned owner data");
+
+  /* a full write discards the poisoned data and still stashes */
+  stash_setup(1, 0xffff);
+  hn_model_set_option(HN_OPT_POISON, 1);
+  gets_on_i(2, 5, 3, 0x251);
+  io_write(1, 0x251, 1, STASH(3));
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x4, 1, 0, 0, 11, LN(0x251));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 11);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 11, 0, 1);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 11, 1, 0);
+  tick(1);
+  mem_write(11, 0x251, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(3, 11, 0x251);
+  rsp_in(HN_RSP_STASH_KEPT, 3, 11);
+  check_counts(1, 0, "full write over poisoned owner data");
+  CHECK(finish() == 0, "full write over poisoned owner data");
+}
+
+/* A request waiting behind the stash: served only after the reply, and
+ * against P(target) or I (model findings 7 and 8) */
+static void test_stash_chained(void) {
+  stash_setup(1, 0xffff);
+  io_write(1, 0x260, 1, STASH(1));
+  req(HN_REQ_GETS, 3, 4, LN(0x260));
+  mem_write(5, 0x260, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x260);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 3, 4, 6, LN(0x260));
+  tick(1);
+  CHECK(hn_model_errors() >= 1, "forward ahead of STASH_KEPT not flagged");
+
+  stash_setup(1, 0xffff);
+  io_write(1, 0x261, 1, STASH(1));
+  req(HN_REQ_GETS, 3, 4, LN(0x261));
+  mem_write(5, 0x261, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x261);
+  tick(200);
+  rsp_in(HN_RSP_STASH_KEPT, 1, 5);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 3, 4, 6, LN(0x261));
+  tick(2);
+  rsp_in(HN_RSP_ACCEPTS, 1, 6);
+  rsp_in(HN_RSP_COMP_ACK, 3, 6);
+  CHECK(hn_model_dir_sharers(LN(0x261)) == 0xa, "sharers 0x%x",
+        hn_model_dir_sharers(LN(0x261)));
+  CHECK(finish() == 0, "GETS after STASH_KEPT");
+
+  /* after a drop the line is I: memory answers, no forward */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x262, 1, STASH(1));
+  req(HN_REQ_GETS, 3, 4, LN(0x262));
+  mem_write(5, 0x262, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x262);
+  rsp_in(HN_RSP_STASH_DROPPED, 1, 5);
+  gets_on_i_bound(3, 4, 6, 0x262);
+  CHECK(finish() == 0, "GETS after STASH_DROPPED");
+
+  stash_setup(1, 0xffff);
+  io_write(1, 0x263, 1, STASH(1));
+  req(HN_REQ_GETS, 3, 4, LN(0x263));
+  mem_write(5, 0x263, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x263);
+  rsp_in(HN_RSP_STASH_DROPPED, 1, 5);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 3, 4, 6, LN(0x263));
+  tick(1);
+  CHECK(hn_model_errors() >= 1, "forward to the target after its drop");
+
+  /* the target's own GETS, queued when the stash came, is served from I
+   * after the drop (model finding 5) */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x264, 1, STASH(1));
+  req(HN_REQ_GETS, 1, 4, LN(0x264));
+  mem_write(5, 0x264, ALL_STRB, ALL_STRB);
+  stash_beats(1, 5, 0x264);
+  rsp_in(HN_RSP_STASH_DROPPED, 1, 5);
+  io_b(1);
+  gets_on_i_bound(1, 4, 6, 0x264);
+  check_entry(0x264, HN_DIR_P, 1, "target's GETS after its drop");
+  CHECK(finish() == 0, "target's GETS after its drop");
+
+  /* the stash tracker reused before its reply */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x265, 1, STASH(1));
+  mem_write(5, 0x265, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x265);
+  gets_on_i(2, 4, 5, 0x266);
+  CHECK(hn_model_errors() >= 1, "tracker reused before the stash reply");
+}
+
+/* Replies that break the rules */
+static void test_stash_bad_reply(void) {
+  stash_setup(1, 0xffff);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  io_write(1, 0x270, 1, STASH(1));
+  mem_write(5, 0x270, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x270);
+  rsp_in(HN_RSP_STASH_KEPT, 2, 5);
+  CHECK(hn_model_bad_inputs() == 1, "STASH_KEPT from another agent: %d",
+        hn_model_bad_inputs());
+  rsp_in(HN_RSP_STASH_KEPT, 1, 5);
+  rsp_in(HN_RSP_STASH_DROPPED, 1, 5);
+  CHECK(hn_model_bad_inputs() == 2, "second reply: %d", hn_model_bad_inputs());
+  check_counts(1, 0, "rule-breaking replies");
+  CHECK(finish() == 0, "rule-breaking replies");
+
+  /* a reply before DATA_STASH */
+  stash_setup(1, 0xffff);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  io_write(1, 0x271, 0, STASH(1));
+  hn_model_m_ar(cyc, 5, MEM(0x271), 1, 5, 1);
+  tick(1);
+  rsp_in(HN_RSP_STASH_KEPT, 1, 5);
+  CHECK(hn_model_bad_inputs() == 1, "reply before DATA_STASH: %d",
+        hn_model_bad_inputs());
+}
+
+/* Register writes around the final pass, counters and reset */
+static void test_stash_registers(void) {
+  /* disabled just after the write came in: either outcome is accepted */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x280, 1, STASH(1));
+  hn_model_stash_config(cyc, 0, 0xffff);
+  tick(1);
+  mem_write(5, 0x280, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x280);
+  rsp_in(HN_RSP_STASH_KEPT, 1, 5);
+  check_counts(1, 0, "taken around the write");
+  CHECK(finish() == 0, "taken around the write");
+
+  stash_setup(1, 0xffff);
+  io_write(1, 0x281, 1, STASH(1));
+  hn_model_stash_config(cyc, 0, 0xffff);
+  tick(1);
+  mem_write(5, 0x281, ALL_STRB, ALL_STRB);
+  io_b(1);
+  CHECK(hn_model_stash_open() == 1, "open %d", hn_model_stash_open());
+  hn_model_stash_settle(cyc);
+  check_counts(0, 1, "refused around the write");
+  CHECK(finish() == 0, "refused around the write");
+
+  /* long after the write: the new value alone */
+  stash_setup(1, 0xffff);
+  hn_model_stash_config(cyc, 1, 0xfffd);
+  tick(400);
+  io_write(1, 0x282, 1, STASH(1));
+  mem_write(5, 0x282, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x282);
+  CHECK(hn_model_errors() >= 1, "DATA_STASH to a target masked long before");
+
+  /* the next request on the line settles an open hint as refused */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x283, 1, STASH(1));
+  hn_model_stash_config(cyc, 1, 0xfffd);
+  tick(1);
+  mem_write(5, 0x283, ALL_STRB, ALL_STRB);
+  io_b(1);
+  gets_on_i(3, 4, 6, 0x283);
+  check_counts(0, 1, "refused, then a GETS");
+  CHECK(finish() == 0, "refused, then a GETS");
+
+  /* clearing and reset */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x284, 1, STASH(1));
+  mem_write(5, 0x284, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x284);
+  rsp_in(HN_RSP_STASH_KEPT, 1, 5);
+  io_write(1, 0x285, 1, STASH(7));
+  mem_write(5, 0x285, ALL_STRB, ALL_STRB);
+  io_b(1);
+  check_counts(1, 1, "before clearing");
+  hn_model_stash_clear(cyc, 0);
+  check_counts(0, 1, "kept cleared");
+  hn_model_stash_clear(cyc, 1);
+  check_counts(0, 0, "dropped cleared");
+  hn_model_reset(cyc);
+  tick(5);
+  io_write(1, 0x286, 1, STASH(1));
+  mem_write(5, 0x286, ALL_STRB, ALL_STRB);
+  io_b(1);
+  check_counts(0, 1, "stashing off after reset");
+  CHECK(finish() == 0, "counters and reset");
+}
+
+/* Two stashing writes of one AWID on one line: the second recalls the
+ * first's target, only after its reply */
+static void test_stash_two_writes(void) {
+  stash_setup(1, 0xffff);
+  io_write(1, 0x290, 1, STASH(1));
+  io_write(1, 0x290, 0, STASH(2));
+  mem_write(5, 0x290, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x290);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x2, 1, 0, 0, 6, LN(0x290));
+  tick(1);
+  CHECK(hn_model_errors() >= 1, "second write ahead of the first's reply");
+
+  stash_setup(1, 0xffff);
+  io_write(1, 0x291, 1, STASH(1));
+  io_write(1, 0x291, 0, STASH(2));
+  mem_write(5, 0x291, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(1, 5, 0x291);
+  rsp_in(HN_RSP_STASH_KEPT, 1, 5);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x2, 1, 0, 0, 6, LN(0x291));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_ACK, 1, 6);
+  mem_write(6, 0x291, PART_STRB, 0);
+  io_b(1);
+  mem_read(6, 0x291);
+  stash_beats(2, 6, 0x291);
+  rsp_in(HN_RSP_STASH_KEPT, 2, 6);
+  check_entry(0x291, HN_DIR_P, 2, "second stash");
+  check_counts(2, 0, "two stashes");
+  CHECK(finish() == 0, "two writes of one AWID");
+}
+
 int main(void) {
   test_gets_on_i();
   test_gets_on_i_wrong_data();
@@ -1091,6 +1685,17 @@ int main(void) {
   test_io_write_meets_atomic();
   test_poison();
   test_long_run();
+  test_stash_on_i_full();
+  test_stash_on_i_partial();
+  test_stash_bad_read();
+  test_stash_refused();
+  test_stash_on_s();
+  test_stash_on_p();
+  test_stash_poisoned_owner();
+  test_stash_chained();
+  test_stash_bad_reply();
+  test_stash_registers();
+  test_stash_two_writes();
   printf("test_model: %d checks passed, %d failed\n", passes, fails);
   return fails ? 1 : 0;
 }

@@ -81,6 +81,18 @@ import "DPI-C" function void hn_model_dat_out(
   int beat,
   int poison
 );
+import "DPI-C" function void hn_model_dat_stash(
+  longint cycle,
+  int src,
+  int dst,
+  int txn,
+  int trk,
+  int acks,
+  int dirty,
+  int beat,
+  int poison,
+  longint line
+);
 import "DPI-C" function void hn_model_credit(
   longint cycle,
   int channel,
@@ -126,7 +138,8 @@ import "DPI-C" function void hn_model_s_aw(
   longint addr,
   int len,
   int size,
-  int burst
+  int burst,
+  int user
 );
 import "DPI-C" function void hn_model_s_w(
   longint cycle,
@@ -159,6 +172,16 @@ import "DPI-C" function void hn_model_maint(
   longint last_index
 );
 import "DPI-C" function void hn_model_maint_done(longint cycle);
+import "DPI-C" function void hn_model_stash_config(
+  longint cycle,
+  int enable,
+  int mask
+);
+import "DPI-C" function void hn_model_stash_clear(
+  longint cycle,
+  int which
+);
+import "DPI-C" function void hn_model_stash_settle(longint cycle);
 import "DPI-C" function int hn_model_finish(longint cycle);
 import "DPI-C" function int hn_model_errors();
 import "DPI-C" function int hn_model_dir_state(longint line_addr);
@@ -169,6 +192,10 @@ import "DPI-C" function int hn_model_open();
 import "DPI-C" function longint hn_model_oldest_age(longint cycle);
 import "DPI-C" function int hn_model_retries();
 import "DPI-C" function int hn_model_bad_inputs();
+import "DPI-C" function int hn_model_stash_kept();
+import "DPI-C" function int hn_model_stash_dropped();
+import "DPI-C" function int hn_model_stash_open();
+import "DPI-C" function int hn_model_stash_sent();
 
 // Channel and option numbers of the model
 localparam int HN_CH_REQ = 0;

@@ -284,7 +284,7 @@ module tb_top
     end
     if (s_req.awvalid && s_rsp.awready) begin
       hn_model_s_aw(cycle, int'(s_req.awid), longint'(s_req.awaddr), int'(s_req.awlen),
-                    int'(s_req.awsize), int'(s_req.awburst));
+                    int'(s_req.awsize), int'(s_req.awburst), int'(s_req.awuser));
     end
     if (s_req.wvalid && s_rsp.wready) begin
       hn_model_s_w(cycle, longint'(s_req.wstrb), int'(s_req.wlast));
