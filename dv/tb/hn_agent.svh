@@ -1,6 +1,7 @@
 // Behavioral MESI caching agent with its own cache, following the agent
 // rules of the interface: one request per line, forwards answered in every
-// state, retried requests resent only with a grant, RSP and DATA sunk.
+// state, retried requests resent only with a grant, RSP and DATA sunk, and
+// every DATA_STASH answered, dropped while the line has a request out.
 
 // One operation asked by a test, with what happened to it
 class hn_op;
@@ -28,6 +29,19 @@ class hn_op;
   longint t_start;
   longint t_done;
   cstate_e final_state;
+endclass
+
+// A DATA_STASH this agent took, with its answer
+class hn_stash_in;
+  line_addr_t line;
+  int trk;
+  bit [1:0] beats;
+  line_data_t data;
+  bit kept;
+  string why;  // reason for a drop
+  bit busy_retried;  // dropped for a retried request
+  longint t_first;
+  longint t_done;
 endclass
 
 // One request in flight from the agent
@@ -99,6 +113,17 @@ class hn_agent;
   dat_msg_t a2a_dat_in[$];
   longint a2a_dat_in_t[$];
 
+  // DATA_STASH beats with the line the testbench took them for, and the
+  // answers held back before they join the RSP queue
+  dat_msg_t stash_in[$];
+  longint stash_in_t[$];
+  line_addr_t stash_in_line[$];
+  bit stash_in_known[$];
+  hn_stash_in stash_open[int];  // by tracker, first beat in
+  hn_stash_in stashes[$];  // answered, oldest first
+  rsp_msg_t stash_rsp[$];
+  longint stash_rsp_t[$];
+
   // Credits the home granted us, per channel
   int crd_req;
   int crd_rsp;
@@ -120,6 +145,24 @@ class hn_agent;
   int n_evict;  // PUTX and EJECT sent
   bit hold_req;  // tests may keep requests from leaving for a while
   bit resend_first;  // a resend overtakes requests not yet sent
+
+  // Stash answers: keep at random with stash_keep_pct, or always
+  // (stash_force 1) or never (0) where the rules allow a keep. Tests may
+  // delay taking the beats and sending the answer.
+  int stash_keep_pct = 50;
+  int stash_force = -1;
+  int stash_take_delay;
+  int stash_reply_delay;
+  bit stash_evict_kept;  // store to a kept line and evict it at once
+  int n_stash_kept;
+  int n_stash_dropped;
+  int n_stash_busy;  // dropped for a request or eviction outstanding
+
+  // Tests may hold forwards of one kind back until a cycle, and poison one
+  // beat of the next write-back (-1 for none)
+  fwd_op_e hold_fwd_op = FWD_INV;
+  longint hold_fwd_until;
+  int poison_wb_beat = -1;
 
   // Tests may hold one kind of RSP back until a cycle while others pass
   rsp_op_e hold_rsp_op = RSP_RETRY;
@@ -185,6 +228,19 @@ class hn_agent;
     a2a_rsp_in_t.delete();
     a2a_dat_in.delete();
     a2a_dat_in_t.delete();
+    stash_in.delete();
+    stash_in_t.delete();
+    stash_in_line.delete();
+    stash_in_known.delete();
+    stash_open.delete();
+    stash_rsp.delete();
+    stash_rsp_t.delete();
+    stash_force = -1;
+    stash_take_delay = 0;
+    stash_reply_delay = 0;
+    stash_evict_kept = 0;
+    hold_fwd_until = 0;
+    poison_wb_beat = -1;
     crd_req = 0;
     crd_rsp = 0;
     crd_dat = 0;
@@ -232,7 +288,8 @@ class hn_agent;
     return ops.size() == 0 && by_txn.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 &&
         dat_q.size() == 0 && a2a_rsp_q.size() == 0 && a2a_dat_q.size() == 0 &&
         fwd_in.size() == 0 && rsp_in.size() == 0 && dat_in.size() == 0 && held_rsp.size() == 0 &&
-        a2a_rsp_in.size() == 0 && a2a_dat_in.size() == 0 && ordered.size() == 0;
+        a2a_rsp_in.size() == 0 && a2a_dat_in.size() == 0 && ordered.size() == 0 &&
+        stash_in.size() == 0 && stash_open.size() == 0 && stash_rsp.size() == 0;
   endfunction
 
   function void push(hn_op op);
@@ -300,6 +357,11 @@ class hn_agent;
   function void send_wb_line(int txn, trk_t trk, line_data_t d);
     send_dat(DAT_WB_DATA, txn, trk, 1'b0, d[0+:BEAT_W]);
     send_dat(DAT_WB_DATA, txn, trk, 1'b1, d[BEAT_W+:BEAT_W]);
+    if (poison_wb_beat >= 0) begin
+      dat_q[dat_q.size()-2+poison_wb_beat].poison = 1'b1;
+      chk.note($sformatf("%s poisons beat %0d of its write-back", name(), poison_wb_beat));
+      poison_wb_beat = -1;
+    end
   endfunction
 
   // Ordered sends
@@ -1014,6 +1076,137 @@ class hn_agent;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Stashes
+  // ---------------------------------------------------------------------
+  function void on_stash(dat_msg_t m, line_addr_t line, bit known);
+    hn_stash_in x;
+    int key;
+    if (int'(m.dst) != id) chk.error($sformatf("%s got DATA_STASH addressed to %0d", name(), m.dst));
+    if (m.src != '0 || m.txn != '0 || m.acks != '0 || m.dirty || m.poison) begin
+      chk.error($sformatf(
+                "%s: DATA_STASH beat %0d with src %0d txn %0d acks %0d dirty %0d poison %0d",
+                name(),
+                m.beat,
+                m.src,
+                m.txn,
+                m.acks,
+                m.dirty,
+                m.poison
+                ));
+    end
+    key = int'(m.trk);
+    if (!stash_open.exists(key)) begin
+      x = new();
+      x.line = line;
+      x.trk = key;
+      x.t_first = now;
+      x.why = known ? "" : "no line";
+      stash_open[key] = x;
+    end
+    x = stash_open[key];
+    if (x.line != line) begin
+      chk.error($sformatf(
+                "%s: beats of the DATA_STASH on tracker %0d taken for lines %h and %h",
+                name(),
+                key,
+                x.line,
+                line
+                ));
+    end
+    if (x.beats[m.beat]) begin
+      chk.error($sformatf("%s: DATA_STASH beat %0d twice on tracker %0d", name(), m.beat, key));
+      return;
+    end
+    x.beats[m.beat] = 1'b1;
+    x.data[int'(m.beat)*BEAT_W+:BEAT_W] = m.data;
+    if (x.beats == 2'b11) begin
+      stash_open.delete(key);
+      answer_stash(x);
+    end
+  endfunction
+
+  // Both beats are in: drop while the line has a request or an eviction
+  // out (rule 8), otherwise keep or drop as the test asks
+  function void answer_stash(hn_stash_in x);
+    cstate_e cs;
+    bit busy_line;
+    rsp_msg_t m;
+    cs = state(x.line);
+    busy_line = busy.exists(x.line);
+    if (x.why == "") begin
+      chk.check($sformatf("%s DATA_STASH", name()), x.line, x.data);
+      if (cs == CS_S || cs == CS_E || cs == CS_M) begin
+        chk.error($sformatf(
+                  "%s: DATA_STASH for line %h while it still holds the line in %s",
+                  name(),
+                  x.line,
+                  cs_name(
+                      cs
+                  )
+                  ));
+        x.why = "copy held";
+      end else if (busy_line) begin
+        x.why = "request outstanding";
+        x.busy_retried = busy[x.line].waiting_grant;
+        n_stash_busy++;
+      end else if (stash_force == 0) begin
+        x.why = "told to drop";
+      end else if (cfg.cache_cap != 0 && st.size() >= cfg.cache_cap) begin
+        x.why = "no room";
+      end else if (stash_force == 1 || rng.pct(stash_keep_pct)) begin
+        x.kept = 1;
+      end else begin
+        x.why = "chose to drop";
+      end
+    end
+    if (x.kept) begin
+      dat[x.line] = x.data;
+      set_st(x.line, CS_E);
+      n_stash_kept++;
+      if (stash_evict_kept) begin
+        hn_op st_op;
+        hn_op ev_op;
+        st_op = new();
+        st_op.id = -1;
+        st_op.kind = AOP_STORE;
+        st_op.line = x.line;
+        st_op.dword = dword_idx_t'(rng.below(8));
+        st_op.value = rng.next();
+        push(st_op);
+        ev_op = new();
+        ev_op.id = -1;
+        ev_op.kind = AOP_EVICT;
+        ev_op.line = x.line;
+        push(ev_op);
+      end
+    end else begin
+      n_stash_dropped++;
+    end
+    x.t_done = now;
+    stashes.push_back(x);
+    chk.note($sformatf(
+             "%s %s the stash of line %h on tracker %0d%s",
+             name(),
+             x.kept ? "keeps" : "drops",
+             x.line,
+             x.trk,
+             x.kept ? "" : {": ", x.why}
+             ));
+    m = '0;
+    m.op = x.kept ? RSP_STASH_KEPT : RSP_STASH_DROPPED;
+    m.src = agent_t'(id);
+    m.trk = trk_t'(x.trk);
+    stash_rsp.push_back(m);
+    stash_rsp_t.push_back(now + 64'(stash_reply_delay));
+  endfunction
+
+  // The latest answered stash of a line, null if none
+  function hn_stash_in stash_of(line_addr_t line);
+    for (int i = stashes.size() - 1; i >= 0; i--) if (stashes[i].line == line) return stashes[i];
+    return null;
+  endfunction
+
+  // ---------------------------------------------------------------------
   // One cycle
   // ---------------------------------------------------------------------
   function void step(longint t);
@@ -1025,6 +1218,18 @@ class hn_agent;
       give_dat++;
       on_dat(dat_in.pop_front(), 1'b1);
       n++;
+    end
+    n = 0;
+    while (stash_in.size() > 0 && stash_in_t[0] <= now && n < 4) begin
+      void'(stash_in_t.pop_front());
+      give_dat++;
+      on_stash(stash_in.pop_front(), stash_in_line.pop_front(), stash_in_known.pop_front());
+      n++;
+    end
+    while (stash_rsp.size() > 0 && stash_rsp_t[0] <= now) begin
+      void'(stash_rsp_t.pop_front());
+      rsp_q.push_back(stash_rsp.pop_front());
+      rsp_q_t.push_back(now + 64'(cfg.out_delay[id]));
     end
     n = 0;
     while (a2a_dat_in.size() > 0 && a2a_dat_in_t[0] <= now && n < 4) begin
@@ -1097,10 +1302,13 @@ class hn_agent;
   endfunction
 
   function void recv_fwd(fwd_msg_t m);
+    longint t;
     if (room_fwd <= 0) chk.error($sformatf("%s: FWD without a credit", name()));
     room_fwd--;
+    t = take_time();
+    if (m.op == hold_fwd_op && t < hold_fwd_until) t = hold_fwd_until;
     fwd_in.push_back(m);
-    fwd_in_t.push_back(take_time());
+    fwd_in_t.push_back(t);
   endfunction
 
   function void recv_rsp(rsp_msg_t m);
@@ -1119,6 +1327,17 @@ class hn_agent;
     room_dat--;
     dat_in.push_back(m);
     dat_in_t.push_back(take_time());
+  endfunction
+
+  // A DATA_STASH beat, with the line of the write the testbench matched it
+  // to (known 0 when none matched)
+  function void recv_stash(dat_msg_t m, line_addr_t line, bit known);
+    if (room_dat <= 0) chk.error($sformatf("%s: DATA without a credit", name()));
+    room_dat--;
+    stash_in.push_back(m);
+    stash_in_t.push_back(take_time() + 64'(stash_take_delay));
+    stash_in_line.push_back(line);
+    stash_in_known.push_back(known);
   endfunction
 
   function void recv_a2a_rsp(rsp_msg_t m, longint t);

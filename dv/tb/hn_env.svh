@@ -40,6 +40,20 @@ typedef struct {
   io_req_t io;
 } hn_drive_t;
 
+// A DATA_STASH seen at the ports, with the line it was matched to
+class hn_stash_out;
+  line_addr_t line;
+  int target;
+  int trk;
+  bit [1:0] beats;
+  bit known;  // matched to a stashing write
+  longint t_first;
+  longint t_last;
+  bit replied;
+  bit kept;
+  longint t_reply;  // the answer's handshake into the home
+endclass
+
 class hn_env;
   hn_cfg cfg;
   hn_checker chk;
@@ -84,6 +98,16 @@ class hn_env;
   longint lat_ar_t;
   longint lat_fwd_t;
 
+  // Stashing: every DATA_STASH, the one whose first beat is out on each
+  // tracker, those whose answer the home has not taken yet by line, and the
+  // match of the beat in the cycle just ended
+  hn_stash_out stashes[$];
+  hn_stash_out stash_beats[int];
+  hn_stash_out stash_unanswered[line_addr_t];
+  longint stash_id_cycle = -1;
+  hn_stash_out stash_id;
+  localparam int STASH_RECORD_KEEP = 100000;
+
   // Counters
   longint n_req_hs;
   longint n_fwd;
@@ -111,6 +135,9 @@ class hn_env;
     foreach (ag[i]) ag[i].reset();
     io.reset();
     mem.reset();
+    stash_beats.delete();
+    stash_unanswered.delete();
+    stash_id_cycle = -1;
     req_sel = -1;
     rsp_sel = -1;
     dat_sel = -1;
@@ -260,6 +287,7 @@ class hn_env;
       n_req_hs++;
     end
     if (d.rsp_in_valid && s.rsp_in_ready) begin
+      if (d.rsp_in.op == RSP_STASH_KEPT || d.rsp_in.op == RSP_STASH_DROPPED) stash_answer(d.rsp_in);
       void'(ag[rsp_sel].rsp_q.pop_front());
       void'(ag[rsp_sel].rsp_q_t.pop_front());
       ag[rsp_sel].crd_rsp--;
@@ -279,6 +307,7 @@ class hn_env;
         chk.error($sformatf("%s names line %h, whose PA[8:6] is not of this slice", s.fwd.op.name(),
                             s.fwd.addr));
       for (int i = 0; i < cfg.agents; i++) if (s.fwd.targets[i]) ag[i].recv_fwd(s.fwd);
+      stash_fwd_check(s.fwd);
       n_fwd++;
     end
     if (s.rsp_out_valid && d.rsp_out_ready) begin
@@ -290,6 +319,7 @@ class hn_env;
     if (s.dat_out_valid && d.dat_out_ready) begin
       if (int'(s.dat_out.dst) >= cfg.agents)
         chk.error($sformatf("%s to agent %0d", s.dat_out.op.name(), s.dat_out.dst));
+      else if (s.dat_out.op == DAT_DATA_STASH) stash_beat(s.dat_out, t);
       else ag[s.dat_out.dst].recv_dat(s.dat_out);
       n_dat_out++;
     end
@@ -367,6 +397,127 @@ class hn_env;
 
     d.mem = mem.step(s.mem, t, 1'b0);
     d.io  = io.step(s.io, t, 1'b0);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Stashing
+  // ---------------------------------------------------------------------
+
+  // The line of a DATA_STASH beat, which the message does not carry: the
+  // line of its first beat, else the oldest stashing write naming the
+  // target whose line held or will hold the beat's data, else the oldest
+  // naming the target. -1 when no write names it. Called once from the
+  // model's hook and again from the step, in the same cycle.
+  function longint stash_line_of(dat_msg_t m, longint t);
+    hn_stash_out x;
+    int pick;
+    int first;
+    if (t == stash_id_cycle) return stash_id.known ? longint'(stash_id.line) : -1;
+    stash_id_cycle = t;
+    if (stash_beats.exists(int'(m.trk)) && !stash_beats[int'(m.trk)].beats[m.beat]) begin
+      stash_id = stash_beats[int'(m.trk)];
+      return stash_id.known ? longint'(stash_id.line) : -1;
+    end
+    x = new();
+    x.target = int'(m.dst);
+    x.trk = int'(m.trk);
+    x.t_first = t;
+    pick = -1;
+    first = -1;
+    for (int i = 0; i < io.stash_wr.size(); i++) begin
+      hn_io_op w;
+      lidx_t l;
+      w = io.stash_wr[i];
+      if (w.stash_matched || int'(w.hint.target) != x.target) continue;
+      l = lidx_t'(w.addr >> 9);
+      if (first < 0) first = i;
+      if (chk.poisoned.exists(l) || chk.could_hold(l, int'(m.beat), m.data)) begin
+        pick = i;
+        break;
+      end
+    end
+    if (pick < 0) pick = first;
+    if (pick >= 0) begin
+      io.stash_wr[pick].stash_matched = 1;
+      x.line = io.stash_wr[pick].addr[AXI_ADDR_W-1:6];
+      x.known = 1;
+    end
+    stash_id = x;
+    stash_beats[x.trk] = x;
+    // writes answered long ago are matched or were refused
+    while (io.stash_wr.size() > 0 &&
+           (io.stash_wr[0].stash_matched ||
+            (io.stash_wr[0].done && t - io.stash_wr[0].t_done > STASH_RECORD_KEEP)))
+      void'(io.stash_wr.pop_front());
+    return x.known ? longint'(x.line) : -1;
+  endfunction
+
+  function void stash_beat(dat_msg_t m, longint t);
+    hn_stash_out x;
+    void'(stash_line_of(m, t));
+    x = stash_id;
+    if (!x.known) begin
+      chk.error($sformatf(
+                "DATA_STASH beat %0d to agent %0d on tracker %0d: no stashing write names that agent",
+                m.beat,
+                m.dst,
+                m.trk
+                ));
+    end
+    if (x.beats[m.beat]) chk.error($sformatf("DATA_STASH beat %0d twice on tracker %0d", m.beat, m.trk));
+    x.beats[m.beat] = 1'b1;
+    x.t_last = t;
+    if (x.beats == 2'b01 || x.beats == 2'b10) begin
+      if (x.known) stash_unanswered[x.line] = x;
+    end else begin
+      stash_beats.delete(x.trk);
+      stashes.push_back(x);
+    end
+    ag[m.dst].recv_stash(m, x.line, x.known);
+  endfunction
+
+  // A STASH_KEPT or STASH_DROPPED taken by the home
+  function void stash_answer(rsp_msg_t m);
+    foreach (stashes[i]) begin
+      hn_stash_out x;
+      x = stashes[i];
+      if (!x.replied && x.trk == int'(m.trk) && x.target == int'(m.src)) begin
+        x.replied = 1;
+        x.kept = (m.op == RSP_STASH_KEPT);
+        x.t_reply = now;
+        if (stash_unanswered.exists(x.line) && stash_unanswered[x.line] == x)
+          stash_unanswered.delete(x.line);
+        return;
+      end
+    end
+  endfunction
+
+  // No forward of another operation reaches a target before its answer
+  function void stash_fwd_check(fwd_msg_t f);
+    hn_stash_out x;
+    if (!stash_unanswered.exists(f.addr)) return;
+    x = stash_unanswered[f.addr];
+    if (f.targets[x.target]) begin
+      chk.error($sformatf(
+                "%s for line %h reached agent %0d before the home took its stash answer",
+                f.op.name(),
+                f.addr,
+                x.target
+                ));
+    end
+  endfunction
+
+  // DATA_STASH lines to an agent, optionally of one line
+  function int stashes_to(int agent, line_addr_t line, bit any_line = 0);
+    int n;
+    n = 0;
+    foreach (stashes[i]) if (stashes[i].target == agent && (any_line || stashes[i].line == line)) n++;
+    return n;
+  endfunction
+
+  function hn_stash_out last_stash(line_addr_t line);
+    for (int i = stashes.size() - 1; i >= 0; i--) if (stashes[i].line == line) return stashes[i];
+    return null;
   endfunction
 
   // Nothing is accepted or granted before enable, and nothing moves in reset

@@ -44,7 +44,9 @@ class hn_io_op;
   int beats = 2;
   line_data_t wdata = '0;  // in line position
   line_strb_t wstrb = '0;  // in line position
+  stash_hint_t hint = '0;  // AWUSER
   bit expect_err;
+  bit stash_matched;  // a DATA_STASH was taken for this write
 
   bit done;
   logic [1:0] resp = '0;
@@ -70,6 +72,9 @@ class hn_io_master;
   hn_io_op w_q[$];  // address accepted, data to send
   hn_io_op rd_out[int][$];
   hn_io_op wr_out[int][$];
+  // Writes with STASH set that the port accepted, oldest first, for the
+  // testbench to tell which one a DATA_STASH belongs to
+  hn_io_op stash_wr[$];
   int n_open;
   io_req_t o;
 
@@ -90,6 +95,7 @@ class hn_io_master;
     w_q.delete();
     rd_out.delete();
     wr_out.delete();
+    stash_wr.delete();
     n_open = 0;
     o = '{default: '0};
   endfunction
@@ -185,6 +191,7 @@ class hn_io_master;
       wr_out[op.id].push_back(op);
       w_q.push_back(op);
       if (!op.expect_err) chk.io_write_start(lidx_of(op.addr), op.wdata, op.wstrb);
+      if (op.hint.stash && !op.expect_err) stash_wr.push_back(op);
       o.awvalid = 0;
     end
     if (o.wvalid && s.wready) begin
@@ -251,6 +258,7 @@ class hn_io_master;
       o.awlen = 8'(op.beats - 1);
       o.awsize = AXI_SIZE_32B;
       o.awburst = AXI_BURST_INCR;
+      o.awuser = op.hint;
     end
     if (!o.wvalid && w_q.size() > 0) begin
       hn_io_op op;
