@@ -22,6 +22,7 @@ module hn_cover
     input rsp_msg_t i_rsp_in,
     input logic o_dat_out_valid,
     input logic i_dat_out_ready,
+    input dat_msg_t o_dat_out,
     input logic i_dat_in_valid,
     input dat_msg_t i_dat_in,
     input logic rsp_in_fire,
@@ -45,6 +46,7 @@ module hn_cover
     input logic o_s_awready,
     input logic [IO_ID_W-1:0] i_s_awid,
     input axi_addr_t i_s_awaddr,
+    input logic [IO_AWUSER_W-1:0] i_s_awuser,
     input logic i_s_wvalid,
     input logic o_s_bvalid,
     input logic i_s_bready,
@@ -63,8 +65,10 @@ module hn_cover
     input logic i_penable,
     input logic i_pwrite,
     input logic [APB_ADDR_W-1:0] i_paddr,
+    input logic [31:0] i_pwdata,
     input logic [31:0] o_prdata,
     input logic o_pready,
+    input logic o_pslverr,
 
     // D3 decision and the transition engine
     input logic proto_valid,
@@ -853,6 +857,169 @@ module hn_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
                   apb_read && (i_paddr >= REG_ERR_COUNT0) &&
                   (i_paddr < REG_ERR_COUNT0 + APB_ADDR_W'(4 * ERR_TYPES)) && (o_prdata == '1));
+
+  // ---------------------------------------------------------------------
+  // Stashing, from the ports alone
+  // ---------------------------------------------------------------------
+  // The registers follow the APB writes. A stashing write is open from its
+  // AW until the target's answer (the oldest open one naming that agent),
+  // and remembers a RECALL of its line to its own target. An agent's
+  // request stays outstanding from its REQ to its COMP_ACK, WB_ACK, ERROR
+  // or, for a PUTX, its DBID; a RETRY leaves it outstanding.
+  typedef enum int {
+    HINT_TAKEN,
+    HINT_DISABLED,
+    HINT_OUT_OF_RANGE,
+    HINT_MASKED
+  } hint_e;
+
+  typedef struct packed {
+    line_addr_t addr;
+    agent_t     target;
+    logic       recalled;
+  } stash_open_t;
+
+  typedef struct packed {
+    req_op_e    op;
+    line_addr_t addr;
+  } agent_req_t;
+
+  localparam int STASH_OPEN_MAX = 64;
+
+  logic stash_en_r;
+  logic [AGENTS_MAX-1:0] stash_mask_r;
+  stash_open_t stash_open_q[$];
+  agent_req_t agent_req[int];
+  int trk_req_key[TRK_MAX];
+  hint_e hint_now;
+  logic stash_to_busy_target;
+  logic stash_after_own_recall;
+
+  covergroup cg_stash_hint;
+    cp_hint: coverpoint hint_now {
+      bins taken = {HINT_TAKEN};
+      bins refused_disabled = {HINT_DISABLED};
+      bins refused_out_of_range = {HINT_OUT_OF_RANGE};
+      bins refused_masked = {HINT_MASKED};
+    }
+  endgroup
+
+  cg_stash_hint u_cg_stash_hint = new();
+
+  function automatic int agent_req_key(agent_t src, txn_t txn);
+    return (int'(src) << TXN_W) | int'(txn);
+  endfunction
+
+  always @(posedge i_clk) begin
+    stash_to_busy_target = 1'b0;
+    stash_after_own_recall = 1'b0;
+    if (!i_rst_n) begin
+      stash_en_r = 1'b0;
+      stash_mask_r = '1;
+      stash_open_q.delete();
+      agent_req.delete();
+      for (int t = 0; t < TRK_MAX; t++) trk_req_key[t] = -1;
+    end else begin
+      if (i_psel && i_penable && i_pwrite && o_pready && !o_pslverr) begin
+        if (i_paddr == REG_STASH_CTRL) stash_en_r = i_pwdata[0];
+        if (i_paddr == REG_STASH_MASK) stash_mask_r = i_pwdata[AGENTS_MAX-1:0];
+      end
+
+      if (i_s_awvalid && o_s_awready && i_s_awuser[IO_AWUSER_W-1]) begin
+        stash_hint_t hint;
+        hint = stash_hint_t'(i_s_awuser);
+        if (!stash_en_r) hint_now = HINT_DISABLED;
+        else if (int'(hint.target) >= AGENTS) hint_now = HINT_OUT_OF_RANGE;
+        else if (!stash_mask_r[hint.target]) hint_now = HINT_MASKED;
+        else hint_now = HINT_TAKEN;
+        u_cg_stash_hint.sample();
+        if (hint_now == HINT_TAKEN) begin
+          if (stash_open_q.size() == STASH_OPEN_MAX) void'(stash_open_q.pop_front());
+          stash_open_q.push_back('{addr: i_s_awaddr[AXI_ADDR_W-1:6], target: agent_t'(hint.target),
+                                   recalled: 1'b0});
+        end
+      end
+
+      // Requests outstanding per agent
+      if (i_req_valid && o_req_ready) begin
+        agent_req[agent_req_key(i_req.src, i_req.txn)] = '{op: i_req.op, addr: i_req.addr};
+      end
+      if (o_rsp_out_valid && i_rsp_out_ready) begin
+        int key;
+        key = agent_req_key(o_rsp_out.dst, o_rsp_out.txn);
+        if ((o_rsp_out.op == RSP_WB_ACK) || (o_rsp_out.op == RSP_ERROR)) agent_req.delete(key);
+        if ((o_rsp_out.op == RSP_DBID) && agent_req.exists(key) &&
+            (agent_req[key].op == REQ_PUTX)) begin
+          agent_req.delete(key);
+        end else if ((o_rsp_out.op == RSP_DBID) || (o_rsp_out.op == RSP_UPG_ACK)) begin
+          trk_req_key[o_rsp_out.trk] = key;
+        end
+      end
+      if (o_dat_out_valid && i_dat_out_ready && (o_dat_out.op != DAT_DATA_STASH)) begin
+        trk_req_key[o_dat_out.trk] = agent_req_key(o_dat_out.dst, o_dat_out.txn);
+      end
+      if (o_fwd_valid && i_fwd_ready && !o_fwd.to_home) begin
+        trk_req_key[o_fwd.trk] = agent_req_key(o_fwd.requester, o_fwd.txn);
+      end
+      if (rsp_in_fire && (i_rsp_in.op == RSP_COMP_ACK) && (trk_req_key[i_rsp_in.trk] >= 0)) begin
+        agent_req.delete(trk_req_key[i_rsp_in.trk]);
+      end
+
+      // A RECALL of an open stashing write's line to its own target
+      if (o_fwd_valid && i_fwd_ready && o_fwd.to_home && (o_fwd.op == FWD_RECALL)) begin
+        foreach (stash_open_q[i]) begin
+          if ((stash_open_q[i].addr == o_fwd.addr) && o_fwd.targets[stash_open_q[i].target]) begin
+            stash_open_q[i].recalled = 1'b1;
+          end
+        end
+      end
+
+      // DATA_STASH to an agent with a request out for the line, or to the
+      // agent the write recalled
+      if (o_dat_out_valid && i_dat_out_ready && (o_dat_out.op == DAT_DATA_STASH) &&
+          !o_dat_out.beat) begin
+        foreach (stash_open_q[i]) begin
+          if (stash_open_q[i].target == o_dat_out.dst) begin
+            if (stash_open_q[i].recalled) stash_after_own_recall = 1'b1;
+            foreach (agent_req[key]) begin
+              if (((key >> TXN_W) == int'(o_dat_out.dst)) &&
+                  (agent_req[key].addr == stash_open_q[i].addr)) begin
+                stash_to_busy_target = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      if (rsp_in_fire && ((i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED))) begin
+        for (int i = 0; i < stash_open_q.size(); i++) begin
+          if (stash_open_q[i].target == i_rsp_in.src) begin
+            stash_open_q.delete(i);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  c_stash_data_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  o_dat_out_valid && i_dat_out_ready && (o_dat_out.op == DAT_DATA_STASH) &&
+                  o_dat_out.beat);
+
+  c_stash_kept :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  rsp_in_fire && (i_rsp_in.op == RSP_STASH_KEPT));
+
+  c_stash_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  rsp_in_fire && (i_rsp_in.op == RSP_STASH_DROPPED));
+
+  c_stash_target_request_outstanding :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stash_to_busy_target);
+
+  c_stash_after_recall_from_target :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stash_after_own_recall);
 
   // ---------------------------------------------------------------------
   // Reset with a transfer on each channel
