@@ -24,5 +24,6 @@ package hn_tb_pkg;
   `include "test_cover.svh"
   `include "test_bad_addr.svh"
   `include "test_replies.svh"
+  `include "test_stash.svh"
   `include "hn_tests.svh"
 endpackage

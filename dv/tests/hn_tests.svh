@@ -14,6 +14,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_cover t_cover;
   hn_test_bad_addr t_bad_addr;
   hn_test_replies t_replies;
+  hn_test_stash t_stash;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
   t_table = new(c, e, v, name, s);
@@ -40,6 +41,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_bad_addr.knows(name)) return t_bad_addr;
   t_replies = new(c, e, v, name, s);
   if (t_replies.knows(name)) return t_replies;
+  t_stash = new(c, e, v, name, s);
+  if (t_stash.knows(name)) return t_stash;
   // nobody knows it, so the base reports it and fails
   return t_basic;
 endfunction
