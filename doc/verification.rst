@@ -143,17 +143,33 @@ Tests
        ERROR (or SLVERR) and one PROTOCOL error, and memory and the entries
        of the lines below stay as they were
    * - test_stash
-     - not yet written: every row of the stashing tables, full and partial
-       writes to lines in I, S and P with the owner clean and dirty (the
-       target as owner too), each refused hint, poisoned owner data, the
-       counters and timeout phase 14
+     - every row of the stashing tables, full and partial writes to lines
+       in I, S and P with the owner clean and dirty (the target as sharer
+       and owner too), kept and dropped, each refused hint, poisoned owner
+       data, the registers, the counters and timeout phase 14
    * - test_stash_target_pending, test_stash_sharer_target,
        test_stash_chained_request, test_stash_dropped_then_read,
        test_stash_wstall
-     - not yet written: the stashing model's counterexamples, below
+     - the stashing model's counterexamples, below
    * - test_stash_partial_bad_read
-     - not yet written: a stashing partial write whose memory read is
-       poisoned or fails
+     - a stashing partial write whose memory read is poisoned or fails
+   * - test_stash_recovery
+     - full and partial stashing writes whose look-up finds an
+       uncorrectable entry: one UNCORR event, the recovery, then the stash
+       from I, kept, and a GETS forwarded to the target
+   * - test_stash_reset_mid
+     - a reset with one stash answer held and one copy read in flight, the
+       stashing registers at their reset values in the first cycle after
+       it, a hint refused until software enables stashing again, then a
+       stash kept
+   * - test_stash_bench
+     - the testbench's own handling of DATA_STASH, without the home
+   * - test_random_stash
+     - the random agent, atomic and I/O traffic of test_random_amo_io with
+       most I/O writes stashing (targets beyond the build and masked ones
+       among them), agents keeping at random, some storing to and evicting
+       a kept line at once, the registers changed once while the I/O port
+       is idle, and the counters against the model at the end
 
 Cover points
 ------------
@@ -246,6 +262,23 @@ files that the passing runs of ``make test`` leave, one a run, and
    * - ``c_reset_*``
      - reset is asserted while each agent channel, each AXI channel of the
        memory master and each AXI channel of the I/O slave has valid high
+   * - ``c_stash_data_sent``, ``c_stash_kept``, ``c_stash_dropped``
+     - a DATA_STASH goes out, and a STASH_KEPT and a STASH_DROPPED come in
+   * - ``cg_stash_hint``
+     - a stashing write is accepted at AW with stashing on and its target
+       in the build and unmasked, and with each refusal (stashing off, a
+       target beyond AGENTS, a masked target), from the APB writes seen
+   * - ``c_stash_target_request_outstanding``
+     - DATA_STASH goes to an agent that has a request out for the line of
+       a stashing write naming it
+   * - ``c_stash_after_recall_from_target``
+     - DATA_STASH goes to an agent that the write recalled the line from
+
+The stashing points read the ports alone. A stashing write counts as open
+from its AW to the next answer from its target, so with several open to
+one agent the last two points may be credited to another of its writes.
+Until the stashing RTL is in, only ``cg_stash_hint`` can be hit, and
+``make coverage`` fails on the rest.
 
 Two cases happen inside the agents: a requester that collects its INV_ACKs
 before its data, and a CRD_GRANT that overtakes its RETRY on the way to the
@@ -523,9 +556,11 @@ and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
 and every top-level test in ``make test-sim`` (the simulator), except those
 listed with their reason in ``dv/known_failures.txt``, which is empty.
-test_resolve_error first failed, because the home dropped owner data that
-came before a clean reply and logged no error for it; the trackers now take
-such a reply as the one that carries data.
+The stashing tests other than test_stash_bench are not part of that
+statement. They are in the test lists, but they fail until the stashing
+RTL is in, as the stashing tests section below explains. test_resolve_error first failed, because the home
+dropped owner data that came before a clean reply and logged no error for
+it; the trackers now take such a reply as the one that carries data.
 
 Directed tests from the model findings
 --------------------------------------
@@ -635,9 +670,44 @@ test_read_bw_evict_clean, test_read_bw_evict_dirty
    every read is paired with an eviction. The read-beat utilisation is
    reported beside the read-bandwidth figure, with no target.
 
-The stashing tests below are not yet written, because the RTL does not
-implement stashing yet. Each one keeps the agent models' replies to
-DATA_STASH under test control.
+The stashing tests below were written before the stashing RTL. On a tree
+without it they fail, because no DATA_STASH comes, the stashing registers
+answer PSLVERR and the counters stay at zero. Each one keeps the agent
+models' replies to DATA_STASH under test control: an agent keeps, drops or
+keeps at random, and may take the beats or send its answer late, hold its
+INV or RECALL back, or store to a kept line and evict it at once. Every
+agent drops a stash while it has a request or an eviction out for the
+line, retried requests included, and reports a DATA_STASH for a line it
+still holds in S, E or M as an error.
+
+DATA_STASH names no line address. The testbench matches each one to the
+oldest stashing write that names its target and whose line held, holds or
+will hold the beat's data, gives that line to the target and to the model,
+and checks the copy against the line's last value. The model then checks
+the tracker, that the beats follow every acknowledgement and leave only
+once the copy is whole and clean, and fails a DATA_STASH that no write
+owes. The testbench also fails
+a forward of the line that reaches the target before the home has taken
+the target's answer, and the cases compare STASH_KEPT and STASH_DROPPED
+with the model's counts once the traffic has drained.
+
+test_stash
+   One write a row, to lines in I, S, P clean and P dirty, full and
+   partial, naming a third agent or the sharer or owner itself, with the
+   target keeping two rows in three. The target must hold E or nothing as
+   its answer says, every other copy is gone, memory holds the line's last
+   value, and the next GETS is forwarded to the target after a keep and
+   served from memory after a drop. Hints refused for stashing off, a
+   masked target and targets beyond the build (AGENTS and 63) send nothing
+   and count a drop, and TARGET without STASH counts nothing. A partial
+   write over dirty data with a poisoned beat sends nothing, counts a drop
+   and leaves the poisoned line in memory for the next reader, while a
+   full write over it stashes. A stash already sent when stashing is
+   turned off goes on, and the next write is refused. A held answer gives
+   a TIMEOUT record with phase 14, the write's operation (8 or 9), its
+   tracker and line. The registers read their reset values, ignore
+   reserved bits, clear the counters on any write, and 0x0A8 and 0x0AC
+   answer PSLVERR.
 
 test_stash_target_pending
    A stashing write to a line in I names agent B while B's GETS for the
@@ -674,11 +744,35 @@ test_stash_wstall
    tracker ids, and a PUTX from a target that kept its line waits behind
    the write. Memory, the reference model and the data checker must agree
    on every line, and each stash tracker completes only after its write
-   has been handed to the memory master.
+   has been handed to the memory master. Sixteen writes to lines in I, S
+   and P start together at the beginning of a stall, with 64 loads and
+   stores of other lines beside them, and half the agents store to a kept
+   line and evict it at once. Random traffic with stashing writes on the
+   same lines follows. The hand-off itself is not seen at the ports, so
+   the test relies on the model, which fails a tracker named by a new
+   request while its stash still waits, and on the memory check of every
+   line at the end.
 
 test_stash_partial_bad_read
    A stashing partial write to a line in I, once with RUSER poison (a
    double-bit error in the memory model) and once with SLVERR on the memory
    read for the copy. Memory must hold
    the old bytes plus the written ones, no DATA_STASH is sent, STASH_DROPPED
-   counts one, POISON is logged, and B is OKAY.
+   counts one, POISON is logged, and B is OKAY. The memory write carries no
+   poison, and once the memory answers cleanly again a GETS gets the merged
+   line unpoisoned.
+
+test_stash_recovery, test_stash_reset_mid, test_random_stash
+   As in the table above. The random test runs on seeds 1 to 3 in the full
+   build and seed 1 in the reduced one.
+
+test_stash_bench
+   A check of the testbench alone, which passes with or without the
+   stashing RTL. DATA_STASH beats for stashing writes that were never
+   issued are handed to the fabric as if the home had sent them, and the
+   answers are taken back before they leave. A kept line must be held in E
+   with the beats' data, the beats of two lines for one target, interleaved
+   and the later write's first, must each be matched to their own line by
+   their data, a target with its own GETS held in its queue must drop
+   although it is told to keep, and a held answer must stay in the agent
+   for its cycles.
