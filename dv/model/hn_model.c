@@ -244,7 +244,6 @@ txn_t *hn_txn_new(int kind, uint64_t line) {
   x->rsp_op = -1;
   x->dat_op = -1;
   x->io_id = -1;
-  x->clean_src = -1;
   x->gnext = hn.all;
   hn.all = x;
   return x;
@@ -336,12 +335,6 @@ void hn_check_done(txn_t *x) {
   if (x->phase != PH_BOUND) return;
   if (x->in_amap && agent_side_done(x)) release_amap(x);
   if (outputs_left(x) || hn_inputs_left(x)) return;
-  /* DATA in is reported after RSP in, so a transaction ended by a clean
-     reply stays open until the cycle is over */
-  if (x->clean_src >= 0 && x->clean_at == hn.now) {
-    hn.held = x;
-    return;
-  }
   x->phase = PH_DONE;
   x->t_done = hn.now;
   hn_unlink_line(x);
@@ -991,7 +984,6 @@ int hn_rebind(txn_t *y, txn_t *x) {
   y->wb_need = 0;
   y->wb_got = 0;
   y->wb_src = 0;
-  y->clean_src = -1;
   y->operand_need = 0;
   y->data_need = 0;
   y->io_left = 0;
@@ -1017,15 +1009,7 @@ int hn_rebind(txn_t *y, txn_t *x) {
 }
 
 /* Every call starts here with its cycle */
-void hn_at(long long cycle) {
-  txn_t *x = hn.held;
-
-  hn.now = cycle;
-  if (!x || cycle <= x->clean_at) return;
-  hn.held = NULL;
-  hn_check_done(x);
-  if (x->phase == PH_DONE) x->t_done = x->clean_at;
-}
+void hn_at(long long cycle) { hn.now = cycle; }
 
 /* ------------------------------------------------------------------ */
 /* Setup */
@@ -1041,7 +1025,6 @@ static void clear_state(void) {
   }
   free(hn.lines);
   hn.lines = NULL;
-  hn.held = NULL;
   hn.n_buckets = 0;
   hn.n_lines = 0;
   while (hn.all) {
@@ -1549,10 +1532,6 @@ static void resolve_owner(txn_t *x, int op, int o) {
                    NAME(rsp_name, op), o);
       data = 1;
     }
-    if (!data) {
-      x->clean_at = hn.now;
-      x->clean_src = o;
-    }
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
       st = (dstate_t){HN_DIR_S, 0, (1 << o) | (1 << r), 0};
     else
@@ -1650,9 +1629,6 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
       if (op == HN_RSP_RECALL_DATA) {
         x->any_data = 1;
         x->wb_need = 1;
-      } else {
-        x->clean_at = hn.now;
-        x->clean_src = src;
       }
       if (!x->reply_from) resolve_recall(x);
       hn_check_done(x);
@@ -1666,33 +1642,6 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
 
 /* ------------------------------------------------------------------ */
 /* DATA in */
-
-/* The testbench reports RSP in before DATA in, so a first write-back beat
-   in the cycle of a clean reply from the same agent shows up after that
-   reply. The beat counts as ahead of it, so the reply is taken as the one
-   that carries data, as it would be for a beat a cycle earlier. */
-static void data_with_clean_reply(txn_t *x, int src) {
-  x->clean_src = -1;
-  if (x->reply_kind == RK_OWNER && x->kind != OP_IO_READ) {
-    hn_bad_input("clean reply from agent %d in the cycle of its write-back data",
-                 src);
-    x->wb_ok = 1;
-    x->wb_need = 1;
-    x->wr_left = 1;
-    x->wr_cond = WR_FULL;
-  } else if (x->reply_kind == RK_RECALL) {
-    hn_bad_input("RECALL_ACK from agent %d in the cycle of its write-back data",
-                 src);
-    x->any_data = 1;
-    x->wb_ok = 1;
-    x->wb_need = 1;
-    if (!x->reply_from) {
-      /* the memory read an atomic wanted without data is owed no longer */
-      if (x->kind == OP_ATOMIC && !x->mr) x->ar_left = 0;
-      resolve_recall(x);
-    }
-  }
-}
 
 void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
                      int trk, int beat, int poison) {
@@ -1711,9 +1660,6 @@ void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
                  NAME(dat_name, op), beat, src, trk);
     return;
   }
-  if (op == HN_DAT_WB_DATA && x->clean_src == src && x->clean_at == hn.now &&
-      !x->wb_got)
-    data_with_clean_reply(x, src);
   if (op == HN_DAT_WB_DATA && x->wb_ok && !((x->wb_got >> beat) & 1) &&
       (x->kind == OP_PUTX ? src == x->src : 1)) {
     x->wb_got |= 1 << beat;

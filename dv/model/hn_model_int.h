@@ -162,8 +162,6 @@ struct txn {
   int wb_need;
   int wb_got;
   int wb_src;         /* agents whose WB_DATA was taken */
-  long long clean_at; /* cycle of a clean reply taken with no data before */
-  int clean_src;      /* its agent, -1 none */
   int operand_need;
   int operand_got;
   int data_need;
@@ -258,7 +256,6 @@ typedef struct {
   int retries;
   long long now;
   int serial;
-  txn_t *held; /* done but for a write-back beat in its clean reply's cycle */
 
   /* state */
   line_t **lines;

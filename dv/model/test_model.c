@@ -698,9 +698,9 @@ static void test_clean_reply_after_data(void) {
   clean_after_data(HN_RSP_EJECT, 0x4);
 }
 
-/* A clean reply between the owner's two WB_DATA beats, or in the cycle of
-   its first beat, counts as the data reply too */
-static void clean_between_beats(int reply, int sharers, int same_cycle) {
+/* A clean reply between the owner's two WB_DATA beats counts as the data
+   reply too */
+static void clean_between_beats(int reply, int sharers) {
   const char *name = reply == HN_RSP_ACCEPTS ? "ACCEPTS" : "EJECT";
 
   setup(4, 16);
@@ -709,15 +709,9 @@ static void clean_between_beats(int reply, int sharers, int same_cycle) {
   hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x11c));
   tick(2);
   hn_model_set_option(HN_OPT_BAD_INPUT, 1);
-  if (same_cycle) {
-    hn_model_rsp_in(cyc, reply, 1, HOME, 0, 4);
-    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 0, 0);
-    tick(1);
-  } else {
-    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 0, 0);
-    tick(1);
-    rsp_in(reply, 1, 4);
-  }
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 0, 0);
+  tick(1);
+  rsp_in(reply, 1, 4);
   rsp_in(HN_RSP_COMP_ACK, 2, 4);
   CHECK(hn_model_open() == 1, "%s between the beats: the tracker waits", name);
   hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 1, 0);
@@ -733,11 +727,46 @@ static void clean_between_beats(int reply, int sharers, int same_cycle) {
   CHECK(finish() == 0, "errors");
 }
 
+/* A clean reply in the cycle of the first beat stays clean, and both beats
+   are dropped. The second beat comes before and after COMP_ACK. */
+static void clean_with_first_beat(int reply, int sharers, int late) {
+  const char *name = reply == HN_RSP_ACCEPTS ? "ACCEPTS" : "EJECT";
+
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x11e);
+  req(HN_REQ_GETS, 2, 9, LN(0x11e));
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x11e));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  hn_model_rsp_in(cyc, reply, 1, HOME, 0, 4);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 0, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1, "%s with the first beat: %d bad inputs",
+        name, hn_model_bad_inputs());
+  if (!late) {
+    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 1, 0);
+    tick(1);
+  }
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(hn_model_open() == 0, "%s with the first beat: no memory write", name);
+  if (late) {
+    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 4, 1, 0);
+    tick(1);
+  }
+  CHECK(hn_model_bad_inputs() == 2, "%s with the first beat: %d bad inputs",
+        name, hn_model_bad_inputs());
+  CHECK(hn_model_dir_sharers(LN(0x11e)) == sharers, "sharers 0x%x",
+        hn_model_dir_sharers(LN(0x11e)));
+  CHECK(finish() == 0, "errors");
+}
+
 static void test_clean_reply_between_beats(void) {
-  clean_between_beats(HN_RSP_ACCEPTS, 0x6, 0);
-  clean_between_beats(HN_RSP_EJECT, 0x4, 0);
-  clean_between_beats(HN_RSP_ACCEPTS, 0x6, 1);
-  clean_between_beats(HN_RSP_EJECT, 0x4, 1);
+  clean_between_beats(HN_RSP_ACCEPTS, 0x6);
+  clean_between_beats(HN_RSP_EJECT, 0x4);
+  clean_with_first_beat(HN_RSP_ACCEPTS, 0x6, 0);
+  clean_with_first_beat(HN_RSP_EJECT, 0x4, 0);
+  clean_with_first_beat(HN_RSP_ACCEPTS, 0x6, 1);
+  clean_with_first_beat(HN_RSP_EJECT, 0x4, 1);
 
   /* a clean reply before any beat stays clean, and the beats are dropped */
   setup(4, 16);
@@ -757,7 +786,7 @@ static void test_clean_reply_between_beats(void) {
 
 /* RECALL_ACK after one or both beats of the recalled owner's data counts as
    RECALL_DATA: beats before the ack, then the rest */
-static void recall_ack_flush(int before, int same_cycle) {
+static void recall_ack_flush(int before) {
   setup(4, 16);
   gets_on_i(1, 5, 3, 0x124);
   hn_model_maint(cyc, 0, 0x124, 0x124);
@@ -766,10 +795,7 @@ static void recall_ack_flush(int before, int same_cycle) {
   tick(2);
   hn_model_set_option(HN_OPT_BAD_INPUT, 1);
   for (int b = 0; b < 2; b++) {
-    if (b == before) {
-      hn_model_rsp_in(cyc, HN_RSP_RECALL_ACK, 1, HOME, 0, 10);
-      if (!same_cycle) tick(1);
-    }
+    if (b == before) rsp_in(HN_RSP_RECALL_ACK, 1, 10);
     hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 10, b, 0);
     tick(1);
   }
@@ -810,9 +836,8 @@ static void recall_ack_io_partial(int before) {
 }
 
 static void test_recall_ack_after_data(void) {
-  recall_ack_flush(1, 0);
-  recall_ack_flush(2, 0);
-  recall_ack_flush(0, 1);
+  recall_ack_flush(1);
+  recall_ack_flush(2);
   recall_ack_io_partial(1);
   recall_ack_io_partial(2);
 
@@ -827,9 +852,9 @@ static void test_recall_ack_after_data(void) {
   hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, 13, 0, 0);
   tick(1);
   hn_model_set_option(HN_OPT_BAD_INPUT, 1);
-  hn_model_rsp_in(cyc, HN_RSP_RECALL_ACK, 2, HOME, 0, 13);
   hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 13, 0, 0);
   tick(1);
+  rsp_in(HN_RSP_RECALL_ACK, 2, 13);
   hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 13, 1, 0);
   tick(1);
   hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, 13, 0, 0, 0, 0);
@@ -850,6 +875,53 @@ static void test_recall_ack_after_data(void) {
   rsp_in(HN_RSP_RECALL_ACK, 1, 10);
   hn_model_maint_done(cyc);
   CHECK(hn_model_open() == 0, "flush with a clean RECALL_ACK: no write");
+  CHECK(finish() == 0, "errors");
+
+  /* RECALL_ACK in the cycle of the first beat stays clean too, and both
+     beats are dropped */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x126);
+  hn_model_maint(cyc, 0, 0x126, 0x126);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x2, 1, 0, 0, 10, LN(0x126));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  hn_model_rsp_in(cyc, HN_RSP_RECALL_ACK, 1, HOME, 0, 10);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 10, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 10, 1, 0);
+  tick(1);
+  hn_model_maint_done(cyc);
+  CHECK(hn_model_open() == 0, "flush, RECALL_ACK with the first beat: no write");
+  CHECK(hn_model_bad_inputs() == 2, "flush, RECALL_ACK with the first beat: "
+        "%d bad inputs", hn_model_bad_inputs());
+  CHECK(hn_model_dir_state(LN(0x126)) == HN_DIR_I, "state");
+  CHECK(finish() == 0, "errors");
+
+  /* so the atomic reads the line from memory */
+  setup(4, 16);
+  gets_on_i(2, 5, 3, 0xa6);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 1, 8, LN(0xa6), QOS0, 0, 2, 3);
+  tick(1);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 1, 8, 13, 0, 0, 0);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x4, 1, 0, 0, 13, LN(0xa6));
+  tick(2);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, 13, 0, 0);
+  tick(1);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  hn_model_rsp_in(cyc, HN_RSP_RECALL_ACK, 2, HOME, 0, 13);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 13, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 13, 1, 0);
+  tick(1);
+  CHECK(hn_model_open() == 1, "atomic, RECALL_ACK with the first beat: open");
+  mem_read(13, 0xa6);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, 13, 0, 0, 0, 0);
+  tick(1);
+  mem_write(13, 0xa6, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 1, 13);
+  CHECK(hn_model_bad_inputs() == 2, "atomic, RECALL_ACK with the first beat: "
+        "%d bad inputs", hn_model_bad_inputs());
   CHECK(finish() == 0, "errors");
 }
 
