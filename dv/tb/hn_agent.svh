@@ -118,6 +118,8 @@ class hn_agent;
   int n_grant_kept;
   int n_grant_amo;
   int n_evict;  // PUTX and EJECT sent
+  int n_fills;  // requests completed with data or UPG_ACK
+  longint fill_slot_cycles;  // their cycles from sending to completion
   bit hold_req;  // tests may keep requests from leaving for a while
   bit resend_first;  // a resend overtakes requests not yet sent
 
@@ -612,6 +614,8 @@ class hn_agent;
       end
     end
     chk.check($sformatf("%s fill (%s)", name(), how), line, d);
+    n_fills++;
+    fill_slot_cycles += now - r.t_start;
     dat[line] = d;
     set_st(line, ns);
     op.how  = how;

@@ -76,6 +76,24 @@ class hn_env;
   longint meas_req_hs;
   longint meas_retries;
 
+  // Evictions timed at the ports: a PUTX from its REQ handshake to its DBID,
+  // its last WB_DATA beat and the AW of its line's memory write, counted
+  // when the AW falls in the window, and an EJECT up to its WB_ACK
+  longint putx_req_t[line_addr_t];
+  longint putx_dbid_t[line_addr_t];
+  line_addr_t putx_line_of_trk[int];
+  int putx_beats[line_addr_t];
+  longint putx_data_t[axi_addr_t];
+  line_addr_t putx_line_of_addr[axi_addr_t];
+  longint eject_req_t[line_addr_t];
+  longint meas_putx;
+  longint meas_putx_req_dbid;
+  longint meas_putx_dbid_data;
+  longint meas_putx_data_aw;
+  longint meas_putx_req_aw;
+  longint meas_eject;
+  longint meas_eject_life;
+
   // Latency probes: REQ handshake for lat_line, then the first ARVALID and
   // FWD valid for that line
   line_addr_t lat_line = '0;
@@ -115,6 +133,13 @@ class hn_env;
     rsp_sel = -1;
     dat_sel = -1;
     d = idle_drive();
+    putx_req_t.delete();
+    putx_dbid_t.delete();
+    putx_line_of_trk.delete();
+    putx_beats.delete();
+    putx_data_t.delete();
+    putx_line_of_addr.delete();
+    eject_req_t.delete();
   endfunction
 
   function hn_drive_t idle_drive();
@@ -410,6 +435,69 @@ class hn_env;
       if (d.req_valid && s.req_ready) meas_req_hs++;
       if (s.rsp_out_valid && d.rsp_out_ready && s.rsp_out.op == RSP_RETRY) meas_retries++;
     end
+    time_evictions(s);
+  endfunction
+
+  // The request behind an RSP out message, null when none is in flight
+  function hn_req req_of(rsp_msg_t m);
+    if (int'(m.dst) >= cfg.agents || !ag[m.dst].by_txn.exists(int'(m.txn))) return null;
+    return ag[m.dst].by_txn[int'(m.txn)];
+  endfunction
+
+  function void time_evictions(hn_sample_t s);
+    if (d.req_valid && s.req_ready) begin
+      if (d.req.op == REQ_PUTX) putx_req_t[d.req.addr] = now;
+      if (d.req.op == REQ_EJECT) eject_req_t[d.req.addr] = now;
+    end
+
+    if (s.rsp_out_valid && d.rsp_out_ready) begin
+      hn_req r;
+      r = req_of(s.rsp_out);
+      if (r != null && r.op == REQ_PUTX && s.rsp_out.op == RSP_DBID &&
+          putx_req_t.exists(r.line)) begin
+        putx_dbid_t[r.line] = now;
+        putx_line_of_trk[int'(s.rsp_out.trk)] = r.line;
+        putx_beats[r.line] = 0;
+      end
+      if (r != null && r.op == REQ_EJECT && s.rsp_out.op == RSP_WB_ACK &&
+          eject_req_t.exists(r.line)) begin
+        if (meas_on) begin
+          meas_eject++;
+          meas_eject_life += now - eject_req_t[r.line];
+        end
+        eject_req_t.delete(r.line);
+      end
+    end
+
+    // the second beat completes the write-back data
+    if (d.dat_in_valid && s.dat_in_ready && d.dat_in.op == DAT_WB_DATA &&
+        putx_line_of_trk.exists(int'(d.dat_in.trk))) begin
+      line_addr_t line;
+      line = putx_line_of_trk[int'(d.dat_in.trk)];
+      putx_beats[line]++;
+      if (putx_beats[line] == BEATS) begin
+        putx_line_of_trk.delete(int'(d.dat_in.trk));
+        putx_beats.delete(line);
+        putx_data_t[line_byte_addr(line)] = now;
+        putx_line_of_addr[line_byte_addr(line)] = line;
+      end
+    end
+
+    if (s.mem.awvalid && d.mem.awready && putx_data_t.exists(s.mem.awaddr)) begin
+      line_addr_t line;
+      line = putx_line_of_addr[s.mem.awaddr];
+      if (meas_on) begin
+        meas_putx++;
+        meas_putx_req_dbid += putx_dbid_t[line] - putx_req_t[line];
+        meas_putx_dbid_data += putx_data_t[s.mem.awaddr] - putx_dbid_t[line];
+        meas_putx_data_aw += now - putx_data_t[s.mem.awaddr];
+        meas_putx_req_aw += now - putx_req_t[line];
+      end
+      putx_req_t.delete(line);
+      putx_dbid_t.delete(line);
+      putx_data_t.delete(s.mem.awaddr);
+      putx_line_of_addr.delete(s.mem.awaddr);
+    end
   endfunction
 
   function void arm_latency(line_addr_t line);
@@ -426,6 +514,13 @@ class hn_env;
     meas_r_data_beats = 0;
     meas_req_hs = 0;
     meas_retries = 0;
+    meas_putx = 0;
+    meas_putx_req_dbid = 0;
+    meas_putx_dbid_data = 0;
+    meas_putx_data_aw = 0;
+    meas_putx_req_aw = 0;
+    meas_eject = 0;
+    meas_eject_life = 0;
     meas_on = 1;
   endfunction
 

@@ -809,6 +809,8 @@ class hn_test_directed extends hn_test_perf;
     line_addr_t held[AGENTS_MAX][$];
     int usable_blocks;
     int evictions0;
+    int fills0;
+    longint fill_cycles0;
     string name;
     r = new(seed * 41 + 27);
     name = dirty ? "read_bw_evict_dirty" : "read_bw_evict_clean";
@@ -859,6 +861,8 @@ class hn_test_directed extends hn_test_perf;
     end
     wait_cycles(1500);
     evictions0 = count_evictions();
+    fills0 = count_fills();
+    fill_cycles0 = count_fill_cycles();
     env.start_window();
     wait_cycles(8000);
     env.meas_on = 0;
@@ -869,10 +873,40 @@ class hn_test_directed extends hn_test_perf;
              real'(env.meas_req_hs - env.meas_retries) / real'(env.meas_cycles));
     $display("METRIC %s_evictions_per_cycle=%0.3f", name,
              real'(count_evictions() - evictions0) / real'(env.meas_cycles));
+    $display("METRIC %s_retries_per_cycle=%0.3f", name,
+             real'(env.meas_retries) / real'(env.meas_cycles));
+    report_mean(name, "fill_slot_cycles", count_fill_cycles() - fill_cycles0,
+                longint'(count_fills() - fills0));
+    $display("METRIC %s_putx_timed=%0d", name, env.meas_putx);
+    report_mean(name, "putx_req_to_dbid", env.meas_putx_req_dbid, env.meas_putx);
+    report_mean(name, "putx_dbid_to_data", env.meas_putx_dbid_data, env.meas_putx);
+    report_mean(name, "putx_data_to_aw", env.meas_putx_data_aw, env.meas_putx);
+    report_mean(name, "putx_req_to_aw", env.meas_putx_req_aw, env.meas_putx);
+    $display("METRIC %s_eject_timed=%0d", name, env.meas_eject);
+    report_mean(name, "eject_req_to_wb_ack", env.meas_eject_life, env.meas_eject);
     expect_that(count_evictions() > evictions0, $sformatf("%s: lines were evicted", name));
     drain_ops();
     finish_test();
   endtask
+
+  // Mean of a window sum, reported only when something was counted
+  function void report_mean(string name, string what, longint sum, longint n);
+    if (n > 0) $display("METRIC %s_%s=%0.1f", name, what, real'(sum) / real'(n));
+  endfunction
+
+  function int count_fills();
+    int n;
+    n = 0;
+    foreach (env.ag[a]) n += env.ag[a].n_fills;
+    return n;
+  endfunction
+
+  function longint count_fill_cycles();
+    longint n;
+    n = 0;
+    foreach (env.ag[a]) n += env.ag[a].fill_slot_cycles;
+    return n;
+  endfunction
 
   // PUTX and EJECT sent by every agent
   function int count_evictions();
