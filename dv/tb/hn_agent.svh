@@ -53,6 +53,7 @@ class hn_req;
   bit lost;  // invalidated while an UPGRADE was in flight
   bit operand_sent;
   bit resent;  // sent again with a grant, so never retried
+  bit evict_slot;  // held in the agent's eviction slots
 endclass
 
 class hn_agent;
@@ -75,6 +76,7 @@ class hn_agent;
   hn_op ops[$];
   int txn_next;
   int outstanding;
+  int outstanding_evictions;
 
   // To the home, each with the cycle it may leave
   req_msg_t req_q[$];
@@ -170,6 +172,7 @@ class hn_agent;
     end
     ops.delete();
     outstanding = 0;
+    outstanding_evictions = 0;
     req_q.delete();
     rsp_q.delete();
     rsp_q_t.delete();
@@ -410,9 +413,11 @@ class hn_agent;
     r.qos = op.qos;
     r.op_h = op;
     r.t_start = now;
+    r.evict_slot = cfg.evict_slots > 0 && (rop == REQ_PUTX || rop == REQ_EJECT);
     by_txn[t] = r;
     busy[op.line] = r;
-    outstanding++;
+    if (r.evict_slot) outstanding_evictions++;
+    else outstanding++;
     send_req(r, 1'b0);
     chk.note($sformatf("%s sends %s txn %0d line %h", name(), rop.name(), t, op.line));
     return r;
@@ -421,7 +426,8 @@ class hn_agent;
   function void release_req(hn_req r);
     by_txn.delete(r.txn);
     if (busy.exists(r.line) && busy[r.line] == r) busy.delete(r.line);
-    outstanding--;
+    if (r.evict_slot) outstanding_evictions--;
+    else outstanding--;
   endfunction
 
   function void complete(hn_op op);
@@ -477,13 +483,20 @@ class hn_agent;
     return try_start(ev);
   endfunction
 
+  // An L2 may hold its evictions in a write-back buffer apart from its miss
+  // slots
+  function bit eviction_room();
+    if (cfg.evict_slots > 0) return outstanding_evictions < cfg.evict_slots;
+    return outstanding < cfg.max_outstanding;
+  endfunction
+
   // Start an operation if the rules allow it now; 1 when it left the queue
   function bit try_start(hn_op op);
     cstate_e cs;
     cs = state(op.line);
     if (busy.exists(op.line)) return 0;
     if (cs == CS_I && (op.kind == AOP_LOAD || op.kind == AOP_IFETCH || op.kind == AOP_STORE) &&
-        outstanding + 1 < cfg.max_outstanding && !make_room(
+        outstanding + (cfg.evict_slots > 0 ? 0 : 1) < cfg.max_outstanding && !make_room(
             op.line
         )) begin
       return 0;
@@ -516,7 +529,7 @@ class hn_agent;
           complete(op);
           return 1;
         end
-        if (outstanding >= cfg.max_outstanding) return 0;
+        if (!eviction_room()) return 0;
         if (cs == CS_M) begin
           if (new_req(op, REQ_PUTX) == null) return 0;
           set_st(op.line, CS_EVICT_M);

@@ -139,6 +139,7 @@ class hn_cfg;
   int a2a_delay_max = 1;
   int out_delay[AGENTS_MAX];  // extra cycles on every RSP and DATA to the home
   int max_outstanding = 64;  // requests in flight per agent
+  int evict_slots = 0;  // PUTX and EJECT in flight beside them, 0 to share max_outstanding
   int out_credits = 4;  // FWD, RSP and DATA credits each agent grants the home
   int cache_cap = 0;  // lines held before a miss evicts one, 0 for no limit
 

@@ -34,6 +34,7 @@ class hn_test_directed extends hn_test_perf;
 
   // Read bandwidth with evictions
   localparam int EVICT_CACHE_LINES = 4;
+  localparam int EVICT_SLOTS = 2;
 
   // Saturation
   localparam int SAT_OPS = 160;
@@ -800,8 +801,9 @@ class hn_test_directed extends hn_test_perf;
 
   // The warm read-bandwidth traffic with agent caches of EVICT_CACHE_LINES
   // lines, each miss evicting the agent's oldest line: clean lines (EJECT)
-  // after loads, dirty lines (PUTX) after stores. Reported beside the
-  // read-bandwidth figure, with no target.
+  // after loads, dirty lines (PUTX) after stores. Every agent keeps
+  // EVICT_SLOTS evictions in flight beside its 4 requests. Reported beside
+  // the read-bandwidth figure, with no target.
   task test_read_bw_evict(bit dirty);
     hn_op ops[$];
     hn_rng r;
@@ -819,6 +821,7 @@ class hn_test_directed extends hn_test_perf;
     bring_up();
     perf_memory();
     cfg.max_outstanding = 4;
+    cfg.evict_slots = EVICT_SLOTS;
     cfg.cache_cap = 0;
 
     // directory warm, the lines used for it evicted again
