@@ -39,13 +39,13 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   fill_behind_writeback:1 fill_behind_writeback:2 read_bw_evict_clean:1 read_bw_evict_dirty:1 \
   atomic_recovery:1 err_count:1 maint_hash:1 timeout_phase:1 resolve_error:1 \
   cover_io:1 cover_split:1 cover_recovery:1 cover_reset:1 cover_saturation:1 \
-  clean_between_beats:1 recall_ack_after_data:1 bad_addr_chain:1
+  clean_between_beats:1 recall_ack_after_data:1 bad_addr_chain:1 clean_with_first_beat:1
 # test:seed, reduced build
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
   reset_mid:1 ecc_single:1 ecc_double:1 ecc_neighbour:1 \
   grant_before_retry:1 atomic_retry:1 eject_then_remote_write:1 park_on_installed_fill:1 \
   posted_write_stall:1 fill_behind_writeback:1 random_wstall:15 clean_between_beats:1 \
-  bad_addr_chain:1
+  bad_addr_chain:1 clean_with_first_beat:1
 
 dv_name = $(firstword $(subst :, ,$(1)))-s$(lastword $(subst :, ,$(1)))
 DV_FULL := $(foreach t,$(DV_LIST),dv-$(call dv_name,$(t)))

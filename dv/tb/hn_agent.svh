@@ -132,22 +132,24 @@ class hn_agent;
 
   // Tests may have the next answer of this agent as an owner break the
   // agent rules: a clean reply between the two write-back beats of a
-  // FWD_GETS or FWD_GET_INSTR answer in M, or RECALL_ACK after this many
-  // beats of its dirty data (-1 keeps the rules). Each is used once.
+  // FWD_GETS or FWD_GET_INSTR answer in M, RECALL_ACK after this many
+  // beats of its dirty data (-1 keeps the rules), or a clean reply to
+  // either in the cycle of its first beat. Each is used once.
   bit clean_between_beats;
   int recall_ack_after = -1;
+  bit clean_with_first_beat;
   int order_gap = 4;  // cycles between two ordered messages
 
   // Messages to the home that must reach it in order across the RSP and
   // DATA channels, each queued once the one before it has been taken
   typedef struct {
     bit is_rsp;
+    bit with_next;  // queued in the same cycle as the next one
     rsp_msg_t rsp;
     dat_msg_t dat;
   } ordered_t;
   ordered_t ordered[$];
-  ordered_t ordered_last;
-  bit ordered_sent;
+  ordered_t ordered_out[$];  // queued, maybe not yet taken
 
   function new(int i, hn_cfg c, hn_checker k, longint unsigned seed);
     id  = i;
@@ -204,8 +206,9 @@ class hn_agent;
     held_rsp.delete();
     clean_between_beats = 0;
     recall_ack_after = -1;
+    clean_with_first_beat = 0;
     ordered.delete();
-    ordered_sent = 0;
+    ordered_out.delete();
   endfunction
 
   // Outbound credits granted to the home once reset has ended
@@ -331,13 +334,14 @@ class hn_agent;
     ordered.push_back(o);
   endfunction
 
-  // The last ordered message is taken once it left its queue
+  // The ordered messages queued last are taken once they left their queues
   function bit ordered_taken();
-    if (!ordered_sent) return 1;
-    if (ordered_last.is_rsp) begin
-      foreach (rsp_q[i]) if (rsp_q[i] == ordered_last.rsp) return 0;
-    end else begin
-      foreach (dat_q[i]) if (dat_q[i] == ordered_last.dat) return 0;
+    foreach (ordered_out[k]) begin
+      if (ordered_out[k].is_rsp) begin
+        foreach (rsp_q[i]) if (rsp_q[i] == ordered_out[k].rsp) return 0;
+      end else begin
+        foreach (dat_q[i]) if (dat_q[i] == ordered_out[k].dat) return 0;
+      end
     end
     return 1;
   endfunction
@@ -345,16 +349,18 @@ class hn_agent;
   function void send_ordered();
     ordered_t o;
     if (ordered.size() == 0 || !ordered_taken()) return;
-    o = ordered.pop_front();
-    if (o.is_rsp) begin
-      rsp_q.push_back(o.rsp);
-      rsp_q_t.push_back(now + 64'(order_gap));
-    end else begin
-      dat_q.push_back(o.dat);
-      dat_q_t.push_back(now + 64'(order_gap));
-    end
-    ordered_last = o;
-    ordered_sent = 1;
+    ordered_out.delete();
+    do begin
+      o = ordered.pop_front();
+      if (o.is_rsp) begin
+        rsp_q.push_back(o.rsp);
+        rsp_q_t.push_back(now + 64'(order_gap));
+      end else begin
+        dat_q.push_back(o.dat);
+        dat_q_t.push_back(now + 64'(order_gap));
+      end
+      ordered_out.push_back(o);
+    end while (o.with_next && ordered.size() > 0);
   endfunction
 
   // Beats of the write-back, the reply, then the rest of the beats
@@ -365,6 +371,14 @@ class hn_agent;
     end
     if (ahead >= BEATS) order_rsp(op, txn, trk);
     chk.note($sformatf("%s sends %s after %0d write-back beats", name(), op.name(), ahead));
+  endfunction
+
+  // The reply queued in the same cycle as the first beat, then the second
+  function void order_reply_with_first_beat(rsp_op_e op, int txn, trk_t trk, line_data_t d);
+    order_rsp(op, txn, trk);
+    ordered[$].with_next = 1;
+    for (int b = 0; b < BEATS; b++) order_wb_beat(txn, trk, d, b);
+    chk.note($sformatf("%s sends %s with its first write-back beat", name(), op.name()));
   endfunction
 
   function void send_owner_data(int dst, int txn, trk_t trk, line_data_t d, bit dirty);
@@ -966,6 +980,13 @@ class hn_agent;
           set_st(line, cs == CS_M ? CS_S : CS_I);
           return;
         end
+        if (clean_with_first_beat && !f.to_home && (cs == CS_M || cs == CS_EVICT_M)) begin
+          clean_with_first_beat = 0;
+          order_reply_with_first_beat(cs == CS_M ? RSP_ACCEPTS : RSP_EJECT, int'(f.txn), f.trk,
+                                      dat[line]);
+          set_st(line, cs == CS_M ? CS_S : CS_I);
+          return;
+        end
         case (cs)
           CS_M: begin
             send_rsp(RSP_PUTS, int'(f.txn), f.trk);
@@ -1017,6 +1038,9 @@ class hn_agent;
         if (recall_ack_after >= 0 && (cs == CS_M || cs == CS_EVICT_M)) begin
           order_reply_in_data(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line], recall_ack_after);
           recall_ack_after = -1;
+        end else if (clean_with_first_beat && (cs == CS_M || cs == CS_EVICT_M)) begin
+          order_reply_with_first_beat(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line]);
+          clean_with_first_beat = 0;
         end else if (cs == CS_M || cs == CS_EVICT_M) begin
           send_rsp(RSP_RECALL_DATA, int'(f.txn), f.trk);
           send_wb_line(int'(f.txn), f.trk, dat[line]);

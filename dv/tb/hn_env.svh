@@ -102,6 +102,13 @@ class hn_env;
   longint lat_ar_t;
   longint lat_fwd_t;
 
+  // RSP in and DATA in handshakes, kept for tests that check their cycles
+  bit log_inbound;
+  rsp_msg_t rsp_in_log[$];
+  longint rsp_in_log_t[$];
+  dat_msg_t dat_in_log[$];
+  longint dat_in_log_t[$];
+
   // Counters
   longint n_req_hs;
   longint n_fwd;
@@ -285,12 +292,20 @@ class hn_env;
       n_req_hs++;
     end
     if (d.rsp_in_valid && s.rsp_in_ready) begin
+      if (log_inbound) begin
+        rsp_in_log.push_back(d.rsp_in);
+        rsp_in_log_t.push_back(now);
+      end
       void'(ag[rsp_sel].rsp_q.pop_front());
       void'(ag[rsp_sel].rsp_q_t.pop_front());
       ag[rsp_sel].crd_rsp--;
       rsp_sel = -1;
     end
     if (d.dat_in_valid && s.dat_in_ready) begin
+      if (log_inbound) begin
+        dat_in_log.push_back(d.dat_in);
+        dat_in_log_t.push_back(now);
+      end
       void'(ag[dat_sel].dat_q.pop_front());
       void'(ag[dat_sel].dat_q_t.pop_front());
       ag[dat_sel].crd_dat--;
@@ -453,14 +468,16 @@ class hn_env;
     if (s.rsp_out_valid && d.rsp_out_ready) begin
       hn_req r;
       r = req_of(s.rsp_out);
-      if (r != null && r.op == REQ_PUTX && s.rsp_out.op == RSP_DBID &&
-          putx_req_t.exists(r.line)) begin
+      if (r != null && r.op == REQ_PUTX && s.rsp_out.op == RSP_DBID && putx_req_t.exists(
+              r.line
+          )) begin
         putx_dbid_t[r.line] = now;
         putx_line_of_trk[int'(s.rsp_out.trk)] = r.line;
         putx_beats[r.line] = 0;
       end
-      if (r != null && r.op == REQ_EJECT && s.rsp_out.op == RSP_WB_ACK &&
-          eject_req_t.exists(r.line)) begin
+      if (r != null && r.op == REQ_EJECT && s.rsp_out.op == RSP_WB_ACK && eject_req_t.exists(
+              r.line
+          )) begin
         if (meas_on) begin
           meas_eject++;
           meas_eject_life += now - eject_req_t[r.line];
@@ -470,8 +487,9 @@ class hn_env;
     end
 
     // the second beat completes the write-back data
-    if (d.dat_in_valid && s.dat_in_ready && d.dat_in.op == DAT_WB_DATA &&
-        putx_line_of_trk.exists(int'(d.dat_in.trk))) begin
+    if (d.dat_in_valid && s.dat_in_ready && d.dat_in.op == DAT_WB_DATA && putx_line_of_trk.exists(
+            int'(d.dat_in.trk)
+        )) begin
       line_addr_t line;
       line = putx_line_of_trk[int'(d.dat_in.trk)];
       putx_beats[line]++;

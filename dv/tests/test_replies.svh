@@ -5,7 +5,7 @@ class hn_test_replies extends hn_test_errors;
   endfunction
 
   function bit knows(string name);
-    return name inside {"clean_between_beats", "recall_ack_after_data"};
+    return name inside {"clean_between_beats", "recall_ack_after_data", "clean_with_first_beat"};
   endfunction
 
   int bad_base;
@@ -17,17 +17,21 @@ class hn_test_replies extends hn_test_errors;
     bad_base = hn_model_bad_inputs();
   endtask
 
-  // One PROTOCOL error with the line's address, nothing else logged, and
-  // one rule break seen by the model
-  task expect_one_protocol(line_addr_t x, string what);
-    expect_count(ERR_PROTOCOL, 1, 1, what);
+  // n PROTOCOL errors, the first with the line's address if check_addr,
+  // nothing else logged, and n rule breaks seen by the model
+  task expect_protocol(line_addr_t x, int n, bit check_addr, string what);
+    expect_count(ERR_PROTOCOL, n, n, what);
     for (int t = 0; t < ERR_TYPES; t++) begin
       if (t != int'(ERR_PROTOCOL)) expect_count(t, 0, 0, what);
     end
-    expect_first(ERR_PROTOCOL, x, 1, what);
-    expect_that(hn_model_bad_inputs() - bad_base == 1, $sformatf(
-                "%s: the model saw %0d rule breaks, want 1", what, hn_model_bad_inputs() - bad_base
-                ));
+    expect_first(ERR_PROTOCOL, x, check_addr, what);
+    expect_that(
+        hn_model_bad_inputs() - bad_base == n, $sformatf(
+        "%s: the model saw %0d rule breaks, want %0d", what, hn_model_bad_inputs() - bad_base, n));
+  endtask
+
+  task expect_one_protocol(line_addr_t x, string what);
+    expect_protocol(x, 1, 1, what);
   endtask
 
   function void expect_model_entry(line_addr_t x, int state, agent_vec_t sharers, string what);
@@ -192,10 +196,202 @@ class hn_test_replies extends hn_test_errors;
     finish_test();
   endtask
 
+  // ---------------------------------------------------------------------
+  // A clean reply in the cycle of the owner's first WB_DATA beat
+  // ---------------------------------------------------------------------
+  localparam int LATE_GAP = 200;
+
+  task start_log();
+    env.rsp_in_log.delete();
+    env.rsp_in_log_t.delete();
+    env.dat_in_log.delete();
+    env.dat_in_log_t.delete();
+    env.log_inbound = 1;
+  endtask
+
+  // Agent a's reply op and its first WB_DATA beat were taken in one cycle,
+  // and its second beat later
+  function void expect_with_first_beat(int a, rsp_op_e op, string what);
+    longint reply_t;
+    longint beat_t[BEATS];
+    int beats;
+    trk_t trk;
+    reply_t = -1;
+    beats   = 0;
+    foreach (env.rsp_in_log[i]) begin
+      if (int'(env.rsp_in_log[i].src) == a && env.rsp_in_log[i].op == op && reply_t < 0) begin
+        reply_t = env.rsp_in_log_t[i];
+        trk = env.rsp_in_log[i].trk;
+      end
+    end
+    foreach (env.dat_in_log[i]) begin
+      if (int'(env.dat_in_log[i].src) == a && env.dat_in_log[i].op == DAT_WB_DATA &&
+          env.dat_in_log[i].trk == trk) begin
+        beat_t[int'(env.dat_in_log[i].beat)] = env.dat_in_log_t[i];
+        beats++;
+      end
+    end
+    env.log_inbound = 0;
+    expect_that(reply_t >= 0 && beats == BEATS && beat_t[0] == reply_t && beat_t[1] > reply_t,
+                $sformatf(
+                "%s: %s taken at cycle %0d, %0d beats, beat 0 at %0d, beat 1 at %0d",
+                what,
+                op.name(),
+                reply_t,
+                beats,
+                beat_t[0],
+                beat_t[1]
+                ));
+  endfunction
+
+  // The reply op of agent a has been taken
+  task wait_reply_taken(int a, rsp_op_e op, string what);
+    longint t0;
+    bit seen;
+    t0   = env.now;
+    seen = 0;
+    while (!seen && env.now - t0 < longint'(cfg.watchdog)) begin
+      @(posedge vif.clk);
+      foreach (env.rsp_in_log[i]) begin
+        if (int'(env.rsp_in_log[i].src) == a && env.rsp_in_log[i].op == op) seen = 1;
+      end
+    end
+    expect_that(seen, $sformatf("%s: %s taken", what, op.name()));
+  endtask
+
+  // ACCEPTS (the owner held M) or EJECT (its PUTX was queued) in the cycle
+  // of the first beat of its FWD_GETS or FWD_GET_INSTR answer. With late,
+  // the second beat comes LATE_GAP cycles after them, and the errors are
+  // also compared with the model's before it.
+  task first_beat_forward(bit evicting, bit instr, bit late, line_addr_t x, string what);
+    hn_op op;
+    hn_op reader;
+    hn_op ev;
+    hn_agent own;
+    line_data_t old;
+    agent_vec_t want;
+    int gap;
+    own = env.ag[ag(0)];
+    store(ag(0), x, op);
+    old = env.mem.read_line(line_byte_addr(x));
+    mark_all();
+    start_log();
+
+    own.clean_with_first_beat = 1;
+    gap = own.order_gap;
+    if (late) own.order_gap = LATE_GAP;
+    if (evicting) begin
+      own.hold_req = 1;
+      ev = start(AOP_EVICT, ag(0), x);
+      wait_cycles(2);
+    end
+    reader = start(instr ? AOP_IFETCH : AOP_LOAD, ag(1), x);
+    if (late) begin
+      int d;
+      wait_reply_taken(ag(0), evicting ? RSP_EJECT : RSP_ACCEPTS, what);
+      wait_cycles(LATE_GAP / 2);
+      count_since(ERR_PROTOCOL, d);
+      expect_that(d == hn_model_bad_inputs() - bad_base, $sformatf(
+                  "%s: %0d PROTOCOL errors before the second beat, the model saw %0d rule breaks",
+                  what,
+                  d,
+                  hn_model_bad_inputs() - bad_base
+                  ));
+    end
+    wait_op(reader);
+    expect_op(reader, "OWNER", CS_S, $sformatf("%s: read served by the owner", what));
+    own.hold_req = 0;
+    if (evicting) begin
+      wait_op(ev);
+      expect_op(ev, "WB_ACK", CS_I, $sformatf("%s: the owner's PUTX after the forward", what));
+    end
+    wait_idle();
+    own.order_gap = gap;
+    expect_that(!own.clean_with_first_beat && own.ordered.size() == 0, $sformatf(
+                "%s: the owner sent its reply with its first beat", what));
+    expect_with_first_beat(ag(0), evicting ? RSP_EJECT : RSP_ACCEPTS, what);
+
+    // Taken as clean, so neither beat is waited for. A dropped input has no
+    // line address to log.
+    expect_protocol(x, BEATS, 0, what);
+    expect_in_memory(x, old, what);
+    want = evicting ? vec(ag(1)) : vec(ag(0)) | vec(ag(1));
+    expect_model_entry(x, int'(DIR_S), want, what);
+
+    // The owner's dirty data is lost, so memory's copy is the line's value
+    // for the GETX that ends the round
+    env.chk.put(line_index(x), old);
+    store(ag(2), x, op);
+    expect_op(op, "DATA_E", CS_M, $sformatf("%s: GETX after the reply", what));
+    expect_state(ag(0), x, CS_I, $sformatf("%s: GETX after the reply", what));
+    expect_state(ag(1), x, CS_I, $sformatf("%s: GETX after the reply", what));
+    expect_that(op.acks == (evicting ? 1 : 2), $sformatf(
+                "%s: GETX collected %0d acks, want %0d", what, op.acks, evicting ? 1 : 2));
+  endtask
+
+  // RECALL_ACK in the cycle of the first beat of a recalled owner in M
+  task first_beat_recall(string kind, line_addr_t x);
+    hn_op op;
+    hn_agent own;
+    line_data_t old;
+    string what;
+    what = $sformatf("%s, RECALL_ACK with the first beat", kind);
+    own  = env.ag[ag(0)];
+    store(ag(0), x, op);
+    old = env.mem.read_line(line_byte_addr(x));
+    mark_all();
+    start_log();
+    own.clean_with_first_beat = 1;
+
+    // taken as clean, so the owner's dirty data is lost and memory's copy
+    // is the line's value
+    env.chk.put(line_index(x), old);
+    if (kind == "flush") begin
+      maint(0, x, x, 0, what);
+      expect_in_memory(x, old, what);
+    end else begin
+      hn_op amo;
+      amo = mk(AOP_ATOMIC, ag(1), x);
+      amo.amo = AMO_ADD;
+      amo.dword = dword_idx_t'(op.dword);
+      amo.value = 64'h0000_0100_0000_0001;
+      do_op(amo);
+      expect_that(amo.done && !amo.error && !amo.poison, $sformatf("%s: completed", what));
+      expect_that(amo.result == old[int'(op.dword)*64+:64], $sformatf(
+                  "%s: old value %h, want memory's %h", what, amo.result, old[int'(op.dword)*64+:64]
+                  ));
+      wait_idle();
+      expect_in_memory(x, env.chk.get(line_index(x)), what);
+    end
+    expect_that(!own.clean_with_first_beat && own.ordered.size() == 0, $sformatf(
+                "%s: the owner sent RECALL_ACK with its first beat", what));
+    expect_with_first_beat(ag(0), RSP_RECALL_ACK, what);
+    expect_uncached(x, what);
+    expect_protocol(x, BEATS, 0, what);
+    expect_model_entry(x, int'(DIR_I), '0, what);
+
+    // the line is served from memory as I
+    load(ag(2), x, op);
+    expect_op(op, "DATA_E", CS_E, $sformatf("%s: GETS after it", what));
+  endtask
+
+  task test_clean_with_first_beat();
+    bring_up();
+    hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+    first_beat_forward(0, 0, 0, ln(3400), "ACCEPTS with the owner's first beat");
+    first_beat_forward(0, 1, 0, ln(3401), "ACCEPTS to FWD_GET_INSTR with the owner's first beat");
+    first_beat_forward(1, 0, 0, ln(3402), "EJECT with the owner's first beat");
+    first_beat_forward(0, 0, 1, ln(3405), "ACCEPTS with the first beat, the second late");
+    first_beat_recall("flush", ln(3403));
+    first_beat_recall("atomic", ln(3404));
+    finish_test();
+  endtask
+
   task run_named(string name);
     case (name)
       "clean_between_beats": test_clean_between_beats();
       "recall_ack_after_data": test_recall_ack_after_data();
+      "clean_with_first_beat": test_clean_with_first_beat();
       default: ;
     endcase
   endtask
