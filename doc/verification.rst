@@ -81,7 +81,8 @@ Tests
        AWREADY is low
    * - test_read_bw_evict_clean
      - the warm read-bandwidth traffic with every miss evicting a clean line
-       (EJECT), reported beside the read-bandwidth figure
+       (EJECT) and two evictions in flight per agent beside its four
+       requests, reported beside the read-bandwidth figure
    * - test_read_bw_evict_dirty
      - the same with every miss evicting a dirty line (PUTX)
    * - test_atomic_recovery
@@ -111,6 +112,13 @@ Tests
        RECALL_ACK for a flush, an I/O partial write, an atomic and an
        invalidate: one PROTOCOL error each, and the data is used as
        RECALL_DATA's would be (dropped by the invalidate)
+   * - test_clean_with_first_beat
+     - an owner in M sends ACCEPTS (to FWD_GETS and FWD_GET_INSTR), EJECT
+       (its PUTX queued) or RECALL_ACK (for a flush and an atomic) in the
+       cycle of its first WB_DATA beat, and once the second beat 200
+       cycles later: the reply is taken as clean, both beats are dropped
+       with one PROTOCOL error each, memory keeps its old line, the atomic
+       acts on that line, and the entry is that of the clean reply
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data
@@ -522,10 +530,19 @@ before the RTL, and the model runs listed in the design document were run
 and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
 and every top-level test in ``make test-sim`` (the simulator), except those
-listed with their reason in ``dv/known_failures.txt``, which is empty.
+listed with their reason in ``dv/known_failures.txt``.
 test_resolve_error first failed, because the home dropped owner data that
 came before a clean reply and logged no error for it; the trackers now take
 such a reply as the one that carries data.
+
+test_clean_with_first_beat fails at both sizes and is listed there. For
+ACCEPTS, EJECT and a flush's RECALL_ACK the home takes the reply as clean,
+as specified, but keeps the first beat without an error and logs one
+PROTOCOL error where the model expects two. The round with the second beat
+200 cycles late shows that no error is logged for the first beat and one
+for the second. For an atomic's RECALL_ACK the home uses both beats as the
+line, so the atomic returns the owner's data rather than memory's, no
+memory read goes out and no error is logged.
 
 Directed tests from the model findings
 --------------------------------------
@@ -632,8 +649,20 @@ test_read_bw_evict_clean, test_read_bw_evict_dirty
    The warm read-bandwidth traffic, with at most 4 requests per agent, and
    an agent cache of four lines. After each miss the agent evicts its
    oldest line, clean (EJECT) after loads and dirty (PUTX) after stores, so
-   every read is paired with an eviction. The read-beat utilisation is
-   reported beside the read-bandwidth figure, with no target.
+   every read is paired with an eviction. An L2 holds its evictions in a
+   write-back buffer apart from its miss slots, so each agent here may
+   also have 2 PUTX or EJECT in flight besides its 4 requests. The other
+   tests keep evictions within the request limit. The tests have no
+   target. Over the 8,000-cycle window they report the read beats a
+   cycle, the requests accepted and retried a cycle, the evictions a
+   cycle and the mean cycles from sending a miss to its completion at the
+   agent. For the PUTX whose memory write is accepted in the window they
+   report the mean cycles from the REQ handshake to the DBID, from the
+   DBID to the last WB_DATA beat, from that beat to the AW handshake of
+   the line's memory write (the hand-off as seen at the ports) and from
+   the REQ to that AW, and for EJECT from the REQ to the WB_ACK. Passes
+   a cycle and D1 holds are not seen at the ports, so these tests do not
+   report them.
 
 The stashing tests below are not yet written, because the RTL does not
 implement stashing yet. Each one keeps the agent models' replies to
