@@ -67,6 +67,7 @@ class hn_req;
   bit lost;  // invalidated while an UPGRADE was in flight
   bit operand_sent;
   bit resent;  // sent again with a grant, so never retried
+  bit evict_slot;  // held in the agent's eviction slots
 endclass
 
 class hn_agent;
@@ -89,6 +90,7 @@ class hn_agent;
   hn_op ops[$];
   int txn_next;
   int outstanding;
+  int outstanding_evictions;
 
   // To the home, each with the cycle it may leave
   req_msg_t req_q[$];
@@ -143,6 +145,8 @@ class hn_agent;
   int n_grant_kept;
   int n_grant_amo;
   int n_evict;  // PUTX and EJECT sent
+  int n_fills;  // requests completed with data or UPG_ACK
+  longint fill_slot_cycles;  // their cycles from sending to completion
   bit hold_req;  // tests may keep requests from leaving for a while
   bit resend_first;  // a resend overtakes requests not yet sent
 
@@ -171,22 +175,24 @@ class hn_agent;
 
   // Tests may have the next answer of this agent as an owner break the
   // agent rules: a clean reply between the two write-back beats of a
-  // FWD_GETS or FWD_GET_INSTR answer in M, or RECALL_ACK after this many
-  // beats of its dirty data (-1 keeps the rules). Each is used once.
+  // FWD_GETS or FWD_GET_INSTR answer in M, RECALL_ACK after this many
+  // beats of its dirty data (-1 keeps the rules), or a clean reply to
+  // either in the cycle of its first beat. Each is used once.
   bit clean_between_beats;
   int recall_ack_after = -1;
+  bit clean_with_first_beat;
   int order_gap = 4;  // cycles between two ordered messages
 
   // Messages to the home that must reach it in order across the RSP and
   // DATA channels, each queued once the one before it has been taken
   typedef struct {
     bit is_rsp;
+    bit with_next;  // queued in the same cycle as the next one
     rsp_msg_t rsp;
     dat_msg_t dat;
   } ordered_t;
   ordered_t ordered[$];
-  ordered_t ordered_last;
-  bit ordered_sent;
+  ordered_t ordered_out[$];  // queued, maybe not yet taken
 
   function new(int i, hn_cfg c, hn_checker k, longint unsigned seed);
     id  = i;
@@ -211,6 +217,7 @@ class hn_agent;
     end
     ops.delete();
     outstanding = 0;
+    outstanding_evictions = 0;
     req_q.delete();
     rsp_q.delete();
     rsp_q_t.delete();
@@ -255,8 +262,9 @@ class hn_agent;
     held_rsp.delete();
     clean_between_beats = 0;
     recall_ack_after = -1;
+    clean_with_first_beat = 0;
     ordered.delete();
-    ordered_sent = 0;
+    ordered_out.delete();
   endfunction
 
   // Outbound credits granted to the home once reset has ended
@@ -388,13 +396,14 @@ class hn_agent;
     ordered.push_back(o);
   endfunction
 
-  // The last ordered message is taken once it left its queue
+  // The ordered messages queued last are taken once they left their queues
   function bit ordered_taken();
-    if (!ordered_sent) return 1;
-    if (ordered_last.is_rsp) begin
-      foreach (rsp_q[i]) if (rsp_q[i] == ordered_last.rsp) return 0;
-    end else begin
-      foreach (dat_q[i]) if (dat_q[i] == ordered_last.dat) return 0;
+    foreach (ordered_out[k]) begin
+      if (ordered_out[k].is_rsp) begin
+        foreach (rsp_q[i]) if (rsp_q[i] == ordered_out[k].rsp) return 0;
+      end else begin
+        foreach (dat_q[i]) if (dat_q[i] == ordered_out[k].dat) return 0;
+      end
     end
     return 1;
   endfunction
@@ -402,16 +411,18 @@ class hn_agent;
   function void send_ordered();
     ordered_t o;
     if (ordered.size() == 0 || !ordered_taken()) return;
-    o = ordered.pop_front();
-    if (o.is_rsp) begin
-      rsp_q.push_back(o.rsp);
-      rsp_q_t.push_back(now + 64'(order_gap));
-    end else begin
-      dat_q.push_back(o.dat);
-      dat_q_t.push_back(now + 64'(order_gap));
-    end
-    ordered_last = o;
-    ordered_sent = 1;
+    ordered_out.delete();
+    do begin
+      o = ordered.pop_front();
+      if (o.is_rsp) begin
+        rsp_q.push_back(o.rsp);
+        rsp_q_t.push_back(now + 64'(order_gap));
+      end else begin
+        dat_q.push_back(o.dat);
+        dat_q_t.push_back(now + 64'(order_gap));
+      end
+      ordered_out.push_back(o);
+    end while (o.with_next && ordered.size() > 0);
   endfunction
 
   // Beats of the write-back, the reply, then the rest of the beats
@@ -422,6 +433,14 @@ class hn_agent;
     end
     if (ahead >= BEATS) order_rsp(op, txn, trk);
     chk.note($sformatf("%s sends %s after %0d write-back beats", name(), op.name(), ahead));
+  endfunction
+
+  // The reply queued in the same cycle as the first beat, then the second
+  function void order_reply_with_first_beat(rsp_op_e op, int txn, trk_t trk, line_data_t d);
+    order_rsp(op, txn, trk);
+    ordered[$].with_next = 1;
+    for (int b = 0; b < BEATS; b++) order_wb_beat(txn, trk, d, b);
+    chk.note($sformatf("%s sends %s with its first write-back beat", name(), op.name()));
   endfunction
 
   function void send_owner_data(int dst, int txn, trk_t trk, line_data_t d, bit dirty);
@@ -470,9 +489,11 @@ class hn_agent;
     r.qos = op.qos;
     r.op_h = op;
     r.t_start = now;
+    r.evict_slot = cfg.evict_slots > 0 && (rop == REQ_PUTX || rop == REQ_EJECT);
     by_txn[t] = r;
     busy[op.line] = r;
-    outstanding++;
+    if (r.evict_slot) outstanding_evictions++;
+    else outstanding++;
     send_req(r, 1'b0);
     chk.note($sformatf("%s sends %s txn %0d line %h", name(), rop.name(), t, op.line));
     return r;
@@ -481,7 +502,8 @@ class hn_agent;
   function void release_req(hn_req r);
     by_txn.delete(r.txn);
     if (busy.exists(r.line) && busy[r.line] == r) busy.delete(r.line);
-    outstanding--;
+    if (r.evict_slot) outstanding_evictions--;
+    else outstanding--;
   endfunction
 
   function void complete(hn_op op);
@@ -537,13 +559,20 @@ class hn_agent;
     return try_start(ev);
   endfunction
 
+  // An L2 may hold its evictions in a write-back buffer apart from its miss
+  // slots
+  function bit eviction_room();
+    if (cfg.evict_slots > 0) return outstanding_evictions < cfg.evict_slots;
+    return outstanding < cfg.max_outstanding;
+  endfunction
+
   // Start an operation if the rules allow it now; 1 when it left the queue
   function bit try_start(hn_op op);
     cstate_e cs;
     cs = state(op.line);
     if (busy.exists(op.line)) return 0;
     if (cs == CS_I && (op.kind == AOP_LOAD || op.kind == AOP_IFETCH || op.kind == AOP_STORE) &&
-        outstanding + 1 < cfg.max_outstanding && !make_room(
+        outstanding + (cfg.evict_slots > 0 ? 0 : 1) < cfg.max_outstanding && !make_room(
             op.line
         )) begin
       return 0;
@@ -576,7 +605,7 @@ class hn_agent;
           complete(op);
           return 1;
         end
-        if (outstanding >= cfg.max_outstanding) return 0;
+        if (!eviction_room()) return 0;
         if (cs == CS_M) begin
           if (new_req(op, REQ_PUTX) == null) return 0;
           set_st(op.line, CS_EVICT_M);
@@ -674,6 +703,8 @@ class hn_agent;
       end
     end
     chk.check($sformatf("%s fill (%s)", name(), how), line, d);
+    n_fills++;
+    fill_slot_cycles += now - r.t_start;
     dat[line] = d;
     set_st(line, ns);
     op.how  = how;
@@ -1011,6 +1042,13 @@ class hn_agent;
           set_st(line, cs == CS_M ? CS_S : CS_I);
           return;
         end
+        if (clean_with_first_beat && !f.to_home && (cs == CS_M || cs == CS_EVICT_M)) begin
+          clean_with_first_beat = 0;
+          order_reply_with_first_beat(cs == CS_M ? RSP_ACCEPTS : RSP_EJECT, int'(f.txn), f.trk,
+                                      dat[line]);
+          set_st(line, cs == CS_M ? CS_S : CS_I);
+          return;
+        end
         case (cs)
           CS_M: begin
             send_rsp(RSP_PUTS, int'(f.txn), f.trk);
@@ -1062,6 +1100,9 @@ class hn_agent;
         if (recall_ack_after >= 0 && (cs == CS_M || cs == CS_EVICT_M)) begin
           order_reply_in_data(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line], recall_ack_after);
           recall_ack_after = -1;
+        end else if (clean_with_first_beat && (cs == CS_M || cs == CS_EVICT_M)) begin
+          order_reply_with_first_beat(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line]);
+          clean_with_first_beat = 0;
         end else if (cs == CS_M || cs == CS_EVICT_M) begin
           send_rsp(RSP_RECALL_DATA, int'(f.txn), f.trk);
           send_wb_line(int'(f.txn), f.trk, dat[line]);

@@ -34,6 +34,7 @@ class hn_test_directed extends hn_test_perf;
 
   // Read bandwidth with evictions
   localparam int EVICT_CACHE_LINES = 4;
+  localparam int EVICT_SLOTS = 2;
 
   // Saturation
   localparam int SAT_OPS = 160;
@@ -800,8 +801,9 @@ class hn_test_directed extends hn_test_perf;
 
   // The warm read-bandwidth traffic with agent caches of EVICT_CACHE_LINES
   // lines, each miss evicting the agent's oldest line: clean lines (EJECT)
-  // after loads, dirty lines (PUTX) after stores. Reported beside the
-  // read-bandwidth figure, with no target.
+  // after loads, dirty lines (PUTX) after stores. Every agent keeps
+  // EVICT_SLOTS evictions in flight beside its 4 requests. Reported beside
+  // the read-bandwidth figure, with no target.
   task test_read_bw_evict(bit dirty);
     hn_op ops[$];
     hn_rng r;
@@ -809,6 +811,8 @@ class hn_test_directed extends hn_test_perf;
     line_addr_t held[AGENTS_MAX][$];
     int usable_blocks;
     int evictions0;
+    int fills0;
+    longint fill_cycles0;
     string name;
     r = new(seed * 41 + 27);
     name = dirty ? "read_bw_evict_dirty" : "read_bw_evict_clean";
@@ -817,6 +821,7 @@ class hn_test_directed extends hn_test_perf;
     bring_up();
     perf_memory();
     cfg.max_outstanding = 4;
+    cfg.evict_slots = EVICT_SLOTS;
     cfg.cache_cap = 0;
 
     // directory warm, the lines used for it evicted again
@@ -859,6 +864,8 @@ class hn_test_directed extends hn_test_perf;
     end
     wait_cycles(1500);
     evictions0 = count_evictions();
+    fills0 = count_fills();
+    fill_cycles0 = count_fill_cycles();
     env.start_window();
     wait_cycles(8000);
     env.meas_on = 0;
@@ -869,10 +876,40 @@ class hn_test_directed extends hn_test_perf;
              real'(env.meas_req_hs - env.meas_retries) / real'(env.meas_cycles));
     $display("METRIC %s_evictions_per_cycle=%0.3f", name,
              real'(count_evictions() - evictions0) / real'(env.meas_cycles));
+    $display("METRIC %s_retries_per_cycle=%0.3f", name,
+             real'(env.meas_retries) / real'(env.meas_cycles));
+    report_mean(name, "fill_slot_cycles", count_fill_cycles() - fill_cycles0,
+                longint'(count_fills() - fills0));
+    $display("METRIC %s_putx_timed=%0d", name, env.meas_putx);
+    report_mean(name, "putx_req_to_dbid", env.meas_putx_req_dbid, env.meas_putx);
+    report_mean(name, "putx_dbid_to_data", env.meas_putx_dbid_data, env.meas_putx);
+    report_mean(name, "putx_data_to_aw", env.meas_putx_data_aw, env.meas_putx);
+    report_mean(name, "putx_req_to_aw", env.meas_putx_req_aw, env.meas_putx);
+    $display("METRIC %s_eject_timed=%0d", name, env.meas_eject);
+    report_mean(name, "eject_req_to_wb_ack", env.meas_eject_life, env.meas_eject);
     expect_that(count_evictions() > evictions0, $sformatf("%s: lines were evicted", name));
     drain_ops();
     finish_test();
   endtask
+
+  // Mean of a window sum, reported only when something was counted
+  function void report_mean(string name, string what, longint sum, longint n);
+    if (n > 0) $display("METRIC %s_%s=%0.1f", name, what, real'(sum) / real'(n));
+  endfunction
+
+  function int count_fills();
+    int n;
+    n = 0;
+    foreach (env.ag[a]) n += env.ag[a].n_fills;
+    return n;
+  endfunction
+
+  function longint count_fill_cycles();
+    longint n;
+    n = 0;
+    foreach (env.ag[a]) n += env.ag[a].fill_slot_cycles;
+    return n;
+  endfunction
 
   // PUTX and EJECT sent by every agent
   function int count_evictions();
