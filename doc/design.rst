@@ -402,6 +402,20 @@ compare from the DATA in port into the tracker state missed the clock by
 about 300 ps, so a clean reply in the cycle of the first beat is taken as
 clean.
 
+A stashing write keeps its hint with the other request fields and puts it
+into every pass. Its final pass adds the stash need. The tracker then takes
+STASH_KEPT or STASH_DROPPED only from the target that the hint names and
+only until the first answer, and anything else is a protocol error like
+any unexpected reply. STASH_KEPT meets the need. STASH_DROPPED, or
+pvh_data's cancel of DATA_STASH, requests a RESOLVE pass that carries
+STASH_DROPPED as its reply, and the need is met when that pass leaves D3.
+The I/O port's release waits for every need but this one. It does not wait
+for the RESOLVE after a drop either, because that pass adds no need.
+Completion waits for all of them, so it comes after the reply, the RESOLVE
+after a drop and the memory write hand-off, whichever is last. The
+accepted replies reach the counters in pvh_ras from a register, a cycle
+after the tracker takes them.
+
 Every tracker has a timeout counter on a shared 256-cycle prescaler. On
 expiry it logs one timeout error with the address, opcode and phase, and the
 tracker keeps waiting.
@@ -427,7 +441,8 @@ pvh_tt keeps together with its update.
      - prescaler, timeout checks, error counts and the error record
 
 The line of every tracker is compared at once, so the 64 lines (2,688 bits)
-are registers. The other request fields (26 bits a tracker) are read by the
+are registers. The other request fields (32 bits a tracker, the stash hint
+included) are read by the
 pass, reply, completion, atomic and error paths in one cycle, so they are
 registers as well, in an array of their own below the synthesis memory
 limit.

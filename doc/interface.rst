@@ -942,6 +942,8 @@ has not returned reports phase 6, because COMP_ACK comes first in the list.
      - a forward or response that has not been sent
    * - 12
      - the I/O port to take its result
+   * - 14
+     - its stash, DATA_STASH not yet sent or the target's reply not yet in
    * - 13
      - nothing listed above, so it is about to complete
 

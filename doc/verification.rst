@@ -323,9 +323,12 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        wake-up makes it ask for exactly one replay; the last expected reply
        turns into a RESOLVE or RECOVER request in the next cycle; a
        tracker holds its address check's result and a bad one is never a
-       chain tail
+       chain tail; a stash reply is taken only from the target of a tracker
+       that waits for one and is reported once; a tracker is freed only
+       after its stash reply, the RESOLVE after a drop and its memory write
+       hand-off
      - unbounded (k-induction)
-     - pass, 17 s
+     - pass, 32 s
    * - tt_offer
      - as tt
      - a tracker at the head of its line is offered to D0 within
@@ -344,7 +347,13 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - a chained tracker served, a killed pass, a reused tracker, a woken
        tracker's replay let through D1, a last reply
      - cover, depth 16
-     - pass, 18 s
+     - pass, 32 s
+   * - tt_stash_cover
+     - as tt
+     - a stash kept and one dropped up to the completion, a cancel, an I/O
+       release while the stash reply is awaited
+     - cover, depth 20
+     - pass, 126 s
    * - proto
      - pvh_proto, 4 agents
      - every entry written: P has one owner inside the build and no sharer,
@@ -400,7 +409,10 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - pass, 3 s
 
 The times come from one ``make formal`` with three runs at a time, in the
-``make check`` of a clean clone of this tree, which took 149 s in all.
+``make check`` of a clean clone of this tree, which took 149 s in all. The
+pvh_tt rows were changed for stashing since, and their times come from
+single runs of ``make -f formal/formal.mk formal-<proof>`` on the shared
+machine at a load average of about 45.
 
 The proofs rest on these rules of the neighbouring units, each of which is
 checked by an assertion in simulation, in the unit or in its simulation
@@ -409,7 +421,11 @@ reads in P, without an uncorrectable error or the recovery mark, names an
 owner inside the build. pvh_tt gets a decision only for a pass in flight,
 no RESOLVE or RECOVER decision waits for replies, a park names one of the
 three wake-ups, an atomic executes only after the trackers started it, and
-the I/O port releases a slot only after its operation ended. In
+the I/O port releases a slot only after its operation ended. The final
+pass of a stashing write is a LOOKUP or RESOLVE of an I/O write that waits
+for no replies, once per tracker, an I/O write never waits for an atomic,
+the RESOLVE after a drop asks for nothing, and pvh_data cancels a
+DATA_STASH only while its reply is awaited and never beside it. In
 dcache_park, D3 works on the set that was in D2 a cycle earlier, parks a
 pass on a pending way only when the re-check shows it pending, allocates
 only a way that is neither pending, evicting nor protected, and the fill

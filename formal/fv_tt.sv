@@ -5,7 +5,9 @@
 // decision comes back only for a pass that D0 took and D1 did not kill. A
 // pass counts as served once D1 let it through, and the model checks that
 // served passes of the good line follow allocation order and that a
-// tracker is allocated and freed exactly once.
+// tracker is allocated and freed exactly once. A stashing write's tracker
+// takes only its target's reply, and completes only after that reply, the
+// RESOLVE after a drop and its memory write hand-off.
 module fv_tt
   import pvh_pkg::*;
 #(
@@ -43,6 +45,8 @@ module fv_tt
 
     input logic   [TRACKERS-1:0] i_evt_dat_beat,
     input agent_t                i_dat_beat_src,
+
+    input logic [TRACKERS-1:0] i_evt_stash_cancel,
 
     input logic [15:0] i_timeout
 );
@@ -126,59 +130,64 @@ module fv_tt
   logic io_done_valid;
   trk_t io_done_trk;
   amo_go_t amo_go;
+  logic stash_kept;
+  logic stash_dropped;
 
   pvh_tt #(
       .AGENTS  (AGENTS),
       .TRACKERS(TRACKERS),
       .SETS    (SETS)
   ) u_tt (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
-      .i_pick          (i_pick),
-      .o_alloc_trk     (alloc_trk),
-      .o_alloc_avail   (alloc_avail),
-      .i_alloc_valid   (i_alloc_valid),
-      .i_alloc         (alloc_r),
-      .i_alloc_tracker (alloc_tracker_r),
-      .o_free_valid    (free_valid),
-      .o_free_trk      (free_trk),
-      .o_free_pool     (free_pool),
-      .o_free_amo      (free_amo),
-      .o_pass_valid    (pass_valid),
-      .i_pass_ready    (i_pass_ready),
-      .o_pass          (pass),
-      .o_pass_kill     (pass_kill),
-      .o_pass_bad      (),
-      .i_act           (i_act),
-      .i_install_valid (i_install_valid),
-      .i_install_set   (i_install_set),
-      .i_install_way   (i_install_way),
-      .i_way_free_valid(i_way_free_valid),
-      .i_way_free_set  (i_way_free_set),
-      .i_vcrd_free     (i_vcrd_free),
-      .i_rsp_in_valid  (i_rsp_in_valid),
-      .i_rsp_in        (i_rsp_in),
-      .i_evt_full      (i_evt_full),
-      .i_evt_wr        (i_evt_wr),
-      .i_evt_fwd       (i_evt_fwd),
-      .i_evt_rsp       (i_evt_rsp),
-      .i_evt_operand   (i_evt_operand),
-      .i_evt_alu       (i_evt_alu),
-      .i_evt_io        (i_evt_io),
-      .i_evt_dat_in    (i_evt_dat_in),
-      .i_evt_dat_beat  (i_evt_dat_beat),
-      .i_dat_beat_src  (i_dat_beat_src),
-      .o_dat_expect    (),
-      .o_amo_go_valid  (amo_go_valid),
-      .o_amo_go        (amo_go),
-      .o_io_done_valid (io_done_valid),
-      .o_io_done_trk   (io_done_trk),
-      .o_io_done_err   (),
-      .o_clear_valid   (),
-      .o_clear_trk     (),
-      .o_err           (),
-      .o_err_cnt       ()
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_pick            (i_pick),
+      .o_alloc_trk       (alloc_trk),
+      .o_alloc_avail     (alloc_avail),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc           (alloc_r),
+      .i_alloc_tracker   (alloc_tracker_r),
+      .o_free_valid      (free_valid),
+      .o_free_trk        (free_trk),
+      .o_free_pool       (free_pool),
+      .o_free_amo        (free_amo),
+      .o_pass_valid      (pass_valid),
+      .i_pass_ready      (i_pass_ready),
+      .o_pass            (pass),
+      .o_pass_kill       (pass_kill),
+      .o_pass_bad        (),
+      .i_act             (i_act),
+      .i_install_valid   (i_install_valid),
+      .i_install_set     (i_install_set),
+      .i_install_way     (i_install_way),
+      .i_way_free_valid  (i_way_free_valid),
+      .i_way_free_set    (i_way_free_set),
+      .i_vcrd_free       (i_vcrd_free),
+      .i_rsp_in_valid    (i_rsp_in_valid),
+      .i_rsp_in          (i_rsp_in),
+      .i_evt_full        (i_evt_full),
+      .i_evt_wr          (i_evt_wr),
+      .i_evt_fwd         (i_evt_fwd),
+      .i_evt_rsp         (i_evt_rsp),
+      .i_evt_operand     (i_evt_operand),
+      .i_evt_alu         (i_evt_alu),
+      .i_evt_io          (i_evt_io),
+      .i_evt_dat_in      (i_evt_dat_in),
+      .i_evt_dat_beat    (i_evt_dat_beat),
+      .i_dat_beat_src    (i_dat_beat_src),
+      .i_evt_stash_cancel(i_evt_stash_cancel),
+      .o_dat_expect      (),
+      .o_amo_go_valid    (amo_go_valid),
+      .o_amo_go          (amo_go),
+      .o_io_done_valid   (io_done_valid),
+      .o_io_done_trk     (io_done_trk),
+      .o_io_done_err     (),
+      .o_stash_kept      (stash_kept),
+      .o_stash_dropped   (stash_dropped),
+      .o_clear_valid     (),
+      .o_clear_trk       (),
+      .o_err             (),
+      .o_err_cnt         ()
   );
 
   always_ff @(posedge i_clk) begin
@@ -523,7 +532,9 @@ module fv_tt
       if (dut_valid[t] && dut_blocked[t]) begin
         h_new_ok = h_new_ok && !u_tt.ctl_r[t].relook && !u_tt.ctl_r[t].rphase &&
             !u_tt.ctl_r[t].recover && !u_tt.ctl_r[t].parked && !active_r[t] &&
-            ({u_tt.ctl_r[t].need[6:2], u_tt.ctl_r[t].need[0]} == '0) &&
+            !u_tt.ctl_r[t].need.comp_ack && !u_tt.ctl_r[t].need.replies &&
+            !u_tt.ctl_r[t].need.data && !u_tt.ctl_r[t].need.mem_wr && !u_tt.ctl_r[t].need.alu &&
+            !u_tt.ctl_r[t].need.operand && !u_tt.ctl_r[t].need.stash &&
             !u_tt.ctl_r[t].fwd_need && !u_tt.ctl_r[t].rsp_need;
       end
       // Replies outstanding: no pass requested, held or in flight
@@ -536,6 +547,150 @@ module fv_tt
         h_new_ok = h_new_ok && !u_tt.ctl_r[t].preq && !hold && !dut_flight[t] &&
             !u_tt.ctl_r[t].parked && !u_tt.ctl_r[t].rphase;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stashing and the memory write. The model follows the final pass that
+  // sets need.stash, the reply from the target named by the allocation's
+  // hint or a cancel from the data buffer, the RESOLVE that a drop owes,
+  // and the memory write need and its hand-off. A look-up after a recovery
+  // forgets the memory write, as the unit does.
+  // ---------------------------------------------------------------------
+  logic [TRACKERS-1:0][STASH_TGT_W-1:0] target_r;
+  tvec_t stash_had_r;  // the final pass set need.stash
+  tvec_t stash_wait_r;  // reply or cancel awaited
+  tvec_t stash_owed_r;  // RESOLVE after a drop not yet through D3
+  tvec_t stash_lost_r;  // the stash was dropped or cancelled
+  tvec_t mem_need_r;  // a decision set need.mem_wr
+  tvec_t mem_done_r;  // the memory write was handed over
+  tvec_t stash_accept;
+  logic rsp_stash;
+  logic act_final;
+  logic kept_r;  // a reply accepted last cycle, for the counters
+  logic dropped_r;
+
+  assign rsp_stash = (i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED);
+  assign act_final = i_act.valid && !i_act.park && !i_act.replay;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      stash_accept[t] = i_rsp_in_valid && rsp_stash && (i_rsp_in.trk == trk_t'(t)) &&
+          stash_wait_r[t] && (target_r[t] == STASH_TGT_W'(i_rsp_in.src));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_had_r  <= '0;
+      stash_wait_r <= '0;
+      stash_owed_r <= '0;
+      stash_lost_r <= '0;
+      mem_need_r   <= '0;
+      mem_done_r   <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (alloc_new && (alloc_id == id_t'(t))) begin
+          stash_had_r[t]  <= 1'b0;
+          stash_wait_r[t] <= 1'b0;
+          stash_owed_r[t] <= 1'b0;
+          stash_lost_r[t] <= 1'b0;
+          mem_need_r[t]   <= 1'b0;
+          mem_done_r[t]   <= 1'b0;
+        end else begin
+          if (act_final && (act_id == id_t'(t))) begin
+            if (i_act.need.stash) begin
+              stash_had_r[t]  <= 1'b1;
+              stash_wait_r[t] <= 1'b1;
+            end
+            if (stash_owed_r[t]) begin
+              stash_owed_r[t] <= 1'b0;
+            end
+          end
+          if (stash_accept[t] || i_evt_stash_cancel[t]) begin
+            stash_wait_r[t] <= 1'b0;
+            if (i_evt_stash_cancel[t] || (i_rsp_in.op == RSP_STASH_DROPPED)) begin
+              stash_owed_r[t] <= 1'b1;
+              stash_lost_r[t] <= 1'b1;
+            end
+          end
+          if (u_tt.relook_pick[t]) begin
+            mem_need_r[t] <= 1'b0;
+            mem_done_r[t] <= 1'b0;
+          end else begin
+            if (act_final && (act_id == id_t'(t)) && i_act.need.mem_wr) begin
+              mem_need_r[t] <= 1'b1;
+            end
+            if (i_evt_wr[t]) begin
+              mem_done_r[t] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      target_r[alloc_id] <= alloc_r.hint.target;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_r <= 1'b0;
+      dropped_r <= 1'b0;
+    end else begin
+      kept_r <= (stash_accept != '0) && (i_rsp_in.op == RSP_STASH_KEPT);
+      dropped_r <= (stash_accept != '0) && (i_rsp_in.op == RSP_STASH_DROPPED);
+    end
+  end
+
+  // The unit's stash and memory write state as the model sees it. After
+  // its final pass a stashing tracker has no pass but the RESOLVE a drop
+  // owes, which carries the drop as its reply.
+  logic h_stash_ok;
+
+  always_comb begin
+    h_stash_ok = 1'b1;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      logic hold;
+      logic any_pass;
+      hold = u_tt.u_pass.cand_valid_r && (u_tt.u_pass.cand_r.trk == trk_t'(t)) &&
+          !u_tt.u_pass.cand_doomed_r;
+      any_pass = u_tt.ctl_r[t].preq || hold || dut_flight[t] || u_tt.ctl_r[t].parked;
+      if (!dut_valid[t]) begin
+        h_stash_ok = h_stash_ok && !u_tt.ctl_r[t].need.stash && !u_tt.ctl_r[t].stash_reply &&
+            !u_tt.ctl_r[t].stash_drop && !stash_wait_r[t] && !stash_owed_r[t];
+      end else begin
+        h_stash_ok = h_stash_ok && (u_tt.u_alloc.info_r[t].hint.target == target_r[t]) &&
+            (u_tt.ctl_r[t].need.stash == stash_had_r[t]) &&
+            ((u_tt.ctl_r[t].need.stash && !u_tt.ctl_r[t].stash_reply) == stash_wait_r[t]) &&
+            (u_tt.ctl_r[t].stash_drop == stash_owed_r[t]) &&
+            (!u_tt.ctl_r[t].stash_drop || u_tt.ctl_r[t].stash_reply) &&
+            (!u_tt.ctl_r[t].stash_reply || u_tt.ctl_r[t].need.stash) &&
+            (!stash_owed_r[t] || stash_lost_r[t]) && (!stash_lost_r[t] || stash_had_r[t]) &&
+            (u_tt.ctl_r[t].need.mem_wr == mem_need_r[t]) && (u_tt.ctl_r[t].wr == mem_done_r[t]) &&
+            (!u_tt.ctl_r[t].recover || u_tt.ctl_r[t].rphase);
+        if ((op_r[t] == OP_IO_WR_FULL) || (op_r[t] == OP_IO_WR_PART)) begin
+          h_stash_ok = h_stash_ok && !u_tt.ctl_r[t].need.alu && !u_tt.ctl_r[t].need.operand;
+        end else begin
+          h_stash_ok = h_stash_ok && !stash_had_r[t];
+        end
+        if (stash_had_r[t]) begin
+          h_stash_ok = h_stash_ok && !dut_blocked[t] && !u_tt.ctl_r[t].rphase &&
+              !u_tt.ctl_r[t].relook && !u_tt.ctl_r[t].recover && active_r[t] &&
+              (any_pass == stash_owed_r[t]);
+        end
+        if (stash_owed_r[t]) begin
+          h_stash_ok = h_stash_ok && (u_tt.ctl_r[t].pkind == PASS_RESOLVE) &&
+              (u_tt.ctl_r[t].reply == RSP_STASH_DROPPED) &&
+              (!flight_r[t] || (kind_r[t] == PASS_RESOLVE));
+        end
+      end
+    end
+    if (i_rst_n) begin
+      h_stash : assert (h_stash_ok);
     end
   end
 
@@ -602,6 +757,22 @@ module fv_tt
       assume ((i_evt_io & ~io_ended_r) == '0);
       // Parks name one of the three wake-ups
       assume (!i_act.valid || !i_act.park || (i_act.park_on <= PARK_VCRD));
+      // A stashing write's final pass is a LOOKUP or RESOLVE that waits for
+      // no replies, once per tracker, and the RESOLVE after a drop asks for
+      // nothing. An I/O write never waits for an atomic.
+      assume (!act_final || !i_act.need.stash ||
+              (!i_act.need.replies && !i_act.recover && (kind_r[act_id] != PASS_RECOVER) &&
+               !stash_had_r[act_id] &&
+               ((op_r[act_id] == OP_IO_WR_FULL) || (op_r[act_id] == OP_IO_WR_PART))));
+      assume (!i_act.valid ||
+              !((op_r[act_id] == OP_IO_WR_FULL) || (op_r[act_id] == OP_IO_WR_PART)) ||
+              (!i_act.need.alu && !i_act.need.operand));
+      assume (!act_final || !stash_owed_r[act_id] ||
+              ((i_act.need == '0) && !i_act.fwd_valid && !i_act.rsp_valid && !i_act.recover));
+      // The data buffer cancels only a DATA_STASH whose reply is awaited,
+      // and never beside that reply
+      assume ((i_evt_stash_cancel & ~stash_wait_r) == '0);
+      assume ((i_evt_stash_cancel & stash_accept) == '0);
     end
   end
 
@@ -663,7 +834,34 @@ module fv_tt
   a_line_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve_peer);
 
+  // Stash replies: the unit takes exactly those the model awaits and
+  // reports each once. A tracker is freed only after its stash reply, the
+  // RESOLVE after a drop and its memory write hand-off.
+  a_stash_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_rsp_in_valid && rsp_stash) || (u_tt.rsp_hit == stash_accept));
+  a_stash_pulses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (stash_kept == kept_r) && (stash_dropped == dropped_r));
+  a_free_stash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !free_valid || (!stash_wait_r[free_id] && !stash_owed_r[free_id]));
+  a_free_mem_wr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !free_valid || !mem_need_r[free_id] || mem_done_r[free_id]);
+
   // Scenarios the bound reaches
+  c_stash_kept_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_valid && stash_had_r[free_id] && !stash_lost_r[free_id]);
+  c_stash_dropped_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_valid && stash_lost_r[free_id] && mem_need_r[free_id]);
+  c_stash_io_early :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      io_done_valid && stash_wait_r[io_done_trk[ID_W-1:0]]);
+  c_stash_cancel :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_stash_cancel != '0);
   c_chain_served :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) served && chained_r[take_trk_r]);
   c_kill :

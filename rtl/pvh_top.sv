@@ -198,6 +198,11 @@ module pvh_top
   logic [TRACKERS-1:0] evt_dat_beat;
   logic [TRACKERS-1:0] dat_expect;
 
+  // Stashing: cancels from pvh_data, accepted replies from pvh_tt
+  logic [TRACKERS-1:0] stash_cancel;
+  logic stash_kept;
+  logic stash_dropped;
+
   // Atomics and I/O completion
   logic amo_go_valid;
   amo_go_t amo_go;
@@ -359,54 +364,60 @@ module pvh_top
       .TRACKERS(TRACKERS),
       .SETS    (SETS)
   ) u_tt (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
-      .i_pick          (pick),
-      .o_alloc_trk     (alloc_trk),
-      .o_alloc_avail   (alloc_avail),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc         (alloc),
-      .i_alloc_tracker (alloc_tracker),
-      .o_free_valid    (free_valid),
-      .o_free_trk      (free_trk),
-      .o_free_pool     (free_pool),
-      .o_free_amo      (free_amo),
-      .o_pass_valid    (pass_valid),
-      .i_pass_ready    (pass_ready),
-      .o_pass          (pass),
-      .o_pass_kill     (pass_kill),
-      .o_pass_bad      (pass_bad),
-      .i_act           (act),
-      .i_install_valid (install_valid),
-      .i_install_set   (install_set),
-      .i_install_way   (install_way),
-      .i_way_free_valid(way_free_valid),
-      .i_way_free_set  (way_free_set),
-      .i_vcrd_free     (vcrd_free),
-      .i_rsp_in_valid  (rsp_in_fire),
-      .i_rsp_in        (i_rsp_in),
-      .i_evt_full      (evt_full),
-      .i_evt_wr        (evt_wr),
-      .i_evt_fwd       (evt_fwd),
-      .i_evt_rsp       (evt_rsp),
-      .i_evt_operand   (evt_operand),
-      .i_evt_alu       (evt_alu),
-      .i_evt_io        (evt_io),
-      .i_evt_dat_in    (evt_dat_in),
-      .i_evt_dat_beat  (evt_dat_beat),
-      .i_dat_beat_src  (i_dat_in.src),
-      .o_dat_expect    (dat_expect),
-      .o_amo_go_valid  (amo_go_valid),
-      .o_amo_go        (amo_go),
-      .o_io_done_valid (io_done_valid),
-      .o_io_done_trk   (io_done_trk),
-      .o_io_done_err   (io_done_err),
-      .o_clear_valid   (clear_valid),
-      .o_clear_trk     (clear_trk),
-      .o_err           (err[ERR_SRC_TT]),
-      .o_err_cnt       (err_cnt[ERR_SRC_TT])
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_pick            (pick),
+      .o_alloc_trk       (alloc_trk),
+      .o_alloc_avail     (alloc_avail),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc           (alloc),
+      .i_alloc_tracker   (alloc_tracker),
+      .o_free_valid      (free_valid),
+      .o_free_trk        (free_trk),
+      .o_free_pool       (free_pool),
+      .o_free_amo        (free_amo),
+      .o_pass_valid      (pass_valid),
+      .i_pass_ready      (pass_ready),
+      .o_pass            (pass),
+      .o_pass_kill       (pass_kill),
+      .o_pass_bad        (pass_bad),
+      .i_act             (act),
+      .i_install_valid   (install_valid),
+      .i_install_set     (install_set),
+      .i_install_way     (install_way),
+      .i_way_free_valid  (way_free_valid),
+      .i_way_free_set    (way_free_set),
+      .i_vcrd_free       (vcrd_free),
+      .i_rsp_in_valid    (rsp_in_fire),
+      .i_rsp_in          (i_rsp_in),
+      .i_evt_full        (evt_full),
+      .i_evt_wr          (evt_wr),
+      .i_evt_fwd         (evt_fwd),
+      .i_evt_rsp         (evt_rsp),
+      .i_evt_operand     (evt_operand),
+      .i_evt_alu         (evt_alu),
+      .i_evt_io          (evt_io),
+      .i_evt_dat_in      (evt_dat_in),
+      .i_evt_dat_beat    (evt_dat_beat),
+      .i_dat_beat_src    (i_dat_in.src),
+      .i_evt_stash_cancel(stash_cancel),
+      .o_dat_expect      (dat_expect),
+      .o_amo_go_valid    (amo_go_valid),
+      .o_amo_go          (amo_go),
+      .o_io_done_valid   (io_done_valid),
+      .o_io_done_trk     (io_done_trk),
+      .o_io_done_err     (io_done_err),
+      .o_stash_kept      (stash_kept),
+      .o_stash_dropped   (stash_dropped),
+      .o_clear_valid     (clear_valid),
+      .o_clear_trk       (clear_trk),
+      .o_err             (err[ERR_SRC_TT]),
+      .o_err_cnt         (err_cnt[ERR_SRC_TT])
   );
+
+  // Placeholder until pvh_data's o_evt_stash_cancel drives stash_cancel
+  assign stash_cancel = '0;
 
   // Directory cache pipeline
   pvh_dcache #(

@@ -4,7 +4,9 @@
 // cycle the allocation register writes the tracker while its line is
 // compared with every tracker, and a match links the new tracker behind the
 // tail of that line's wait chain. Pass requests of all trackers are
-// arbitrated into one registered candidate for D0 a cycle.
+// arbitrated into one registered candidate for D0 a cycle. A stashing
+// write's tracker waits for the target's reply after the I/O port has its
+// result, and after a drop asks for the RESOLVE that writes I.
 module pvh_tt
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -65,6 +67,9 @@ module pvh_tt
     input logic [TRACKERS-1:0] i_evt_io,
     input logic [TRACKERS-1:0] i_evt_dat_in,
 
+    // DATA_STASH cancelled on a poisoned beat
+    input logic [TRACKERS-1:0] i_evt_stash_cancel,
+
     // Any WB_DATA beat and its source
     input logic   [TRACKERS-1:0] i_evt_dat_beat,
     input agent_t                i_dat_beat_src,
@@ -80,6 +85,10 @@ module pvh_tt
     output logic o_io_done_valid,
     output trk_t o_io_done_trk,
     output logic o_io_done_err,
+
+    // Stash replies accepted in the cycle before
+    output logic o_stash_kept,
+    output logic o_stash_dropped,
 
     // Slot emptied before a look-up that follows a recovery
     output logic o_clear_valid,
@@ -146,29 +155,29 @@ module pvh_tt
   pvh_tt_alloc #(
       .TRACKERS(TRACKERS)
   ) u_alloc (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
       .i_pick         (i_pick),
       .o_head_valid   (head_valid),
       .o_head         (head),
       .i_alloc_valid  (i_alloc_valid),
       .i_alloc        (i_alloc),
       .i_alloc_tracker(i_alloc_tracker),
-      .i_comp_fire  (comp_fire),
-      .i_comp_id    (comp_id),
-      .i_comp_grant (comp_grant),
-      .i_valid_v    (valid_v),
-      .i_tail_v     (tail_v),
-      .o_line       (line),
-      .o_info       (info),
-      .o_bad_v      (bad_v),
-      .o_new_mask   (new_mask),
-      .o_new_bad    (new_bad),
-      .o_cam_hit    (cam_hit),
-      .o_link       (link),
-      .o_link_id    (link_id),
-      .o_free_count (free_count)
+      .i_comp_fire    (comp_fire),
+      .i_comp_id      (comp_id),
+      .i_comp_grant   (comp_grant),
+      .i_valid_v      (valid_v),
+      .i_tail_v       (tail_v),
+      .o_line         (line),
+      .o_info         (info),
+      .o_bad_v        (bad_v),
+      .o_new_mask     (new_mask),
+      .o_new_bad      (new_bad),
+      .o_cam_hit      (cam_hit),
+      .o_link         (link),
+      .o_link_id      (link_id),
+      .o_free_count   (free_count)
   );
 
   assign o_alloc_trk   = head;
@@ -185,26 +194,26 @@ module pvh_tt
   pvh_tt_pass #(
       .TRACKERS(TRACKERS)
   ) u_pass (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ctl        (ctl_r),
-      .i_line       (line),
-      .i_info       (info),
-      .i_bad_v      (bad_v),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctl          (ctl_r),
+      .i_line         (line),
+      .i_info         (info),
+      .i_bad_v        (bad_v),
       .i_alloc_valid  (i_alloc_valid),
       .i_alloc        (i_alloc),
       .i_alloc_tracker(i_alloc_tracker),
-      .i_new_bad    (new_bad),
-      .i_link       (link),
-      .o_pass_valid (o_pass_valid),
-      .i_pass_ready (i_pass_ready),
-      .o_pass       (o_pass),
-      .o_pass_kill  (o_pass_kill),
-      .o_pass_bad   (o_pass_bad),
-      .o_grant      (arb_grant),
-      .o_bypass     (cand_bypass),
-      .o_flight_set (flight_set),
-      .o_cand_hold  (cand_hold)
+      .i_new_bad      (new_bad),
+      .i_link         (link),
+      .o_pass_valid   (o_pass_valid),
+      .i_pass_ready   (i_pass_ready),
+      .o_pass         (o_pass),
+      .o_pass_kill    (o_pass_kill),
+      .o_pass_bad     (o_pass_bad),
+      .o_grant        (arb_grant),
+      .o_bypass       (cand_bypass),
+      .o_flight_set   (flight_set),
+      .o_cand_hold    (cand_hold)
   );
 
   // ---------------------------------------------------------------------
@@ -239,6 +248,8 @@ module pvh_tt
       .o_rsp_is_data  (rsp_is_data),
       .o_rsp_err      (rsp_err),
       .o_rsp_line     (rsp_line),
+      .o_stash_kept   (o_stash_kept),
+      .o_stash_dropped(o_stash_dropped),
       .o_relook_pick  (relook_pick),
       .o_clear_valid  (o_clear_valid),
       .o_clear_trk    (o_clear_trk),
@@ -310,8 +321,15 @@ module pvh_tt
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       trk_ctl_t c;
       logic act_hit;
+      logic rsp_stash;
+      logic stash_kept;
+      logic stash_lost;
       c = ctl_r[t];
       act_hit = i_act.valid && (i_act.trk == trk_t'(t));
+      rsp_stash = (i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED);
+      stash_kept = rsp_hit[t] && (i_rsp_in.op == RSP_STASH_KEPT);
+      stash_lost = (rsp_hit[t] && (i_rsp_in.op == RSP_STASH_DROPPED)) ||
+          (i_evt_stash_cancel[t] && ctl_r[t].need.stash && !ctl_r[t].stash_reply);
 
       if (new_mask[t]) begin
         // New tracker. It waits behind the tail of its line, or its first
@@ -362,7 +380,7 @@ module pvh_tt
         end
 
         // Replies
-        if (rsp_hit[t]) begin
+        if (rsp_hit[t] && !rsp_stash) begin
           if (i_rsp_in.op == RSP_COMP_ACK) begin
             c.cack = 1'b1;
           end else begin
@@ -374,6 +392,19 @@ module pvh_tt
             end
             c.rdata = c.rdata | rsp_is_data;
           end
+        end
+
+        // Stash answered. A drop, or DATA_STASH cancelled, asks for the
+        // RESOLVE that writes I, which carries the drop as its reply.
+        if (stash_kept) begin
+          c.stash_reply = 1'b1;
+        end
+        if (stash_lost) begin
+          c.stash_reply = 1'b1;
+          c.stash_drop = 1'b1;
+          c.preq = 1'b1;
+          c.pkind = PASS_RESOLVE;
+          c.reply = RSP_STASH_DROPPED;
         end
 
         // D3 decision
@@ -391,6 +422,10 @@ module pvh_tt
           end else begin
             c.need  = c.need | i_act.need;
             c.error = c.error | i_act.error;
+            // The RESOLVE after a drop has left D3
+            if (ctl_r[t].stash_drop) begin
+              c.stash_drop = 1'b0;
+            end
             // An event in the decision's cycle belongs to the new job
             if (i_act.fwd_valid) begin
               c.fwd_need = 1'b1;
@@ -547,9 +582,11 @@ module pvh_tt
 
   // The free list and the allocation register account for every tracker
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_count + valid_count + ($clog2(TRACKERS + 1))'(i_alloc_valid) ==
-      ($clog2(TRACKERS + 1))'(TRACKERS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count + valid_count + ($clog2(
+      TRACKERS + 1
+  ))'(i_alloc_valid) == ($clog2(
+      TRACKERS + 1
+  ))'(TRACKERS));
 
   // One tracker per line active: when a new tracker links to none, no other
   // tracker holds its line
@@ -570,7 +607,34 @@ module pvh_tt
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         {ctl_r[t].preq, cand_hold[t], ctl_r[t].flight, ctl_r[t].parked}
     ));
+
+    // Stashing: pvh_data cancels only a DATA_STASH whose reply is awaited,
+    // and never beside that reply. A drop finds the tracker with no pass,
+    // and its RESOLVE asks for nothing.
+    a_cancel_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_evt_stash_cancel[t] |->
+        ctl_r[t].valid && ctl_r[t].need.stash && !ctl_r[t].stash_reply &&
+        !(rsp_hit[t] && ((i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED))));
+    a_drop_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ctl_nxt[t].stash_drop && !ctl_r[t].stash_drop |->
+        !ctl_r[t].preq && !cand_hold[t] && !ctl_r[t].flight && !ctl_r[t].parked &&
+        !ctl_r[t].rphase && !ctl_r[t].relook);
+    a_drop_pass_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_act.valid && (i_act.trk == trk_t'(t)) && !i_act.park && !i_act.replay &&
+        ctl_r[t].stash_drop |->
+        (i_act.need == '0) && !i_act.fwd_valid && !i_act.rsp_valid && !i_act.recover);
   end
+
+  // The final pass of a stashing write is a LOOKUP or RESOLVE that waits
+  // for no replies, once per tracker
+  a_stash_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act.valid && !i_act.park && !i_act.replay && i_act.need.stash |->
+      !i_act.need.replies && !i_act.recover && !ctl_r[i_act.trk[ID_W-1:0]].need.stash &&
+      (ctl_r[i_act.trk[ID_W-1:0]].pkind != PASS_RECOVER));
   a_one_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_fire |-> $onehot0(
       blocked_v & chain_succ(comp_id)

@@ -119,7 +119,7 @@ module pvh_tt_alloc
   trk_info_t  [TRACKERS-1:0] info_r;
   logic       [TRACKERS-1:0] bad_r;
 
-  id_t new_id;
+  id_t                       new_id;
 
   assign new_id = i_alloc_tracker[ID_W-1:0];
 
@@ -138,7 +138,8 @@ module pvh_tt_alloc
             txn: i_alloc.txn,
             amo: i_alloc.amo,
             dword: i_alloc.dword,
-            pool: i_alloc.pool
+            pool: i_alloc.pool,
+            hint: i_alloc.hint
         };
       end
     end
@@ -231,8 +232,7 @@ module pvh_tt_alloc
   always_comb begin
     link_id = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      o_cam_hit[t] = i_alloc_valid && i_valid_v[t] && i_tail_v[t] &&
-          (line_r[t] == i_alloc.addr);
+      o_cam_hit[t] = i_alloc_valid && i_valid_v[t] && i_tail_v[t] && (line_r[t] == i_alloc.addr);
       if (o_cam_hit[t]) begin
         link_id = link_id | id_t'(t);
       end
@@ -256,7 +256,9 @@ module pvh_tt_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !i_valid_v[new_id]);
   a_pick_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pick |=> i_alloc_valid && (new_id == $past(head_r)));
+      i_pick |=> i_alloc_valid && (new_id == $past(
+      head_r
+  )));
   a_bad_never_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tail_v & bad_r & i_valid_v) == '0);
   a_one_tail :

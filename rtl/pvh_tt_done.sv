@@ -1,7 +1,7 @@
 // Tracker replies and completion. A reply on RSP in is checked against the
 // source and kind its tracker waits for. Trackers whose needs are all met
 // complete, start their atomic or release their I/O operation, one of each
-// a cycle. The readiness vectors are registered before the arbiters; a
+// a cycle. An I/O operation is released without waiting for its stash. The readiness vectors are registered before the arbiters; a
 // tracker that is ready stays ready until it is granted, so the grant is
 // never stale.
 module pvh_tt_done
@@ -28,6 +28,8 @@ module pvh_tt_done
     output logic                      o_rsp_is_data,
     output logic                      o_rsp_err,
     output line_addr_t                o_rsp_line,
+    output logic                      o_stash_kept,
+    output logic                      o_stash_dropped,
 
     // Look-up after a recovery
     output logic [TRACKERS-1:0] o_relook_pick,
@@ -88,6 +90,9 @@ module pvh_tt_done
       RSP_INV_ACK: rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_INV);
       RSP_RECALL_ACK, RSP_RECALL_DATA:
       rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_RECALL);
+      RSP_STASH_KEPT, RSP_STASH_DROPPED:
+      rsp_expected = i_ctl[rsp_id].need.stash && !i_ctl[rsp_id].stash_reply &&
+          (i_info[rsp_id].hint.target == STASH_TGT_W'(i_rsp_in.src));
       RSP_RETRY, RSP_CRD_GRANT, RSP_DBID, RSP_WB_ACK, RSP_UPG_ACK, RSP_ERROR: rsp_expected = 1'b0;
       default: rsp_expected = 1'b0;
     endcase
@@ -117,11 +122,25 @@ module pvh_tt_done
     o_rsp_hit[rsp_id] = i_rsp_in_valid && rsp_expected;
   end
 
+  // Accepted stash replies for the counters, registered so that the reply
+  // check reaches no counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stash_kept <= 1'b0;
+      o_stash_dropped <= 1'b0;
+    end else begin
+      o_stash_kept <= i_rsp_in_valid && rsp_expected && (i_rsp_in.op == RSP_STASH_KEPT);
+      o_stash_dropped <= i_rsp_in_valid && rsp_expected && (i_rsp_in.op == RSP_STASH_DROPPED);
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Per-tracker readiness
   // ---------------------------------------------------------------------
   tvec_t quiet;
+  tvec_t quiet_io;
   tvec_t met;
+  tvec_t stash_met;
   tvec_t comp_ready;
   tvec_t amo_ready;
   tvec_t io_ready;
@@ -130,14 +149,23 @@ module pvh_tt_done
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       quiet[t] = i_ctl[t].valid && !i_ctl[t].blocked && !i_ctl[t].preq && !i_cand_hold[t] &&
           !i_ctl[t].flight && !i_ctl[t].parked && !i_ctl[t].rphase && !i_ctl[t].relook;
-      // Every need but the I/O release
+      // The RESOLVE after a stash drop adds no need, so the I/O release
+      // does not wait for it
+      quiet_io[t] = i_ctl[t].valid && !i_ctl[t].blocked && !i_ctl[t].rphase && !i_ctl[t].relook &&
+          (i_ctl[t].stash_drop ||
+           (!i_ctl[t].preq && !i_cand_hold[t] && !i_ctl[t].flight && !i_ctl[t].parked));
+      // Every need but the I/O release and the stash
       met[t] = (!i_ctl[t].need.comp_ack || i_ctl[t].cack) &&
           (!i_ctl[t].need.data || i_ctl[t].full) && (!i_ctl[t].need.mem_wr || i_ctl[t].wr) &&
           (!i_ctl[t].need.alu || i_ctl[t].alu) && (!i_ctl[t].need.operand || i_ctl[t].opnd) &&
           (!i_ctl[t].fwd_need || i_ctl[t].fwd_done) && (!i_ctl[t].rsp_need || i_ctl[t].rsp_done) &&
           (!i_ctl[t].rdata || i_ctl[t].datin);
-      comp_ready[t] = quiet[t] && !i_new_mask[t] && met[t] && (!i_ctl[t].need.io || i_ctl[t].io);
-      io_ready[t] = quiet[t] && !i_new_mask[t] && met[t] && i_ctl[t].need.io && !i_ctl[t].io_sent;
+      // The stash reply is in, and after a drop its RESOLVE has left D3
+      stash_met[t] = !i_ctl[t].need.stash || (i_ctl[t].stash_reply && !i_ctl[t].stash_drop);
+      comp_ready[t] = quiet[t] && !i_new_mask[t] && met[t] && (!i_ctl[t].need.io || i_ctl[t].io) &&
+          stash_met[t];
+      io_ready[t] = quiet_io[t] && !i_new_mask[t] && met[t] && i_ctl[t].need.io &&
+          !i_ctl[t].io_sent;
       amo_ready[t] = quiet[t] && i_ctl[t].need.alu && !i_ctl[t].amo_sent && i_ctl[t].full &&
           i_ctl[t].opnd;
     end

@@ -128,7 +128,7 @@ module pvh_tt_pass
           reply_data: i_ctl[t].rdata,
           acked: i_ctl[t].acked,
           bad_addr: i_bad_v[t],
-          hint: '0
+          hint: i_info[t].hint
       };
       if (i_ctl[t].pkind == PASS_LOOKUP) begin
         one.owner = '0;
@@ -159,7 +159,7 @@ module pvh_tt_pass
           reply_data: 1'b0,
           acked: '0,
           bad_addr: 1'b0,
-          hint: '0
+          hint: i_alloc.hint
       };
 
   // Candidate. A new lookup that was not taken keeps its compare result

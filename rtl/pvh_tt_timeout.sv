@@ -60,7 +60,8 @@ module pvh_tt_timeout
     PH_MEMWR   = 4'd10,
     PH_JOBS    = 4'd11,
     PH_IO      = 4'd12,
-    PH_DONE    = 4'd13
+    PH_DONE    = 4'd13,
+    PH_STASH   = 4'd14
   } phase_e;
 
   function automatic id_t member_id(group_id_t group, logic [31:0] member);
@@ -230,6 +231,8 @@ module pvh_tt_timeout
       rec_phase = PH_JOBS;
     end else if (rec.need.io && !rec.io) begin
       rec_phase = PH_IO;
+    end else if (rec.need.stash && !rec.stash_reply) begin
+      rec_phase = PH_STASH;
     end else begin
       rec_phase = PH_DONE;
     end

@@ -1,7 +1,9 @@
 // Simulation form of the pvh_tt proof, bound into the trackers. A model of
 // the trackers follows the allocation register, passes let through D1,
 // decisions and completion, and checks them against the properties of the
-// proof. Lines with a bad address form no chains.
+// proof. Lines with a bad address form no chains. A stashing write's
+// tracker takes only its target's reply and completes only after that
+// reply, the RESOLVE after a drop and its memory write hand-off.
 module pvh_tt_sva
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -36,6 +38,10 @@ module pvh_tt_sva
 
     input logic    [TRACKERS-1:0] i_evt_alu,
     input logic    [TRACKERS-1:0] i_evt_io,
+    input logic    [TRACKERS-1:0] i_evt_wr,
+    input logic    [TRACKERS-1:0] i_evt_stash_cancel,
+    input logic                   o_stash_kept,
+    input logic                   o_stash_dropped,
     input logic                   o_amo_go_valid,
     input amo_go_t                o_amo_go,
     input logic                   o_io_done_valid,
@@ -45,7 +51,9 @@ module pvh_tt_sva
     input trk_ctl_t [TRACKERS-1:0] i_ctl,
     input logic     [TRACKERS-1:0] i_comp_ready,
     input logic     [TRACKERS-1:0] i_rsp_hit,
+    input logic                    i_rsp_in_valid,
     input rsp_msg_t                i_rsp_in,
+    input logic     [TRACKERS-1:0] i_relook_pick,
     input logic     [TRACKERS-1:0] i_comp_grant
 );
 
@@ -244,6 +252,117 @@ module pvh_tt_sva
 
   a_evt_alu :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_evt_alu & ~amo_started_r) == '0);
+
+  // Stashing and the memory write, as the proof models them: the final
+  // pass that sets need.stash, the reply from the target named by the
+  // allocation's hint or a cancel from the data buffer, the RESOLVE that a
+  // drop owes, and the memory write need and its hand-off
+  logic [STASH_TGT_W-1:0] target_r[TRACKERS];
+  tvec_t stash_had_r;
+  tvec_t stash_wait_r;
+  tvec_t stash_owed_r;
+  tvec_t mem_need_r;
+  tvec_t mem_done_r;
+  tvec_t stash_accept;
+  logic rsp_stash;
+  logic act_final;
+  logic act_io_write;
+
+  assign rsp_stash = (i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED);
+  assign act_final = i_act.valid && !i_act.park && !i_act.replay;
+  assign act_io_write = (op_r[i_act.trk] == OP_IO_WR_FULL) || (op_r[i_act.trk] == OP_IO_WR_PART);
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      stash_accept[t] = i_rsp_in_valid && rsp_stash && (i_rsp_in.trk == trk_t'(t)) &&
+          stash_wait_r[t] && (target_r[t] == STASH_TGT_W'(i_rsp_in.src));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_had_r  <= '0;
+      stash_wait_r <= '0;
+      stash_owed_r <= '0;
+      mem_need_r   <= '0;
+      mem_done_r   <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (i_alloc_valid && (i_alloc_tracker == trk_t'(t))) begin
+          target_r[t]     <= i_alloc.hint.target;
+          stash_had_r[t]  <= 1'b0;
+          stash_wait_r[t] <= 1'b0;
+          stash_owed_r[t] <= 1'b0;
+          mem_need_r[t]   <= 1'b0;
+          mem_done_r[t]   <= 1'b0;
+        end else begin
+          if (act_final && (i_act.trk == trk_t'(t))) begin
+            if (i_act.need.stash) begin
+              stash_had_r[t]  <= 1'b1;
+              stash_wait_r[t] <= 1'b1;
+            end
+            if (stash_owed_r[t]) begin
+              stash_owed_r[t] <= 1'b0;
+            end
+          end
+          if (stash_accept[t] || i_evt_stash_cancel[t]) begin
+            stash_wait_r[t] <= 1'b0;
+            if (i_evt_stash_cancel[t] || (i_rsp_in.op == RSP_STASH_DROPPED)) begin
+              stash_owed_r[t] <= 1'b1;
+            end
+          end
+          if (i_relook_pick[t]) begin
+            mem_need_r[t] <= 1'b0;
+            mem_done_r[t] <= 1'b0;
+          end else begin
+            if (act_final && (i_act.trk == trk_t'(t)) && i_act.need.mem_wr) begin
+              mem_need_r[t] <= 1'b1;
+            end
+            if (i_evt_wr[t]) begin
+              mem_done_r[t] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // The pipeline and the data buffer as the proof assumes them: the final
+  // pass of a stashing I/O write waits for no replies, once per tracker, a
+  // RESOLVE after a drop asks for nothing, an I/O write never waits for an
+  // atomic, and a cancel comes only while the reply is awaited
+  a_act_stash_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_final && i_act.need.stash |->
+      !i_act.need.replies && !i_act.recover && (kind_r[i_act.trk] != PASS_RECOVER) &&
+      !stash_had_r[i_act.trk] && act_io_write);
+  a_act_io_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act.valid && act_io_write |-> !i_act.need.alu && !i_act.need.operand);
+  a_act_drop_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_final && stash_owed_r[i_act.trk] |->
+      (i_act.need == '0) && !i_act.fwd_valid && !i_act.rsp_valid && !i_act.recover);
+  a_stash_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_evt_stash_cancel & ~(stash_wait_r & ~stash_accept)) == '0);
+
+  // The unit takes exactly the stash replies the model awaits and reports
+  // each once, and frees a tracker only after its stash reply, the RESOLVE
+  // after a drop and its memory write hand-off
+  a_stash_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_in_valid && rsp_stash |-> (i_rsp_hit == stash_accept));
+  a_stash_pulses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ##1 (o_stash_kept == $past((stash_accept != '0) && (i_rsp_in.op == RSP_STASH_KEPT))) &&
+      (o_stash_dropped == $past((stash_accept != '0) && (i_rsp_in.op == RSP_STASH_DROPPED))));
+  a_free_stash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_valid |-> !stash_wait_r[o_free_trk] && !stash_owed_r[o_free_trk]);
+  a_free_mem_wr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_valid |-> !mem_need_r[o_free_trk] || mem_done_r[o_free_trk]);
   a_evt_io :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_evt_io & ~io_ended_r) == '0);
 
@@ -387,6 +506,10 @@ bind pvh_tt pvh_tt_sva #(
     .i_vcrd_free     (i_vcrd_free),
     .i_evt_alu       (i_evt_alu),
     .i_evt_io        (i_evt_io),
+    .i_evt_wr        (i_evt_wr),
+    .i_evt_stash_cancel(i_evt_stash_cancel),
+    .o_stash_kept    (o_stash_kept),
+    .o_stash_dropped (o_stash_dropped),
     .o_amo_go_valid  (o_amo_go_valid),
     .o_amo_go        (o_amo_go),
     .o_io_done_valid (o_io_done_valid),
@@ -394,6 +517,8 @@ bind pvh_tt pvh_tt_sva #(
     .i_ctl           (ctl_r),
     .i_comp_ready    (u_done.comp_ready),
     .i_rsp_hit       (rsp_hit),
+    .i_rsp_in_valid  (i_rsp_in_valid),
     .i_rsp_in        (i_rsp_in),
+    .i_relook_pick   (relook_pick),
     .i_comp_grant    (comp_grant)
 );

@@ -2,7 +2,10 @@
 // units around the trackers, checked cycle by cycle against a model of the
 // allocation, chaining, pass, reply, completion and timeout rules. The
 // testbench plays the intake: a pick takes the free head, and the
-// allocation register drives the trackers in the next cycle.
+// allocation register drives the trackers in the next cycle. Stashing I/O
+// writes get the target's STASH_KEPT or STASH_DROPPED or a cancel from the
+// data buffer, and stray stash replies from wrong agents and for wrong
+// trackers.
 module tb_tt;
   import pvh_pkg::*;
 
@@ -58,6 +61,9 @@ module tb_tt;
   logic [TRACKERS-1:0] evt_dat_in;
   logic [TRACKERS-1:0] evt_dat_beat;
   agent_t dat_beat_src;
+  logic [TRACKERS-1:0] evt_stash_cancel;
+  logic stash_kept;
+  logic stash_dropped;
   logic [TRACKERS-1:0] dat_expect;
   logic amo_go_valid;
   amo_go_t amo_go;
@@ -111,12 +117,15 @@ module tb_tt;
     .i_evt_dat_in    (evt_dat_in),
     .i_evt_dat_beat  (evt_dat_beat),
     .i_dat_beat_src  (dat_beat_src),
+    .i_evt_stash_cancel(evt_stash_cancel),
     .o_dat_expect    (dat_expect),
     .o_amo_go_valid  (amo_go_valid),
     .o_amo_go        (amo_go),
     .o_io_done_valid (io_done_valid),
     .o_io_done_trk   (io_done_trk),
     .o_io_done_err   (io_done_err),
+    .o_stash_kept    (stash_kept),
+    .o_stash_dropped (stash_dropped),
     .o_clear_valid   (clear_valid),
     .o_clear_trk     (clear_trk),
     .o_err           (err),
@@ -142,58 +151,63 @@ module tb_tt;
   // Model of the trackers
   // -----------------------------------------------------------------------
   typedef struct {
-    bit         live;
-    longint     alloc_cycle;
-    logic [3:0] op;
-    agent_t     src;
-    txn_t       txn;
-    line_addr_t addr;
-    logic [2:0] amo;
-    dword_idx_t dword;
-    logic [2:0] pool;
-    bit         bad;
-    bit         determined;
-    bit         wait_pred;
-    bit         doomed;       // its first lookup will still be taken, then killed
-    bit         first_open;   // first lookup not yet taken
-    bit         due;
-    logic [1:0] due_kind;
-    longint     due_from;
-    bit         flight;
-    logic [1:0] flight_kind;
-    bit         parked;
-    logic [1:0] park_on;
-    int         park_set;
-    int         park_way;
-    need_t      need;
-    bit         cack;
-    bit         full;
-    bit         wr;
-    bit         alu;
-    bit         io;
-    bit         opnd;
-    bit         datin;
-    agent_vec_t beat_from;    // agents with a WB_DATA beat in this reply phase
-    bit         fwd_need;
-    bit         fwd_done;
-    bit         rsp_need;
-    bit         rsp_done;
-    bit         error;
-    bit         amo_sent;
-    bit         io_sent;
-    bit         rphase;
-    int         rkind;
-    agent_vec_t pending;
-    bit         recover;
-    bit         relook;
-    bit         rdata;
-    agent_vec_t acked;
-    agent_t     owner;
-    logic [3:0] reply;
-    bit         counted;      // timed out and counted
-    longint     stamp;
-    longint     ready_for;    // cycles it could have completed
-    longint     amo_for;
+    bit          live;
+    longint      alloc_cycle;
+    logic [3:0]  op;
+    agent_t      src;
+    txn_t        txn;
+    line_addr_t  addr;
+    logic [2:0]  amo;
+    dword_idx_t  dword;
+    logic [2:0]  pool;
+    bit          bad;
+    bit          determined;
+    bit          wait_pred;
+    bit          doomed;         // its first lookup will still be taken, then killed
+    bit          first_open;     // first lookup not yet taken
+    bit          due;
+    logic [1:0]  due_kind;
+    longint      due_from;
+    bit          flight;
+    logic [1:0]  flight_kind;
+    bit          parked;
+    logic [1:0]  park_on;
+    int          park_set;
+    int          park_way;
+    need_t       need;
+    bit          cack;
+    bit          full;
+    bit          wr;
+    bit          alu;
+    bit          io;
+    bit          opnd;
+    bit          datin;
+    agent_vec_t  beat_from;      // agents with a WB_DATA beat in this reply phase
+    bit          fwd_need;
+    bit          fwd_done;
+    bit          rsp_need;
+    bit          rsp_done;
+    bit          error;
+    bit          amo_sent;
+    bit          io_sent;
+    bit          rphase;
+    int          rkind;
+    agent_vec_t  pending;
+    bit          recover;
+    bit          relook;
+    bit          rdata;
+    agent_vec_t  acked;
+    agent_t      owner;
+    logic [3:0]  reply;
+    stash_hint_t hint;
+    bit          stash_reply;    // STASH_KEPT, STASH_DROPPED or a cancel taken
+    bit          stash_drop;     // the RESOLVE after a drop is owed
+    bit          stash_wr_late;  // stash settled before the memory write hand-off
+    bit          counted;        // timed out and counted
+    longint      stamp;
+    longint      ready_for;      // cycles it could have completed
+    longint      amo_for;
+    longint      io_for;         // cycles it could have released its I/O operation
   } mtrk_t;
 
   mtrk_t m[TRACKERS];
@@ -210,8 +224,13 @@ module tb_tt;
   bit p_amo[TRACKERS];
   bit p_io[TRACKERS];
 
+  bit stash_drop_before[TRACKERS];  // stash_drop at the start of the cycle
+
   longint rst_cycle = 0;
   bit exp_rsp_err = 0;
+  bit exp_to_stash = 0;  // the recorded tracker waits for its stash alone
+  bit exp_kept_r = 0;  // stash replies accepted last cycle, reported now
+  bit exp_dropped_r = 0;
   line_addr_t exp_rsp_addr = '0;
   bit exp_kill = 0;
   // Timeouts: one group of trackers read a cycle and checked in the next,
@@ -224,7 +243,7 @@ module tb_tt;
   int first_take = -1;
   bit exp_bypass = 0;
   int exp_bypass_trk = 0;
-  int first_presented[TRACKERS];
+  int first_presented                                                                [TRACKERS];
   bit exp_pass_bad = 0;
   int direct_take = -1;
 
@@ -257,6 +276,21 @@ module tb_tt;
   int n_late_recall_one = 0;
   int n_late_recall_both = 0;
   int n_io_data_clean = 0;
+  int n_stash_final = 0;  // final passes that stash
+  int n_stash_kept = 0;
+  int n_stash_dropped = 0;
+  int n_stash_cancel = 0;
+  int n_stash_wrong_agent = 0;  // stash reply from an agent that is not the target
+  int n_stash_not_waiting = 0;  // stash reply to a live tracker that waits for none
+  int n_stash_wrong_trk = 0;  // stash reply to a free or absent tracker
+  int n_stash_second = 0;  // a second stash reply from the target
+  int n_io_before_stash = 0;  // I/O release while the stash reply is awaited
+  int n_io_during_drop = 0;  // I/O release while the RESOLVE of a drop is owed
+  int n_stash_wr_late_kept = 0;  // completion held by the memory write, kept
+  int n_stash_wr_late_dropped = 0;  // and dropped
+  int n_stash_reply_last = 0;  // completion held by the reply after the memory write
+  int n_stash_chain = 0;  // a chained request woken by a stash tracker's completion
+  int n_phase14 = 0;
 
   function automatic longint tick_at(longint c);
     return (c - rst_cycle) / longint'(PRESCALE);
@@ -301,6 +335,37 @@ module tb_tt;
         !m[k].rphase && !m[k].relook && (m[k].alloc_cycle != cycle - 1);
   endfunction
 
+  // The I/O port gets its result once every need but the stash is met, so
+  // it does not wait for the RESOLVE after a drop either
+  function automatic bit quiet_io(int k);
+    return m[k].live && !m[k].wait_pred && !m[k].rphase && !m[k].relook &&
+        (m[k].alloc_cycle != cycle - 1) &&
+        (m[k].stash_drop || (!m[k].due && !m[k].flight && !m[k].parked));
+  endfunction
+
+  // The stash reply is in, and after a drop its RESOLVE has left D3
+  function automatic bit stash_met(int k);
+    return !m[k].need.stash || (m[k].stash_reply && !m[k].stash_drop);
+  endfunction
+
+  function automatic bit stash_waits(int k);
+    return m[k].live && m[k].need.stash && !m[k].stash_reply;
+  endfunction
+
+  // Timeout phase 14: nothing before it in the phase list is outstanding,
+  // and the stash reply is not in
+  function automatic bit phase14(int k);
+    bit no_pass;
+    bit needs_met;
+    no_pass = !m[k].wait_pred && !m[k].due && !m[k].flight && !m[k].parked && !m[k].rphase &&
+        !m[k].relook;
+    needs_met = (!m[k].need.comp_ack || m[k].cack) && (!m[k].need.data || m[k].full) &&
+        (!m[k].need.operand || m[k].opnd) && (!m[k].need.alu || m[k].alu) &&
+        (!m[k].need.mem_wr || m[k].wr) && (!m[k].fwd_need || m[k].fwd_done) &&
+        (!m[k].rsp_need || m[k].rsp_done) && (!m[k].need.io || m[k].io);
+    return stash_waits(k) && no_pass && needs_met;
+  endfunction
+
   function automatic int line_head(line_addr_t a);
     int best;
     best = -1;
@@ -324,6 +389,20 @@ module tb_tt;
     m[k].due_from = from;
   endfunction
 
+  // The stash need is met: kept, or the RESOLVE after a drop has left D3.
+  // A memory write not yet handed over then holds the completion.
+  function automatic void stash_settled(int k);
+    if (m[k].need.mem_wr && !m[k].wr) m[k].stash_wr_late = 1;
+  endfunction
+
+  // STASH_DROPPED or a cancel asks for the RESOLVE that writes I
+  function automatic void stash_lost(int k, longint t);
+    m[k].stash_reply = 1;
+    m[k].stash_drop = 1;
+    m[k].reply = RSP_STASH_DROPPED;
+    set_due(k, PASS_RESOLVE, t + 1);
+  endfunction
+
   function automatic bit wake_hit(int k, bit inst_v, int inst_s, int inst_w, bit wf_v, int wf_s,
                                   bit vc);
     case (m[k].park_on)
@@ -345,6 +424,8 @@ module tb_tt;
       RSP_ACCEPTS, RSP_PUTS, RSP_EJECT, RSP_PUTX: return from_pending && m[k].rkind == RK_OWNER;
       RSP_INV_ACK: return from_pending && m[k].rkind == RK_INV;
       RSP_RECALL_ACK, RSP_RECALL_DATA: return from_pending && m[k].rkind == RK_RECALL;
+      RSP_STASH_KEPT, RSP_STASH_DROPPED:
+      return stash_waits(k) && int'(m[k].hint.target) == int'(r.src);
       default: return 0;
     endcase
   endfunction
@@ -356,7 +437,11 @@ module tb_tt;
       p_amo[k] = 0;
       p_io[k] = 0;
       first_presented[k] = 0;
+      stash_drop_before[k] = 0;
     end
+    exp_to_stash = 0;
+    exp_kept_r = 0;
+    exp_dropped_r = 0;
     exp_rsp_err = 0;
     exp_kill = 0;
     exp_bypass = 0;
@@ -380,7 +465,8 @@ module tb_tt;
     EV_IO,
     EV_INSTALL,
     EV_WAYFREE,
-    EV_VCRD
+    EV_VCRD,
+    EV_CANCEL
   } ev_kind_e;
 
   typedef struct {
@@ -552,13 +638,34 @@ module tb_tt;
     end
   endfunction
 
+  // The target's answer to DATA_STASH: a reply, now and then one that comes
+  // late enough for the tracker to time out, or a cancel from the data
+  // buffer on a poisoned beat
+  function automatic void plan_stash(act_t a, longint t);
+    int k;
+    int r;
+    longint at;
+    k = int'(a.trk);
+    r = $urandom_range(99);
+    at = t + (($urandom_range(99) < 8) ? longint'($urandom_range(1500, 600)) :
+              longint'($urandom_range(60, 1)));
+    if (r < 12) begin
+      sched(t + longint'($urandom_range(40, 1)), EV_CANCEL, k);
+    end else begin
+      sched_rsp(at, (r < 60) ? RSP_STASH_KEPT : RSP_STASH_DROPPED, int'(a.stash_target), k);
+    end
+  endfunction
+
   // The decision D3 takes for a pass, and what the other units then do
   function automatic act_t decide(pass_t p, longint t, output bit wake_now, output int wk,
                                   output int ws, output int ww);
     act_t a;
     int   k;
     int   r;
+    bit   drop_pass;
     k = int'(p.trk);
+    // The RESOLVE after a stash drop or cancel
+    drop_pass = (p.kind == PASS_RESOLVE) && (p.reply == RSP_STASH_DROPPED);
     a = '0;
     a.valid = 1;
     a.trk = p.trk;
@@ -574,7 +681,7 @@ module tb_tt;
     if (p.kind == PASS_LOOKUP && p.op == OP_RECOVER && !w_recovered[k]) begin
       r = 100;
     end
-    if (p.kind == PASS_LOOKUP && r < 12) begin
+    if ((p.kind == PASS_LOOKUP || drop_pass) && r < 12) begin
       // Park, woken now, later, or by a stray wake-up of the same kind
       a.park = 1;
       a.park_on = park_e'($urandom_range(2));
@@ -601,6 +708,8 @@ module tb_tt;
       a.replay = 1;
       return a;
     end
+    // It writes I and asks for nothing
+    if (drop_pass) return a;
     if (p.kind == PASS_LOOKUP && !w_recovered[k] && (r == 100 || (r >= 20 && r < 24))) begin
       // Broadcast recovery: RECALL to every agent. Recalled dirty data
       // fills the slot before the RECOVER pass.
@@ -700,6 +809,23 @@ module tb_tt;
       endcase
     end
 
+    // The final pass of a stashing I/O write, after which no reply or
+    // recovery follows. A refused hint changes nothing in the tracker, and
+    // an accepted one makes it wait for the target's answer.
+    if (p.op inside {OP_IO_WR_FULL, OP_IO_WR_PART} && p.hint.stash && p.kind != PASS_RECOVER &&
+        !a.need.replies && !a.recover && !a.error) begin
+      if (int'(p.hint.target) >= AGENTS || $urandom_range(99) < 15) begin
+        a.stash_refused = 1;
+      end else begin
+        a.need.stash = 1;
+        a.stash_target = agent_t'(p.hint.target);
+        a.send_valid = 1;
+        a.send_op = DAT_DATA_STASH;
+        n_stash_final++;
+        plan_stash(a, t);
+      end
+    end
+
     // What the other units do about it
     if (a.fwd_valid) begin
       longint sent;
@@ -725,7 +851,11 @@ module tb_tt;
       w_opnd[k] = 1;
       sched(t + longint'($urandom_range(30)), EV_OPND, k);
     end
-    if (a.need.mem_wr) sched(t + longint'($urandom_range(30, 1)), EV_WR, k);
+    // The memory write of a stashing write is handed over before or after
+    // the target's answer
+    if (a.need.mem_wr) begin
+      sched(t + longint'($urandom_range(a.need.stash ? 80 : 30, 1)), EV_WR, k);
+    end
     return a;
   endfunction
 
@@ -765,6 +895,7 @@ module tb_tt;
     evt_dat_in = '0;
     evt_dat_beat = '0;
     dat_beat_src = '0;
+    evt_stash_cancel = '0;
     if (!rst_n) return;
 
     // D3 decision of the pass taken three cycles ago
@@ -797,20 +928,27 @@ module tb_tt;
         used = 1;
         // A second event of one kind for one tracker waits a cycle
         case (ev_q[i].kind)
-          EV_FULL: if (evt_full[k]) used = 0;
- else evt_full[k] = 1;
-          EV_WR:   if (evt_wr[k]) used = 0;
- else evt_wr[k] = 1;
-          EV_FWD:  if (evt_fwd[k]) used = 0;
- else evt_fwd[k] = 1;
-          EV_RSP:  if (evt_rsp[k]) used = 0;
- else evt_rsp[k] = 1;
-          EV_OPND: if (evt_operand[k]) used = 0;
- else evt_operand[k] = 1;
-          EV_ALU:  if (evt_alu[k]) used = 0;
- else evt_alu[k] = 1;
-          EV_IO:   if (evt_io[k]) used = 0;
- else evt_io[k] = 1;
+          EV_FULL:
+          if (evt_full[k]) used = 0;
+          else evt_full[k] = 1;
+          EV_WR:
+          if (evt_wr[k]) used = 0;
+          else evt_wr[k] = 1;
+          EV_FWD:
+          if (evt_fwd[k]) used = 0;
+          else evt_fwd[k] = 1;
+          EV_RSP:
+          if (evt_rsp[k]) used = 0;
+          else evt_rsp[k] = 1;
+          EV_OPND:
+          if (evt_operand[k]) used = 0;
+          else evt_operand[k] = 1;
+          EV_ALU:
+          if (evt_alu[k]) used = 0;
+          else evt_alu[k] = 1;
+          EV_IO:
+          if (evt_io[k]) used = 0;
+          else evt_io[k] = 1;
           EV_INSTALL: begin
             if (install_valid) used = 0;
             else begin
@@ -827,6 +965,9 @@ module tb_tt;
             end
           end
           EV_VCRD: vcrd_free = 1;
+          EV_CANCEL:
+          if (evt_stash_cancel[k]) used = 0;
+          else evt_stash_cancel[k] = 1;
           default: ;
         endcase
         if (used) begin
@@ -884,7 +1025,7 @@ module tb_tt;
         int k;
         rsp_in_valid = 1;
         rsp_in = '0;
-        rsp_in.op = rsp_op_e'($urandom_range(13));
+        rsp_in.op = rsp_op_e'($urandom_range(15));
         rsp_in.src = agent_t'($urandom_range(AGENTS - 1));
         rsp_in.trk = trk_t'($urandom_range((TRACKERS < TRK_MAX) ? TRACKERS : TRACKERS - 1));
         // Half of them nearly fit: a reply of the wrong kind from an agent
@@ -905,6 +1046,66 @@ module tb_tt;
           rsp_in.trk = trk_t'(k);
           rsp_in.src = agent_t'((int'(m[k].src) + 1) % AGENTS);
           rsp_in.op  = RSP_COMP_ACK;
+        end else if (m[k].live && m[k].need.stash) begin
+          // A stash reply from another agent while the target's is awaited,
+          // or a second one from the target
+          rsp_in.trk = trk_t'(k);
+          rsp_in.op  = ($urandom_range(1) == 0) ? RSP_STASH_KEPT : RSP_STASH_DROPPED;
+          rsp_in.src = agent_t'(m[k].hint.target);
+          if (!m[k].stash_reply) begin
+            rsp_in.src =
+                agent_t'((int'(m[k].hint.target) + $urandom_range(AGENTS - 1, 1)) % AGENTS);
+          end
+        end
+        // Now and then a stash reply from an agent that is not the target,
+        // from the target for another tracker, a second one from the
+        // target, or one for a free tracker
+        if ($urandom_range(99) < 25) begin
+          int waiting[$];
+          int answered[$];
+          int idle[$];
+          int w;
+          for (int j = 0; j < TRACKERS; j++) begin
+            if (stash_waits(j)) waiting.push_back(j);
+            if (m[j].live && m[j].need.stash && m[j].stash_reply) answered.push_back(j);
+            if (!m[j].live) idle.push_back(j);
+          end
+          w = (waiting.size() > 0) ? waiting[$urandom_range(waiting.size()-1)] : -1;
+          rsp_in.op = ($urandom_range(1) == 0) ? RSP_STASH_KEPT : RSP_STASH_DROPPED;
+          case ($urandom_range(
+              3
+          ))
+            0: begin
+              if (w >= 0) begin
+                rsp_in.trk = trk_t'(w);
+                rsp_in.src =
+                    agent_t'((int'(m[w].hint.target) + $urandom_range(AGENTS - 1, 1)) % AGENTS);
+              end
+            end
+            1: begin
+              if (w >= 0) begin
+                rsp_in.src = agent_t'(m[w].hint.target);
+                rsp_in.trk = trk_t'((w + $urandom_range(TRACKERS - 1, 1)) % TRACKERS);
+              end
+            end
+            2: begin
+              if (answered.size() > 0) begin
+                int a;
+                a = answered[$urandom_range(answered.size() - 1)];
+                rsp_in.trk = trk_t'(a);
+                rsp_in.src = agent_t'(m[a].hint.target);
+                n_stash_second++;
+              end
+            end
+            default: begin
+              if (idle.size() > 0) rsp_in.trk = trk_t'(idle[$urandom_range(idle.size()-1)]);
+            end
+          endcase
+        end
+        // A stray stash reply is never the one awaited, which the data
+        // buffer's cancel may stand for
+        if (rsp_in.op inside {RSP_STASH_KEPT, RSP_STASH_DROPPED} && rsp_expected(rsp_in)) begin
+          rsp_in.src = agent_t'((int'(rsp_in.src) + 1) % AGENTS);
         end
         // The rule on a clean reply after data covers one agent's data in a
         // reply phase, so no stray clean reply goes where several sent beats
@@ -938,6 +1139,13 @@ module tb_tt;
       pick_req.qos = qos_t'($urandom_range(2));
       pick_req.amo = amo_op_e'($urandom_range(6));
       pick_req.dword = dword_idx_t'($urandom_range(7));
+      // Stash hints on I/O writes, a few naming an agent outside the build
+      pick_req.hint  = '0;
+      if (pick_req.op inside {OP_IO_WR_FULL, OP_IO_WR_PART}) begin
+        pick_req.hint.stash = ($urandom_range(99) < 70);
+        pick_req.hint.target = ($urandom_range(99) < 85) ? 6'($urandom_range(AGENTS - 1)) :
+            6'($urandom_range(63));
+      end
       case (pick_req.op)
         OP_PUTX, OP_EJECT: pick_req.pool = POOL_WB;
         OP_IO_READ, OP_IO_WR_FULL, OP_IO_WR_PART: pick_req.pool = POOL_IO;
@@ -953,7 +1161,11 @@ module tb_tt;
   task automatic model_step();
     longint t;
     bit relooked;
+    bit exp_kept;
+    bit exp_dropped;
     t = cycle;
+    exp_kept = 0;
+    exp_dropped = 0;
     if (!rst_n) begin
       model_reset();
       env_reset();
@@ -961,6 +1173,7 @@ module tb_tt;
       first_take = -1;
       return;
     end
+    for (int k = 0; k < TRACKERS; k++) stash_drop_before[k] = m[k].stash_drop;
 
     // A. Registered reports of decisions taken last cycle
     if (err.valid) begin
@@ -974,6 +1187,15 @@ module tb_tt;
         if (k != exp_to_rec) fail($sformatf("timeout record of tracker %0d, expected %0d", k,
                                             exp_to_rec));
         else if (err.addr != m[k].addr || err.info[15:12] != 4'(m[k].op)) fail("timeout fields");
+        else if ((err.info[11:8] == 4'd14) != exp_to_stash) begin
+          fail($sformatf(
+               "timeout phase %0d of tracker %0d, stash phase expected %0d",
+               err.info[11:8],
+               k,
+               exp_to_stash
+               ));
+        end
+        if (err.info[11:8] == 4'd14) n_phase14++;
       end else begin
         fail("unexpected error kind");
       end
@@ -1019,6 +1241,8 @@ module tb_tt;
       if (k >= TRACKERS || !p_io[k]) fail($sformatf("I/O done of tracker %0d too early", k));
       else if (io_done_err != m[k].error) fail("I/O done error flag");
       if (k < TRACKERS) begin
+        if (stash_waits(k)) n_io_before_stash++;
+        if (m[k].stash_drop) n_io_during_drop++;
         m[k].io_sent = 1;
         sched(t + longint'($urandom_range(10, 1)), EV_IO, k);
       end
@@ -1033,6 +1257,11 @@ module tb_tt;
       if (k < TRACKERS && m[k].live) begin
         if (free_pool != m[k].pool || free_amo != (m[k].op == OP_ATOMIC)) fail("free fields");
         m[k].live = 0;
+        if (m[k].need.stash) begin
+          if (!m[k].stash_wr_late) n_stash_reply_last++;
+          else if (m[k].reply == RSP_STASH_DROPPED) n_stash_wr_late_dropped++;
+          else n_stash_wr_late_kept++;
+        end
         // Its successor on the line asks for a lookup
         begin
           int h;
@@ -1040,10 +1269,11 @@ module tb_tt;
           if (h >= 0 && m[h].wait_pred) begin
             m[h].wait_pred = 0;
             set_due(h, PASS_LOOKUP, t);
+            if (m[k].need.stash) n_stash_chain++;
           end
         end
         for (int i = 0; i < ev_q.size(); i++) begin
-          if (ev_q[i].trk == k && ev_q[i].kind < EV_INSTALL) begin
+          if (ev_q[i].trk == k && (ev_q[i].kind < EV_INSTALL || ev_q[i].kind == EV_CANCEL)) begin
             ev_q.delete(i);
             i--;
           end
@@ -1122,17 +1352,23 @@ module tb_tt;
       bit q;
       q = quiet(k);
       s_met[k] = met_of(k);
-      s_comp[k] = q && s_met[k] && (!m[k].need.io || m[k].io);
-      s_io[k] = q && s_met[k] && m[k].need.io && !m[k].io_sent;
+      s_comp[k] = q && s_met[k] && (!m[k].need.io || m[k].io) && stash_met(k);
+      s_io[k] = quiet_io(k) && s_met[k] && m[k].need.io && !m[k].io_sent;
       s_amo[k] = m[k].live && m[k].need.alu && !m[k].amo_sent && m[k].full && m[k].opnd &&
           !m[k].wait_pred && !m[k].due && !m[k].flight && !m[k].parked && !m[k].rphase &&
           !m[k].relook;
       // Liveness
       m[k].ready_for = s_comp[k] ? m[k].ready_for + 1 : 0;
       m[k].amo_for = s_amo[k] ? m[k].amo_for + 1 : 0;
+      m[k].io_for = s_io[k] ? m[k].io_for + 1 : 0;
       if (m[k].ready_for > 3 * TRACKERS) begin
         fail($sformatf("tracker %0d can complete but does not", k));
         m[k].ready_for = 0;
+      end
+      // The I/O port gets its result without waiting for the stash
+      if (m[k].io_for > 3 * TRACKERS) begin
+        fail($sformatf("tracker %0d can release its I/O operation but does not", k));
+        m[k].io_for = 0;
       end
       if (m[k].amo_for > 3 * TRACKERS) begin
         fail($sformatf("tracker %0d can start its atomic but does not", k));
@@ -1164,7 +1400,10 @@ module tb_tt;
           if (lowest < 0) lowest = k;
         end
       end
-      if (to_pend >= 0 && m[to_pend].live) exp_to_rec = to_pend;
+      if (to_pend >= 0 && m[to_pend].live) begin
+        exp_to_rec   = to_pend;
+        exp_to_stash = phase14(to_pend);
+      end
       to_pend = lowest;
     end
 
@@ -1231,7 +1470,16 @@ module tb_tt;
         k = int'(rsp_in.trk);
         s = int'(rsp_in.src);
         if (rsp_in.op == RSP_COMP_ACK) m[k].cack = 1;
-        else begin
+        else if (rsp_in.op == RSP_STASH_KEPT) begin
+          m[k].stash_reply = 1;
+          exp_kept = 1;
+          n_stash_kept++;
+          stash_settled(k);
+        end else if (rsp_in.op == RSP_STASH_DROPPED) begin
+          stash_lost(k, t);
+          exp_dropped = 1;
+          n_stash_dropped++;
+        end else begin
           bit data;
           rsp_op_e op;
           op = rsp_in.op;
@@ -1275,6 +1523,13 @@ module tb_tt;
       end else begin
         exp_rsp_err = 1;
         n_rsp_err++;
+        if (rsp_in.op inside {RSP_STASH_KEPT, RSP_STASH_DROPPED}) begin
+          int j;
+          j = int'(rsp_in.trk);
+          if (j >= TRACKERS || !m[j].live) n_stash_wrong_trk++;
+          else if (stash_waits(j)) n_stash_wrong_agent++;
+          else n_stash_not_waiting++;
+        end
         // The log names the line of the tracker the reply addressed, or
         // none when that tracker is free or out of range
         exp_rsp_addr = '0;
@@ -1283,6 +1538,25 @@ module tb_tt;
         end
       end
     end
+
+    // DATA_STASH cancelled by the data buffer, which does so only while
+    // the reply is awaited
+    for (int k = 0; k < TRACKERS; k++) begin
+      if (evt_stash_cancel[k]) begin
+        if (!stash_waits(k)) fail($sformatf("testbench cancel for tracker %0d", k));
+        else begin
+          stash_lost(k, t);
+          n_stash_cancel++;
+        end
+      end
+    end
+    // The counters' pulses follow the accepted reply by a cycle
+    if (stash_kept != exp_kept_r || stash_dropped != exp_dropped_r) begin
+      fail($sformatf("stash pulses kept %0d dropped %0d, expected %0d %0d", stash_kept,
+                     stash_dropped, exp_kept_r, exp_dropped_r));
+    end
+    exp_kept_r = exp_kept;
+    exp_dropped_r = exp_dropped;
 
     // A reply error takes the error record from a timeout
     if (exp_rsp_err) exp_to_rec = -1;
@@ -1295,7 +1569,7 @@ module tb_tt;
       direct_take = int'(alloc_tracker);
       if (pass.kind != PASS_LOOKUP || pass.op != alloc.op || pass.src != alloc.src ||
           pass.txn != alloc.txn || pass.addr != alloc.addr || pass.amo != alloc.amo ||
-          pass.dword != alloc.dword || pass.bad_addr) begin
+          pass.dword != alloc.dword || pass.bad_addr || pass.hint != alloc.hint) begin
         fail($sformatf("pass fields of new tracker %0d", direct_take));
       end
       exp_pass_bad = model_bad(alloc.addr);
@@ -1311,7 +1585,7 @@ module tb_tt;
         from_alloc = m[k].doomed || (m[k].first_open && first_presented[k] == 1);
         if (pass.op != m[k].op || pass.src != m[k].src || pass.txn != m[k].txn ||
             pass.addr != m[k].addr || pass.amo != m[k].amo || pass.dword != m[k].dword ||
-            pass.bad_addr != (m[k].bad && !from_alloc)) begin
+            pass.hint != m[k].hint || pass.bad_addr != (m[k].bad && !from_alloc)) begin
           fail($sformatf("pass fields of tracker %0d", k));
         end
         exp_pass_bad = from_alloc && m[k].bad;
@@ -1370,6 +1644,11 @@ module tb_tt;
       end else begin
         m[k].need = m[k].need | act.need;
         m[k].error |= act.error;
+        // The RESOLVE after a drop has left D3
+        if (stash_drop_before[k]) begin
+          m[k].stash_drop = 0;
+          stash_settled(k);
+        end
         if (act.fwd_valid) begin
           m[k].fwd_need = 1;
           m[k].fwd_done = evt_fwd[k];
@@ -1462,6 +1741,7 @@ module tb_tt;
         m[k].amo = alloc.amo;
         m[k].dword = alloc.dword;
         m[k].pool = alloc.pool;
+        m[k].hint = alloc.hint;
         m[k].bad = model_bad(alloc.addr);
         if (m[k].bad) n_bad++;
         m[k].need.io = alloc.op inside {OP_IO_READ, OP_IO_WR_FULL, OP_IO_WR_PART};
@@ -1621,7 +1901,13 @@ module tb_tt;
         n_rsp_err == 0 || n_timeout == 0 || n_bad == 0 || n_doomed == 0 || n_relook == 0 ||
         n_timeout_multi == 0 || n_late_owner_one == 0 || n_late_owner_both == 0 ||
         n_late_recall_one == 0 || n_late_recall_both == 0 || n_io_data_clean == 0 ||
-        n_direct == 0 || n_back_to_back == 0 || n_bad_alone == 0) begin
+        n_direct == 0 || n_back_to_back == 0 || n_bad_alone == 0 || n_stash_final == 0 ||
+        n_stash_kept == 0 || n_stash_dropped == 0 || n_stash_cancel == 0 ||
+        n_stash_wrong_agent == 0 || n_stash_not_waiting == 0 || n_stash_wrong_trk == 0 ||
+        n_stash_second == 0 ||
+        n_io_before_stash == 0 || n_io_during_drop == 0 || n_stash_wr_late_kept == 0 ||
+        n_stash_wr_late_dropped == 0 || n_stash_reply_last == 0 || n_stash_chain == 0 ||
+        n_phase14 == 0) begin
       fail("coverage goal missed");
     end
     $display(
@@ -1639,6 +1925,16 @@ module tb_tt;
     $display("clean replies taken as data: owner %0d after one beat, %0d after both, recall %0d, %0d",
              n_late_owner_one, n_late_owner_both, n_late_recall_one, n_late_recall_both);
     $display("I/O read replies with data ahead %0d", n_io_data_clean);
+    $display("stashes %0d: kept %0d dropped %0d cancelled %0d, phase 14 records %0d",
+             n_stash_final, n_stash_kept, n_stash_dropped, n_stash_cancel, n_phase14);
+    $display(
+        "stray stash replies: wrong agent %0d, none awaited %0d (second %0d), wrong tracker %0d",
+        n_stash_wrong_agent, n_stash_not_waiting, n_stash_second, n_stash_wrong_trk);
+    $display("I/O released before the stash reply %0d, during the drop's RESOLVE %0d",
+             n_io_before_stash, n_io_during_drop);
+    $display("stash completions held by the memory write: kept %0d dropped %0d, by the reply %0d",
+             n_stash_wr_late_kept, n_stash_wr_late_dropped, n_stash_reply_last);
+    $display("chained requests woken by a stash tracker %0d", n_stash_chain);
     if (errors == 0) $display("PASS tb_tt (%0d cycles)", cycle);
     else $display("FAIL tb_tt: %0d errors", errors);
     $finish;
