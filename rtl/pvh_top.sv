@@ -296,10 +296,6 @@ module pvh_top
   // DATA in split: operands to the atomic unit, the rest to the slots
   logic dat_in_is_operand;
 
-  // Stash replies and cancelled DATA_STASH jobs
-  logic stash_kept;
-  logic stash_dropped;
-  logic [TRACKERS-1:0] stash_cancel;
 
   assign rsp_in_fire = i_rsp_in_valid && o_rsp_in_ready && rsp_in_ok;
   assign dat_in_fire = i_dat_in_valid && o_dat_in_ready && dat_in_ok;
@@ -822,11 +818,5 @@ module pvh_top
       .i_stash_refused (act.valid && act.stash_refused)
   );
 
-  // Stash outputs of the trackers (stash_kept, stash_dropped) and of the
-  // data buffer (stash_cancel) connect here. They are held low until those
-  // units have their stash ports, so no stash reply or cancel is counted.
-  assign stash_kept    = 1'b0;
-  assign stash_dropped = 1'b0;
-  assign stash_cancel  = '0;
 
 endmodule
