@@ -154,9 +154,10 @@ Tests
    * - test_stash_partial_bad_read
      - a stashing partial write whose memory read is poisoned or fails
    * - test_stash_recovery
-     - full and partial stashing writes whose look-up finds an
-       uncorrectable entry: one UNCORR event, the recovery, then the stash
-       from I, kept, and a GETS forwarded to the target
+     - a full write without a hint, then full and partial stashing writes,
+       whose look-up finds an uncorrectable entry: one UNCORR event each,
+       the recovery, then the write (and the stash) from I, kept, and a
+       GETS forwarded to the target
    * - test_stash_reset_mid
      - a reset with one stash answer held and one copy read in flight, the
        stashing registers at their reset values in the first cycle after

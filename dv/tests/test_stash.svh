@@ -1049,16 +1049,21 @@ class hn_test_stash extends hn_test_directed;
     hn_model_set_option(HN_OPT_RECOVERY, 1);
     apb_write(REG_ERR_STATUS, ERR_ALL);
     apb_write(REG_ERR_FIRST, ERR_FIRST_VALID);
-    for (int round = 0; round < 2; round++) begin
+    // the same write without a hint first, so that a failure of the
+    // recovery itself is told apart from one of the stash
+    for (int round = 0; round < 3; round++) begin
       line_addr_t x;
       axi_addr_t e;
       beat_t mask;
       int b0;
       int b1;
       int target;
+      bit stash;
       longint t0;
       string what;
-      what = round == 0 ? "full stashing write meets an uncorrectable entry" :
+      stash = (round != 0);
+      what = round == 0 ? "full write without a hint meets an uncorrectable entry" :
+          round == 1 ? "full stashing write meets an uncorrectable entry" :
           "partial stashing write meets an uncorrectable entry";
       // a block nobody has touched, so the write's look-up fills it
       x = ln(longint'(300 + round * 7) * 16 + 5);
@@ -1070,19 +1075,23 @@ class hn_test_stash extends hn_test_directed;
       mask[int'(e[4:0])*8+b1] = 1'b1;
       apb_read(REG_ERR_COUNT0 + APB_ADDR_W'(4 * int'(ERR_UNCORR)), count_before);
       env.flip_bits(e, mask);
-      target = ag(2 + round);
+      target = ag(1 + round);
       env.ag[target].stash_force = 1;
       t0 = env.now;
-      io_do(stash_write(x, target, round == 0, 64'(x)), what);
-      expect_stash(x, target, t0, 1, what);
-      exp_kept++;
+      io_do(stash_write(x, target, round != 2, 64'(x), 2 + round, stash), what);
+      if (stash) begin
+        expect_stash(x, target, t0, 1, what);
+        exp_kept++;
+      end else begin
+        expect_no_stash(x, t0, what);
+      end
       env.ag[target].stash_force = -1;
       expect_memory(x, what);
       apb_read(REG_ERR_COUNT0 + APB_ADDR_W'(4 * int'(ERR_UNCORR)), count_after);
       expect_that(count_after - count_before == 1, $sformatf(
                   "%s: UNCORR count went up by %0d, want 1", what, count_after - count_before));
       load(ag(0), x, op);
-      expect_op(op, "OWNER", CS_S, {what, ", then a GETS"});
+      expect_op(op, stash ? "OWNER" : "DATA_E", stash ? CS_S : CS_E, {what, ", then a GETS"});
     end
     check_stash_counts(exp_kept, exp_dropped, "stashing writes after recovery");
     finish_test();
