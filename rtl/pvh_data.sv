@@ -5,7 +5,9 @@
 // a partly valid one by reading, correcting and rewriting it. Send and
 // memory-write jobs armed by D3 read the banks when their condition holds,
 // and memory data for an armed send cuts through to DATA out as it is
-// written.
+// written. The memory read of a stashing partial write fills a copy that
+// sets no valid byte, so the slot's memory write still sees only the I/O
+// write's bytes, and its poison only cancels the stash.
 module pvh_data
   import pvh_pkg::*;
 #(
@@ -84,6 +86,7 @@ module pvh_data
     // Per-tracker events
     output logic [TRACKERS-1:0] o_evt_full,
     output logic [TRACKERS-1:0] o_evt_wr,
+    output logic [TRACKERS-1:0] o_evt_stash_cancel, // DATA_STASH found a poisoned beat
 
     output err_evt_t o_err,
 
@@ -120,6 +123,13 @@ module pvh_data
   logic       [TRACKERS-1:0]               line_valid;
   logic       [TRACKERS-1:0]               alu_written;
   logic       [TRACKERS-1:0]               alu_poisoned;
+
+  // Stash copy: the slot's memory read serves the copy alone, the beats it
+  // has filled, and its poison or a bad copy word found by a read
+  logic       [TRACKERS-1:0]               stash_rd_r;
+  logic       [   BEATS-1:0][TRACKERS-1:0] copy_r;
+  logic       [TRACKERS-1:0]               copy_poison_r;
+  logic       [TRACKERS-1:0]               stash_full;
 
   // Beats with every byte valid, kept beside the byte masks
   logic       [   BEATS-1:0][TRACKERS-1:0] bank_full_r;
@@ -234,6 +244,7 @@ module pvh_data
   logic       [BEATS-1:0]               x_merge_take;
   logic       [BEATS-1:0]               x_stale;
   logic       [BEATS-1:0]               x_from_memory;
+  logic       [BEATS-1:0]               x_copy;
   slot_t      [BEATS-1:0]               x_slot;
   logic       [BEATS-1:0][TRACKERS-1:0] x_onehot;
   strb_t      [BEATS-1:0]               x_eff;
@@ -252,6 +263,7 @@ module pvh_data
   logic                                 send_read;
   logic                                 send_take;
   logic                                 send_beat;
+  logic                                 send_both;
   slot_t                                send_slot;
 
   beat_t      [BEATS-1:0]               dec_data;
@@ -260,6 +272,8 @@ module pvh_data
   strb_t      [BEATS-1:0]               rd_live;
   logic       [BEATS-1:0]               rd_corr;
   logic       [BEATS-1:0]               rd_unc;
+  logic       [BEATS-1:0]               rd_copy_unc;
+  logic       [BEATS-1:0]               rd_copy_bad;
   logic       [BEATS-1:0][         2:0] rd_corr_words;
   logic       [BEATS-1:0][         2:0] rd_unc_words;
   logic       [BEATS-1:0][        15:0] rd_info;
@@ -309,14 +323,16 @@ module pvh_data
         .i_gen          (gen_r),
         .i_clear_valid  (clear_valid_r),
         .i_clear_slot   (clear_slot_r),
+        .i_stash_rd     (stash_rd_r),
+        .i_copy         (copy_r[bank]),
         .i_io_take      (io_take[bank]),
         .i_io_slot      (i_io_rd_trk[SLOT_W-1:0]),
         .i_amo_take     (amo_take[bank]),
         .i_amo_slot     (i_amo_rd_trk[SLOT_W-1:0]),
         .i_lw_take      (lw_take),
         .i_lw_slot      (lw_slot),
-        .i_send_read    (send_read && (send_beat == BANK_BEAT)),
-        .i_send_take    (send_take && (send_beat == BANK_BEAT)),
+        .i_send_read    (send_read && (send_both || (send_beat == BANK_BEAT))),
+        .i_send_take    (send_take && (send_both || (send_beat == BANK_BEAT))),
         .i_send_slot    (send_slot),
         .o_port_used    (port_used[bank]),
         .o_x_go         (x_go[bank]),
@@ -325,6 +341,7 @@ module pvh_data
         .o_x_merge_take (x_merge_take[bank]),
         .o_x_stale      (x_stale[bank]),
         .o_x_from_memory(x_from_memory[bank]),
+        .o_x_copy       (x_copy[bank]),
         .o_x_slot       (x_slot[bank]),
         .o_x_onehot     (x_onehot[bank]),
         .o_x_eff        (x_eff[bank]),
@@ -347,6 +364,7 @@ module pvh_data
         .o_rd_live      (rd_live[bank]),
         .o_rd_corr      (rd_corr[bank]),
         .o_rd_unc       (rd_unc[bank]),
+        .o_rd_copy_unc  (rd_copy_unc[bank]),
         .o_rd_corr_words(rd_corr_words[bank]),
         .o_rd_unc_words (rd_unc_words[bank]),
         .o_rd_info      (rd_info[bank]),
@@ -372,6 +390,7 @@ module pvh_data
     assign x_slot_poison[bank] = poison_r[x_slot[bank]][bank];
     assign rd_poison[bank] = poison_r[rd_slot[bank]][bank] || rd_unc[bank];
     assign rd_addr[bank] = addr_r[rd_slot[bank]];
+    assign rd_copy_bad[bank] = rd_copy_unc[bank] || copy_poison_r[rd_slot[bank]];
   end
 
   // Slots with a merge read or write in flight, kept as a register so the
@@ -411,6 +430,10 @@ module pvh_data
     end
     full_now = line_valid & ~inflight;
   end
+
+  // DATA_STASH waits for the I/O data, and then for a whole line or for the
+  // copy read to have filled both beats
+  assign stash_full = io_loaded_r & (line_valid | (copy_r[0] & copy_r[1])) & ~inflight;
 
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
@@ -492,6 +515,9 @@ module pvh_data
   // ---------------------------------------------------------------------
   // Send jobs and DATA out
   // ---------------------------------------------------------------------
+  logic  stash_cancel;
+  slot_t stash_cancel_slot;
+
   pvh_data_send #(
       .AGENTS  (AGENTS),
       .TRACKERS(TRACKERS)
@@ -502,6 +528,7 @@ module pvh_data
       .i_clear_valid  (clear_valid_r),
       .i_clear_slot   (clear_slot_r),
       .i_full         (full_now),
+      .i_stash_full   (stash_full),
       .i_x_go         (x_go),
       .i_x_from_memory(x_from_memory),
       .i_x_slot       (x_slot),
@@ -515,10 +542,14 @@ module pvh_data
       .o_send_read    (send_read),
       .o_send_take    (send_take),
       .o_send_beat    (send_beat),
+      .o_send_both    (send_both),
       .o_send_slot    (send_slot),
       .i_rd_slot      (rd_slot),
       .i_rd_data      (dec_data),
       .i_rd_poison    (rd_poison),
+      .i_rd_copy_bad  (rd_copy_bad),
+      .o_cancel_valid (stash_cancel),
+      .o_cancel_slot  (stash_cancel_slot),
       .i_amo_res_valid(i_amo_res_valid),
       .o_amo_res_ready(o_amo_res_ready),
       .i_amo_res      (i_amo_res),
@@ -594,6 +625,36 @@ module pvh_data
     end
   end
 
+  // Stash copy state. A decision in the clearing cycle is for the new
+  // tracker.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_rd_r    <= '0;
+      copy_r        <= '0;
+      copy_poison_r <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BEATS; bank++) begin
+        copy_r[bank] <= (copy_r[bank] | ((x_go[bank] && !x_stale[bank] && x_copy[bank]) ?
+            x_onehot[bank] : '0)) & ~clear_onehot;
+      end
+      for (int unsigned bank = 0; bank < BEATS; bank++) begin
+        if (x_go[bank] && !x_stale[bank] && x_copy[bank] && x_poison[bank]) begin
+          copy_poison_r[x_slot[bank]] <= 1'b1;
+        end
+        if (rd_copy_unc[bank]) begin
+          copy_poison_r[rd_slot[bank]] <= 1'b1;
+        end
+      end
+      if (clear_valid_r) begin
+        stash_rd_r[clear_slot_r]    <= 1'b0;
+        copy_poison_r[clear_slot_r] <= 1'b0;
+      end
+      if (i_act.valid && i_act.mem_rd && i_act.stash_read) begin
+        stash_rd_r[act_slot] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_full_r <= '0;
@@ -653,14 +714,17 @@ module pvh_data
   // ---------------------------------------------------------------------
   logic [TRACKERS-1:0] evt_full_r;
   logic [TRACKERS-1:0] evt_wr_r;
+  logic [TRACKERS-1:0] evt_stash_cancel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evt_full_r <= '0;
-      evt_wr_r   <= '0;
+      evt_full_r         <= '0;
+      evt_wr_r           <= '0;
+      evt_stash_cancel_r <= '0;
     end else begin
       evt_full_r <= full_now & ~full_seen_r & ~clear_onehot;
-      evt_wr_r   <= '0;
+      evt_stash_cancel_r <= stash_cancel ? (TRACKERS'(1'b1) << stash_cancel_slot) : '0;
+      evt_wr_r <= '0;
       if (lw_done) begin
         evt_wr_r[lw_done_slot] <= 1'b1;
       end
@@ -671,7 +735,8 @@ module pvh_data
   end
 
   assign o_evt_full = evt_full_r;
-  assign o_evt_wr   = evt_wr_r;
+  assign o_evt_wr = evt_wr_r;
+  assign o_evt_stash_cancel = evt_stash_cancel_r;
 
   // ---------------------------------------------------------------------
   // Errors
@@ -681,7 +746,7 @@ module pvh_data
       .i_rst_n        (i_rst_n),
       .i_overflow     (overflow),
       .i_rd_corr      (rd_corr),
-      .i_rd_unc       (rd_unc),
+      .i_rd_unc       (rd_unc | rd_copy_unc),
       .i_rd_corr_words(rd_corr_words),
       .i_rd_unc_words (rd_unc_words),
       .i_rd_info      (rd_info),
@@ -729,6 +794,11 @@ module pvh_data
   // Reads taken inside reset return nothing afterwards
   a_no_read_out_of_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_io_rd_data_valid && !o_amo_rd_data_valid);
+  // The copy read fills beats only while the slot's memory read is a stash
+  // read
+  a_copy_stash_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((copy_r[0] | copy_r[1]) & ~stash_rd_r) == '0);
   a_alloc_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear_valid_r |-> !inflight[clear_slot_r]);

@@ -4,7 +4,9 @@
 // stale or redundant write, or reads the beat for a merge. The read port
 // also serves the I/O, atomic, memory-write and send reads. Read data comes
 // out corrected one cycle after the read, and a merge writes its combined
-// beat one cycle later.
+// beat one cycle later. The memory beat of a stash read is a copy beat. It
+// fills the bytes that are not valid but claims none, and a later write
+// into a beat that holds copy bytes merges, so the copy's bytes stay.
 module pvh_data_pipe
   import pvh_pkg::*;
 #(
@@ -33,6 +35,11 @@ module pvh_data_pipe
     input logic                         i_clear_valid,
     input logic  [$clog2(TRACKERS)-1:0] i_clear_slot,
 
+    // Slots whose memory read serves the stash copy alone, and slots whose
+    // beat in this bank holds the copy's bytes
+    input logic [TRACKERS-1:0] i_stash_rd,
+    input logic [TRACKERS-1:0] i_copy,
+
     // Other reads, in priority order around the merge read
     input  logic                        i_io_take,
     input  logic [$clog2(TRACKERS)-1:0] i_io_slot,
@@ -52,6 +59,7 @@ module pvh_data_pipe
     output logic                         o_x_merge_take,
     output logic                         o_x_stale,
     output logic                         o_x_from_memory,
+    output logic                         o_x_copy,
     output logic  [$clog2(TRACKERS)-1:0] o_x_slot,
     output logic  [        TRACKERS-1:0] o_x_onehot,
     output strb_t                        o_x_eff,
@@ -78,6 +86,7 @@ module pvh_data_pipe
     output strb_t                        o_rd_live,
     output logic                         o_rd_corr,
     output logic                         o_rd_unc,
+    output logic                         o_rd_copy_unc,
     output logic  [                 2:0] o_rd_corr_words,
     output logic  [                 2:0] o_rd_unc_words,
     output logic  [                15:0] o_rd_info,
@@ -129,12 +138,17 @@ module pvh_data_pipe
   logic                    x_from_memory_r;
   wr_t                     x_r;
   strb_t                   sel_old;
+  logic                    sel_copy;
+  logic                    sel_copy_old;
   logic                    sel_gen_off;
   strb_t                   x_old_r;
+  logic                    x_copy_r;
+  logic                    x_copy_old_r;
   logic                    x_gen_off_r;
   logic     [TRACKERS-1:0] x_onehot_r;
   strb_t                   x_old;
   strb_t                   x_eff;
+  strb_t                   x_cover;
   logic                    x_stale;
   logic                    x_nop;
   logic                    x_merge;
@@ -215,18 +229,29 @@ module pvh_data_pipe
   // Only this stage claims the bank's bytes, so they hold while it waits.
   always_comb begin
     sel_old = i_valid[sel_wr.slot];
-    if (x_go && !x_nop && (x_r.slot == sel_wr.slot)) begin
-      sel_old = sel_old | x_eff;
+    sel_copy_old = i_copy[sel_wr.slot];
+    if (x_go && !x_stale && (x_r.slot == sel_wr.slot)) begin
+      if (x_copy_r) begin
+        sel_copy_old = 1'b1;
+      end else if (!x_nop) begin
+        sel_old = sel_old | x_eff;
+      end
     end
     if (i_clear_valid && (i_clear_slot == sel_wr.slot)) begin
       sel_old = '0;
+      sel_copy_old = 1'b0;
     end
   end
+
+  // A memory beat for a slot whose read serves the stash copy alone
+  assign sel_copy = (32'(sel_index) == SRC_LR) && i_stash_rd[sel_wr.slot];
 
   always_ff @(posedge i_clk) begin
     if (sel_load) begin
       x_r             <= sel_wr;
       x_old_r         <= sel_old;
+      x_copy_r        <= sel_copy;
+      x_copy_old_r    <= sel_copy_old;
       x_onehot_r      <= TRACKERS'(1'b1) << sel_wr.slot;
       x_from_memory_r <= (32'(sel_index) == SRC_LR);
     end
@@ -255,11 +280,15 @@ module pvh_data_pipe
   assign x_old = x_old_r;
   assign x_eff = x_r.amo ? x_r.strb : (x_r.strb & ~x_old);
 
+  // Bytes already in the RAM row: the valid ones, and every byte of a beat
+  // that holds copy bytes, since the copy filled all the others
+  assign x_cover = x_old | {STRB_W{x_copy_old_r}};
+
   // A beat queued for a tracker that has since been freed is dropped, and
   // so is one for a slot being cleared now
   assign x_stale = x_gen_off_r || (i_clear_valid && (i_clear_slot == x_r.slot));
   assign x_nop = x_stale || (x_eff == '0) || (x_r.amo && !x_r.en);
-  assign x_merge = !x_nop && ((x_old & ~x_eff) != '0);
+  assign x_merge = !x_nop && ((x_cover & ~x_eff) != '0);
   assign x_direct = !x_nop && !x_merge;
 
   // The merge in flight owns the slot's beat until its write
@@ -271,11 +300,12 @@ module pvh_data_pipe
       (x_merge && !i_io_take && !i_amo_take))));
 
   assign o_x_go = x_go;
-  assign o_x_claim = x_go && !x_nop;
+  assign o_x_claim = x_go && !x_nop && !x_copy_r;
   assign o_x_full = ((x_old | x_eff) == '1);
   assign o_x_merge_take = x_go && x_merge;
   assign o_x_stale = x_stale;
   assign o_x_from_memory = x_from_memory_r;
+  assign o_x_copy = x_copy_r;
   assign o_x_slot = x_r.slot;
   assign o_x_onehot = x_onehot_r;
   assign o_x_eff = x_eff;
@@ -347,11 +377,17 @@ module pvh_data_pipe
   assign o_wdata = r2_valid_r ? r2_data_r : x_r.data;
 
   // ---------------------------------------------------------------------
-  // R1: judge only words that hold valid bytes. Bytes that a write
-  // claimed in the read cycle were not in the RAM yet.
+  // R1: judge only words that hold valid bytes, and for a merge or a send
+  // also the words that hold copy bytes alone. Bytes that a write claimed
+  // in the read cycle were not in the RAM yet. An uncorrectable copy word
+  // spoils only the copy, so it is reported apart from the valid ones.
   // ---------------------------------------------------------------------
   strb_t             claim;
+  strb_t             rd_copy;
+  logic              copy_read;
   logic  [WORDS-1:0] word_live;
+  logic  [WORDS-1:0] word_copy;
+  logic  [WORDS-1:0] word_judged;
   logic  [WORDS-1:0] word_corr;
   logic  [WORDS-1:0] word_unc;
 
@@ -366,18 +402,23 @@ module pvh_data_pipe
   end
 
   assign o_rd_live = i_valid[rd_slot_r] & ~claim;
+  assign copy_read = rd_merge || (rd_kind_r == RD_SEND);
+  assign rd_copy   = (copy_read && i_copy[rd_slot_r]) ? (~i_valid[rd_slot_r] & ~claim) : '0;
 
   for (genvar word = 0; word < WORDS; word++) begin : g_live
     assign word_live[word] = (o_rd_live[word*WORD_BYTES+:WORD_BYTES] != '0);
+    assign word_copy[word] = (rd_copy[word*WORD_BYTES+:WORD_BYTES] != '0) && !word_live[word];
   end
 
-  assign word_corr  = (rd_kind_r != RD_NONE) ? (i_corrected & word_live) : '0;
-  assign word_unc   = (rd_kind_r != RD_NONE) ? (i_uncorrectable & word_live) : '0;
+  assign word_judged = word_live | word_copy;
+  assign word_corr = (rd_kind_r != RD_NONE) ? (i_corrected & word_judged) : '0;
+  assign word_unc = (rd_kind_r != RD_NONE) ? (i_uncorrectable & word_judged) : '0;
 
   assign o_rd_merge = rd_merge;
-  assign o_rd_slot  = rd_slot_r;
-  assign o_rd_corr  = (word_corr != '0);
-  assign o_rd_unc   = (word_unc != '0);
+  assign o_rd_slot = rd_slot_r;
+  assign o_rd_corr = (word_corr != '0);
+  assign o_rd_unc = ((word_unc & word_live) != '0);
+  assign o_rd_copy_unc = ((word_unc & word_copy) != '0);
 
   always_comb begin
     o_rd_corr_words = '0;
@@ -426,6 +467,16 @@ module pvh_data_pipe
   a_old_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       x_valid_r && !x_stale |-> x_old_r == i_valid[x_r.slot]);
+  a_copy_old_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_valid_r && !x_stale |-> x_copy_old_r == i_copy[x_r.slot]);
+  // A copy beat comes once per beat, from the slot's one stash read
+  a_copy_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_valid_r && !x_stale && x_copy_r |-> !x_copy_old_r);
+  a_copy_from_memory :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_valid_r && x_copy_r |-> x_from_memory_r && !x_r.amo);
   a_onehot_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       x_valid_r |-> x_onehot_r == (TRACKERS'(1'b1) << x_r.slot));

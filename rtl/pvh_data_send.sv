@@ -3,7 +3,9 @@
 // the current candidate reads its two beats from the banks, and memory
 // data for an armed send cuts through as its bank writes it. Atomic results
 // wait in a one-entry buffer and share the credits and the output queue
-// with the sends.
+// with the sends. A DATA_STASH job reads both banks in one cycle into a
+// two-beat hold and is cancelled if either beat is poisoned, so a stash
+// leaves whole and clean or not at all.
 module pvh_data_send
   import pvh_pkg::*;
 #(
@@ -20,8 +22,10 @@ module pvh_data_send
     input logic                        i_clear_valid,
     input logic [$clog2(TRACKERS)-1:0] i_clear_slot,
 
-    // Slots with both beats valid and no merge in flight
+    // Slots with both beats valid and no merge in flight, and slots whose
+    // line is ready for DATA_STASH
     input logic [TRACKERS-1:0] i_full,
+    input logic [TRACKERS-1:0] i_stash_full,
 
     // Bank write stages, for cut-through
     input logic  [BEATS-1:0]                       i_x_go,
@@ -39,12 +43,18 @@ module pvh_data_send
     output logic                        o_send_read,
     output logic                        o_send_take,
     output logic                        o_send_beat,
+    output logic                        o_send_both,  // DATA_STASH reads both banks
     output logic [$clog2(TRACKERS)-1:0] o_send_slot,
 
     // Read data of the banks, one cycle after the read
     input logic  [BEATS-1:0][$clog2(TRACKERS)-1:0] i_rd_slot,
     input beat_t [BEATS-1:0]                       i_rd_data,
     input logic  [BEATS-1:0]                       i_rd_poison,
+    input logic  [BEATS-1:0]                       i_rd_copy_bad, // the stash copy is poisoned
+
+    // DATA_STASH cancelled on a poisoned beat
+    output logic                        o_cancel_valid,
+    output logic [$clog2(TRACKERS)-1:0] o_cancel_slot,
 
     // Atomic results
     input  logic     i_amo_res_valid,
@@ -80,8 +90,10 @@ module pvh_data_send
   endfunction
 
   slot_t act_slot;
+  logic  act_stash;
 
-  assign act_slot = i_act.trk[SLOT_W-1:0];
+  assign act_slot  = i_act.trk[SLOT_W-1:0];
+  assign act_stash = (i_act.send_op == DAT_DATA_STASH);
 
   // ---------------------------------------------------------------------
   // Credits. Returns and takes are registered before they reach the
@@ -126,6 +138,8 @@ module pvh_data_send
   // ---------------------------------------------------------------------
   logic     [ TRACKERS-1:0] send_pend_r;
   logic     [ TRACKERS-1:0] send_next_r;  // beat to send next
+  logic     [ TRACKERS-1:0] stash_job_r;  // the job is DATA_STASH
+  logic     [ TRACKERS-1:0] job_full;
   send_t    [ TRACKERS-1:0] send_r;
 
   // Next job and the current candidate
@@ -155,10 +169,21 @@ module pvh_data_send
   logic                     cand_ok;
   logic                     cand_beat;
   logic                     cand_leave;
+  logic                     cand_stash;
 
   // Issue
   logic                     send_can;
   logic                     send_issue;
+  logic                     stash_issue;
+  logic                     stash_ret_r;
+  logic                     hold_valid_r;
+  logic                     hold_busy;
+  logic                     hold_bad_r;
+  logic                     hold_next_r;
+  slot_t                    hold_slot_r;
+  agent_t                   hold_dst_r;
+  beat_t    [    BEATS-1:0] hold_data_r;
+  logic                     hold_go;
   logic                     send_ret_r;
   logic                     send_ret_bank_r;
   send_t                    send_ret_info_r;
@@ -181,6 +206,10 @@ module pvh_data_send
   dat_msg_t                 out_msg;
   dat_msg_t                 out_head;
 
+  // A DATA_STASH job has its own slot condition, and waits while the hold
+  // has a stash in it
+  assign job_full = (stash_job_r & i_stash_full & {TRACKERS{!hold_busy}}) | (~stash_job_r & i_full);
+
   // Ready jobs are registered before the pick, so the pick does not wait
   // for the credit look-up. A job that lost its credit or its slot since
   // then is dropped as a candidate. The jobs already taken stay out, and
@@ -190,7 +219,7 @@ module pvh_data_send
       send_ready_r <= '0;
     end else begin
       for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-        send_ready_r[slot] <= send_pend_r[slot] && i_full[slot] &&
+        send_ready_r[slot] <= send_pend_r[slot] && job_full[slot] &&
             has_crd_all[send_r[slot].dst] && !cand_mask_r[slot];
       end
     end
@@ -246,10 +275,11 @@ module pvh_data_send
 
   // The candidate stays for both beats. It is dropped when it lost its
   // credit or its slot since the pick, and picked again later.
-  assign cand_ok = cand_valid_r && send_pend_r[cand_slot_r] && i_full[cand_slot_r] &&
+  assign cand_ok = cand_valid_r && send_pend_r[cand_slot_r] && job_full[cand_slot_r] &&
       has_crd_all[cand_dst_r];
   assign cand_beat = send_next_r[cand_slot_r];
-  assign cand_leave = (send_issue && cand_beat) || (cand_valid_r && !cand_ok);
+  assign cand_stash = ((cand_mask_r & stash_job_r) != '0);
+  assign cand_leave = (send_issue && cand_beat) || stash_issue || (cand_valid_r && !cand_ok);
   assign cand_load = next_valid_r && (!cand_valid_r || cand_leave);
 
   always_ff @(posedge i_clk) begin
@@ -304,8 +334,8 @@ module pvh_data_send
   always_comb begin
     for (int unsigned bank = 0; bank < BEATS; bank++) begin
       for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-        slot_cut_ok[bank][slot] = send_pend_r[slot] && (send_next_r[slot] == 1'(bank)) &&
-            has_crd_all[send_r[slot].dst];
+        slot_cut_ok[bank][slot] = send_pend_r[slot] && !stash_job_r[slot] &&
+            (send_next_r[slot] == 1'(bank)) && has_crd_all[send_r[slot].dst];
       end
       x_cut_ok[bank] = ((slot_cut_ok[bank] & i_x_onehot[bank]) != '0);
     end
@@ -328,7 +358,8 @@ module pvh_data_send
     cut_job  = cut_info[0];
     for (int unsigned bank = 0; bank < BEATS; bank++) begin
       cut_go[bank] = i_rst_n && i_x_go[bank] && i_x_from_memory[bank] && (i_x_eff[bank] == '1) &&
-          x_cut_ok[bank] && !send_ret_r && (out_count < OUT_CNT_W'(OUT_DEPTH)) && (cut_go == '0);
+          x_cut_ok[bank] && !send_ret_r && !hold_go && (out_count < OUT_CNT_W'(OUT_DEPTH)) &&
+          (cut_go == '0);
       if (cut_go[bank]) begin
         cut_slot = i_x_slot[bank];
         cut_bank = 1'(bank);
@@ -337,23 +368,31 @@ module pvh_data_send
     end
   end
 
-  // One credit a cycle: a cut-through first, then sends and atomic results
-  // in turn
-  assign send_can = i_rst_n && cand_ok && !i_port_used[cand_beat] && !i_lw_take &&
-      (cut_go == '0) && ((out_count + OUT_CNT_W'(send_ret_r)) < OUT_CNT_W'(OUT_DEPTH));
+  // One credit a cycle: a held stash beat first, then a cut-through, then
+  // sends and atomic results in turn
+  assign send_can = i_rst_n && cand_ok && !cand_stash && !i_port_used[cand_beat] && !i_lw_take &&
+      !hold_go && (cut_go == '0) && ((out_count + OUT_CNT_W'(send_ret_r)) < OUT_CNT_W'(OUT_DEPTH));
   assign amo_room = i_rst_n && amo_buf_valid_r && has_crd_all[amo_buf_r.dst] && !send_ret_r &&
-      (cut_go == '0) && (out_count < OUT_CNT_W'(OUT_DEPTH));
+      !hold_go && (cut_go == '0) && (out_count < OUT_CNT_W'(OUT_DEPTH));
   assign amo_go = amo_room && (!send_can || amo_turn_r);
   assign send_issue = send_can && !amo_go;
 
+  // A DATA_STASH candidate takes no credit and pushes nothing when it
+  // reads, so it needs only both read ports
+  assign stash_issue = i_rst_n && cand_ok && cand_stash && !i_port_used[0] && !i_port_used[1] &&
+      !i_lw_take;
+
   assign o_send_read = cand_valid_r;
-  assign o_send_take = send_issue;
+  assign o_send_take = send_issue || stash_issue;
   assign o_send_beat = cand_beat;
+  assign o_send_both = cand_stash;
   assign o_send_slot = cand_slot_r;
 
   always_comb begin
     crd_take = '0;
-    if (send_issue) begin
+    if (hold_go) begin
+      crd_take = agent_bit(hold_dst_r);
+    end else if (send_issue) begin
       crd_take = agent_bit(cand_dst_r);
     end else if (amo_go) begin
       crd_take = agent_bit(amo_buf_r.dst);
@@ -403,13 +442,60 @@ module pvh_data_send
   end
 
   // ---------------------------------------------------------------------
+  // DATA_STASH hold. Both beats are judged together one cycle after the
+  // read and kept until each has a credit, so a stash never leaves with a
+  // poisoned beat, and the cancel comes from a register.
+  // ---------------------------------------------------------------------
+  assign hold_busy = stash_ret_r || hold_valid_r;
+  assign hold_go = i_rst_n && hold_valid_r && !hold_bad_r && has_crd_all[hold_dst_r] &&
+      !send_ret_r && (out_count < OUT_CNT_W'(OUT_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_ret_r  <= 1'b0;
+      hold_valid_r <= 1'b0;
+      hold_next_r  <= 1'b0;
+    end else begin
+      stash_ret_r <= stash_issue;
+      if (stash_ret_r) begin
+        hold_valid_r <= 1'b1;
+        hold_next_r  <= 1'b0;
+      end else if (hold_valid_r && hold_bad_r) begin
+        hold_valid_r <= 1'b0;
+      end else if (hold_go) begin
+        hold_valid_r <= !hold_next_r;
+        hold_next_r  <= 1'b1;
+      end
+    end
+  end
+
+  // Hold contents hold no control state
+  always_ff @(posedge i_clk) begin
+    if (stash_issue) begin
+      hold_slot_r <= cand_slot_r;
+      hold_dst_r  <= cand_dst_r;
+    end
+    if (stash_ret_r) begin
+      hold_data_r <= i_rd_data;
+      hold_bad_r  <= (i_rd_poison != '0) || (i_rd_copy_bad != '0);
+    end
+  end
+
+  assign o_cancel_valid = hold_valid_r && hold_bad_r;
+  assign o_cancel_slot  = hold_slot_r;
+
+  // ---------------------------------------------------------------------
   // Job state
   // ---------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       send_pend_r <= '0;
       send_next_r <= '0;
+      stash_job_r <= '0;
     end else begin
+      if (stash_issue) begin
+        send_pend_r[cand_slot_r] <= 1'b0;
+      end
       if (send_issue) begin
         send_next_r[cand_slot_r] <= 1'b1;
         if (cand_beat) begin
@@ -430,18 +516,20 @@ module pvh_data_send
       if (i_act.valid && i_act.send_valid) begin
         send_pend_r[act_slot] <= 1'b1;
         send_next_r[act_slot] <= 1'b0;
+        stash_job_r[act_slot] <= act_stash;
       end
     end
   end
 
-  // Job fields hold no control state
+  // Job fields hold no control state. DATA_STASH goes to the target with
+  // txn and acks zero.
   always_ff @(posedge i_clk) begin
     if (i_act.valid && i_act.send_valid) begin
       send_r[act_slot] <= '{
           op: i_act.send_op,
-          dst: i_act.src,
-          txn: i_act.txn,
-          acks: i_act.send_acks
+          dst: act_stash ? i_act.stash_target : i_act.src,
+          txn: act_stash ? txn_t'(0) : i_act.txn,
+          acks: act_stash ? ack_cnt_t'(0) : i_act.send_acks
       };
     end
   end
@@ -469,12 +557,18 @@ module pvh_data_send
       out_msg.beat   = cut_bank;
       out_msg.poison = i_x_poison[cut_bank] || i_x_slot_poison[cut_bank];
       out_msg.data   = i_x_data[cut_bank];
+    end else if (hold_go) begin
+      out_msg.op   = DAT_DATA_STASH;
+      out_msg.dst  = hold_dst_r;
+      out_msg.trk  = trk_t'(hold_slot_r);
+      out_msg.beat = hold_next_r;
+      out_msg.data = hold_data_r[hold_next_r];
     end else begin
       out_msg = amo_buf_r;
     end
   end
 
-  assign out_push = send_ret_r || (cut_go != '0) || amo_go;
+  assign out_push = send_ret_r || (cut_go != '0) || amo_go || hold_go;
   assign out_pop  = o_dat_out_valid && i_dat_out_ready;
 
   pvh_fifo #(
@@ -513,12 +607,27 @@ module pvh_data_send
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_full || out_pop);
   a_one_credit_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {cut_go != '0, send_issue, amo_go}
+      {cut_go != '0, send_issue, amo_go, hold_go}
   ));
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {send_ret_r, cut_go != '0, amo_go}
+      {send_ret_r, cut_go != '0, amo_go, hold_go}
   ));
+  a_stash_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stash_issue && send_issue));
+  a_stash_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stash_issue |-> !hold_busy);
+  // Both banks return the stash's slot in the cycle after its read
+  a_stash_read_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stash_ret_r |-> (i_rd_slot[0] == hold_slot_r) && (i_rd_slot[1] == hold_slot_r));
+  // The tracker keeps its slot until its stash has left or been cancelled
+  a_stash_slot_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_busy |-> !(i_clear_valid && (i_clear_slot == hold_slot_r)));
+  a_stash_never_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cut_go != '0) |-> !stash_job_r[cut_slot]);
   a_send_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_act.valid && i_act.send_valid |->
