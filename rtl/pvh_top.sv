@@ -189,6 +189,7 @@ module pvh_top
   // Per-tracker events
   logic [TRACKERS-1:0] evt_full;
   logic [TRACKERS-1:0] evt_wr;
+  logic [TRACKERS-1:0] stash_cancel;
   logic [TRACKERS-1:0] evt_fwd;
   logic [TRACKERS-1:0] evt_rsp;
   logic [TRACKERS-1:0] evt_operand;
@@ -644,6 +645,7 @@ module pvh_top
       .i_dat_out_crd      (i_dat_out_crd),
       .o_evt_full         (evt_full),
       .o_evt_wr           (evt_wr),
+      .o_evt_stash_cancel (stash_cancel),
       .o_err              (err[ERR_SRC_DATA]),
       .o_err_cnt          (err_cnt[ERR_SRC_DATA])
   );
