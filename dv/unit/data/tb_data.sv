@@ -1,8 +1,12 @@
 // Unit test of pvh_data. Tracker lifetimes (reads, write-backs, I/O
-// writes and reads, atomics and merges) run at random on the slots against
-// a byte model of each slot. The test checks DATA out, the line writes,
-// the slot reads, the events, the error log and the error counts, with
-// credits, back-pressure, SRAM bit errors, poison and a reset in mid-traffic.
+// writes and reads, atomics, merges and stashing writes) run at random on
+// the slots against a byte model of each slot. The test checks DATA out,
+// the line writes, the slot reads, the events, the error log and the error
+// counts, with credits, back-pressure, SRAM bit errors, poison and a reset
+// in mid-traffic. A stashing write's copy read is modelled apart from the
+// slot's bytes, as the interface specification states: the copy is the
+// read line under the written bytes, and memory gets the written bytes
+// alone.
 module tb_data;
   import pvh_pkg::*;
 
@@ -94,6 +98,7 @@ module tb_data;
   logic       [  AGENTS-1:0] out_crd;
   logic       [TRACKERS-1:0] evt_full;
   logic       [TRACKERS-1:0] evt_wr;
+  logic       [TRACKERS-1:0] evt_stash_cancel;
   err_evt_t                  err;
   err_cnt_t                  err_cnt;
 
@@ -148,6 +153,7 @@ module tb_data;
       .i_dat_out_crd      (out_crd),
       .o_evt_full         (evt_full),
       .o_evt_wr           (evt_wr),
+      .o_evt_stash_cancel (evt_stash_cancel),
       .o_err              (err),
       .o_err_cnt          (err_cnt)
   );
@@ -235,7 +241,10 @@ module tb_data;
     K_IO_RD,
     K_ATOMIC,
     K_MERGE,
-    K_IO_RACE,    // an owner beat races the strobed write
+    K_IO_RACE,  // an owner beat races the strobed write
+    K_STASH_FULL,  // full-line I/O write with DATA_STASH
+    K_STASH_PART,  // partial I/O write, DATA_STASH of the copy read
+    K_STASH_MERGE,  // partial I/O write over the owner's dirty data, DATA_STASH
     KINDS
   } kind_e;
 
@@ -250,46 +259,59 @@ module tb_data;
     logic     send;
     dat_op_e  send_op;
     wr_cond_e wr;
-    int       flips;    // S_INJECT: 1 or 2 bits
+    int       flips;       // S_INJECT: 1 or 2 bits
+    bit       stash_read;  // S_ACT: the memory read serves the stash copy
+    bit       copy_word;   // S_INJECT: in a word that holds copy bytes alone
   } step_t;
 
   // Slot model and lifetime state
-  bit                live              [TRACKERS];
-  kind_e             kind              [TRACKERS];
-  step_t             steps             [TRACKERS] [ $];
-  int                ready_at          [TRACKERS];
-  int                started_at        [TRACKERS];
-  line_addr_t        addr              [TRACKERS];
-  agent_t            dst               [TRACKERS];
-  txn_t              txn               [TRACKERS];
-  logic       [ 7:0] mbyte             [TRACKERS] [64];
-  bit                mvalid            [TRACKERS] [64];
-  bit                late              [TRACKERS] [64];  // taken after the write condition held
-  bit                late_poison       [TRACKERS] [ 2];
-  bit                mpoison           [TRACKERS] [ 2];
-  int                inj               [TRACKERS] [ 2];  // 0 none, 1 single, 2 double
-  int                inj_word          [TRACKERS] [ 2];
-  int                inj_index         [TRACKERS] [ 2];  // entry in the flip list
-  bit                full_seen         [TRACKERS];
-  bit                send_armed        [TRACKERS];
-  dat_op_e           send_op           [TRACKERS];
-  ack_cnt_t          send_acks         [TRACKERS];
-  int                send_next         [TRACKERS];
-  bit                send_done         [TRACKERS];
-  bit                wr_armed          [TRACKERS];
-  wr_cond_e          wr_cond           [TRACKERS];
-  bit                wr_done           [TRACKERS];
-  bit                io_loaded         [TRACKERS];
-  bit                alu_done          [TRACKERS];
-  bit                exp_evt_wr        [TRACKERS];
-  dword_idx_t        amo_dword         [TRACKERS];
-  logic       [63:0] amo_old           [TRACKERS];
-  bit                amo_poison        [TRACKERS];
-  bit                amo_skip          [TRACKERS];
-  bit                res_pending       [TRACKERS];
-  dat_msg_t          res_msg           [TRACKERS];
-  bit                res_seen          [TRACKERS];
-  int                lr_cycle          [TRACKERS] [ 2];
+  bit                live            [ TRACKERS];
+  kind_e             kind            [ TRACKERS];
+  step_t             steps           [ TRACKERS] [ $];
+  int                ready_at        [ TRACKERS];
+  int                started_at      [ TRACKERS];
+  line_addr_t        addr            [ TRACKERS];
+  agent_t            dst             [ TRACKERS];
+  txn_t              txn             [ TRACKERS];
+  logic       [ 7:0] mbyte           [ TRACKERS] [64];
+  bit                mvalid          [ TRACKERS] [64];
+  bit                late            [ TRACKERS] [64];  // taken after the write condition held
+  bit                late_poison     [ TRACKERS] [ 2];
+  bit                mpoison         [ TRACKERS] [ 2];
+  int                inj             [ TRACKERS] [ 2];  // 0 none, 1 single, 2 double
+  int                inj_word        [ TRACKERS] [ 2];
+  int                inj_index       [ TRACKERS] [ 2];  // entry in the flip list
+  bit                full_seen       [ TRACKERS];
+  bit                send_armed      [ TRACKERS];
+  dat_op_e           send_op         [ TRACKERS];
+  ack_cnt_t          send_acks       [ TRACKERS];
+  int                send_next       [ TRACKERS];
+  bit                send_done       [ TRACKERS];
+  bit                wr_armed        [ TRACKERS];
+  wr_cond_e          wr_cond         [ TRACKERS];
+  bit                wr_done         [ TRACKERS];
+  bit                io_loaded       [ TRACKERS];
+  bit                alu_done        [ TRACKERS];
+  bit                exp_evt_wr      [ TRACKERS];
+  dword_idx_t        amo_dword       [ TRACKERS];
+  logic       [63:0] amo_old         [ TRACKERS];
+  bit                amo_poison      [ TRACKERS];
+  bit                amo_skip        [ TRACKERS];
+  bit                res_pending     [ TRACKERS];
+  dat_msg_t          res_msg         [ TRACKERS];
+  bit                res_seen        [ TRACKERS];
+  int                lr_cycle        [ TRACKERS] [ 2];
+
+  // Stashing writes: target, expected DATA out destination, and the copy
+  // read kept apart from the slot's bytes
+  agent_t            tgt             [ TRACKERS];
+  agent_t            send_dst        [ TRACKERS];
+  bit                stash_rd        [ TRACKERS];
+  logic       [ 7:0] cbyte           [ TRACKERS] [64];
+  bit                cdone           [ TRACKERS] [ 2];
+  bit                cpoison         [ TRACKERS];
+  bit                inj_copy        [ TRACKERS] [ 2];  // the flip is in a copy-only word
+  bit                cancel_seen     [ TRACKERS];
 
   // Handshake ports held by one lifetime until taken
   int                io_rd_owner;
@@ -303,46 +325,54 @@ module tb_data;
   int                amo_ret_beat;
 
   // Agents and the error log
-  int                crd_out           [  AGENTS];
-  int                crd_to_grant      [  AGENTS];
-  int                crd_return_at     [  AGENTS] [ $];
-  bit                crd_hold          [  AGENTS];
-  bit                agent_off         [  AGENTS];
-  line_addr_t        inj_addr          [       $];
-  int                inj_kind          [       $];
-  bit                inj_logged        [       $];
+  int                crd_out         [   AGENTS];
+  int                crd_to_grant    [   AGENTS];
+  int                crd_return_at   [   AGENTS] [ $];
+  bit                crd_hold        [   AGENTS];
+  bit                agent_off       [   AGENTS];
+  line_addr_t        inj_addr        [        $];
+  int                inj_kind        [        $];
+  bit                inj_logged      [        $];
   int                exp_protocol;
   int                last_bad_cycle;
   int                n_protocol_made;
-  int                cnt_total         [ERR_TYPES];
-  int                n_detail          [ERR_TYPES];
+  int                cnt_total       [ERR_TYPES];
+  int                n_detail        [ERR_TYPES];
 
   // Simultaneous errors: two reads with bad words in one cycle and a
   // refused DATA in beat in the next
   localparam int COUNT_IO_SLOT = 2;
   localparam int COUNT_AMO_SLOT = 3;
-  int                count_read_at;
-  bit                count_checked;
-  bit                count_case;
+  int   count_read_at;
+  bit   count_checked;
+  bit   count_case;
 
-  int                errors;
-  int                cycle;
-  int                lives_started;
-  int                lives_done;
-  int                n_cut;
-  int                n_beats;
-  int                n_lw;
-  int                n_corr;
-  int                n_unc;
-  int                n_resets;
-  int                n_late;
-  int                pct_out_stall;
-  int                pct_lw_stall;
-  int                pct_start;
-  bit                traffic_on;
-  bit                check_cut_latency;
-  int                max_live;
-  rng_t              rng;
+  int   errors;
+  int   cycle;
+  int   lives_started;
+  int   lives_done;
+  int   n_cut;
+  int   n_beats;
+  int   n_lw;
+  int   n_corr;
+  int   n_unc;
+  int   n_resets;
+  int   n_late;
+  int   n_stash_sent;
+  int   n_stash_cancel;
+  int   n_copy_first;  // copy read complete before the memory write
+  int   n_write_first;  // memory write before any copy beat
+  int   n_copy_merge;  // an I/O beat merged over copy bytes
+  int   stash_sent_at;
+  int   stash_cancel_at;
+  int   pct_out_stall;
+  int   pct_lw_stall;
+  int   pct_start;
+  bit   traffic_on;
+  bit   io_narrow;
+  bit   check_cut_latency;
+  int   max_live;
+  rng_t rng;
 
   task automatic fail(string what);
     errors++;
@@ -418,8 +448,50 @@ module tb_data;
   endfunction
 
   function automatic bit exp_poison(int s, int beat);
-    return mpoison[s][beat] || (inj[s][beat] == 2);
+    return mpoison[s][beat] || (inj[s][beat] == 2 && !inj_copy[s][beat]);
   endfunction
+
+  // A stash is cancelled on the slot's own poison, a poisoned copy read, or
+  // a double flip in any word the stash reads
+  function automatic bit stash_poisoned(int s);
+    return mpoison[s][0] || mpoison[s][1] || cpoison[s] || inj[s][0] == 2 || inj[s][1] == 2;
+  endfunction
+
+  // The line DATA_STASH carries is whole once the I/O data is in and either
+  // every byte is valid or the copy read has filled both beats
+  function automatic bit stash_line_ready(int s);
+    return io_loaded[s] && (model_full(s) || (cdone[s][0] && cdone[s][1]));
+  endfunction
+
+  // The copy read fills every byte; the slot's valid bytes win over it
+  task automatic model_copy(int s, int beat, beat_t data, bit poison);
+    for (int b = 0; b < n_beat_bytes; b++) cbyte[s][beat*32+b] = data[b*8+:8];
+    cdone[s][beat] = 1;
+    if (poison) cpoison[s] = 1;
+  endtask
+
+  task automatic check_stash_beat(int s, int beat, beat_t data);
+    for (int b = 0; b < n_beat_bytes; b++) begin
+      logic [7:0] want;
+      want = mvalid[s][beat*32+b] ? mbyte[s][beat*32+b] : cbyte[s][beat*32+b];
+      if (!mvalid[s][beat*32+b] && !cdone[s][beat]) begin
+        fail($sformatf("slot %0d beat %0d byte %0d stashed without data", s, beat, b));
+        return;
+      end
+      if (data[b*8+:8] !== want) begin
+        fail($sformatf(
+             "DATA_STASH: slot %0d beat %0d byte %0d is %h, expected %h (%0s)",
+             s,
+             beat,
+             b,
+             data[b*8+:8],
+             want,
+             mvalid[s][beat*32+b] ? "written" : "copy"
+             ));
+        return;
+      end
+    end
+  endtask
 
   function automatic strb_t random_strb();
     case (rng.below(
@@ -448,6 +520,8 @@ module tb_data;
     st.send_op = rng.chance(50) ? DAT_DATA_E : DAT_DATA_S;
     st.wr = WR_NONE;
     st.flips = 0;
+    st.stash_read = 0;
+    st.copy_word = 0;
     return st;
   endfunction
 
@@ -465,6 +539,17 @@ module tb_data;
     step_t st;
     int n = full_line ? 2 : 1 + int'(rng.below(4));
     int split = full_line ? 1 : int'(rng.below(n + 1));  // first beat in the upper half
+    // The directed stashes write word 0 alone, so every other word of the
+    // line is the copy's or the owner's
+    if (io_narrow && !full_line) begin
+      st = mk(S_IO_WR, 0);
+      st.beat = 0;
+      st.strb = strb_t'(32'hFF);
+      st.poison = 0;
+      st.last = 1;
+      steps[s].push_back(st);
+      return;
+    end
     // A burst walks up the line, so its beats never go back to beat 0
     for (int i = 0; i < n; i++) begin
       st = mk(S_IO_WR, int'(rng.below(2)));
@@ -474,6 +559,84 @@ module tb_data;
       st.last = (i == n - 1);
       steps[s].push_back(st);
     end
+  endtask
+
+  // The final pass of a stashing write: DATA_STASH and the memory write,
+  // and for a partial write without owner data the copy read
+  task automatic add_stash_act(int s, wr_cond_e wr, bit stash_read, int gap);
+    step_t st = mk(S_ACT, gap);
+    st.send = 1;
+    st.send_op = DAT_DATA_STASH;
+    st.wr = wr;
+    st.stash_read = stash_read;
+    steps[s].push_back(st);
+  endtask
+
+  task automatic add_copy(int s, int gap, bit poison0, bit poison1);
+    step_t st;
+    int first = rng.chance(20) ? 1 : 0;
+    for (int i = 0; i < 2; i++) begin
+      st = mk(S_LR, (i == 0) ? gap : int'(rng.below(3)));
+      st.beat = 1'(first ^ i);
+      st.poison = (st.beat != 0) ? poison1 : poison0;
+      steps[s].push_back(st);
+    end
+  endtask
+
+  // Stashing partial write with a copy read. Order 0 lets the copy race the
+  // memory write, 1 sends the copy after the memory write has left, and 2
+  // sends it before the I/O data reaches the slot.
+  task automatic build_stash_part(int s, int order, bit poison0, bit poison1);
+    case (order)
+      0: begin
+        add_io_writes(s, 0);
+        add_stash_act(s, WR_IO, 1, int'(rng.below(3)));
+        add_copy(s, 1 + int'(rng.below(20)), poison0, poison1);
+      end
+      1: begin
+        add_io_writes(s, 0);
+        add_stash_act(s, WR_IO, 1, int'(rng.below(3)));
+        steps[s].push_back(mk(S_WAIT_WR));
+        add_copy(s, int'(rng.below(4)), poison0, poison1);
+      end
+      default: begin
+        add_stash_act(s, WR_IO, 1, 0);
+        add_copy(s, 1, poison0, poison1);
+        steps[s].push_back(mk(S_GAP, GAP));
+        add_io_writes(s, 0);
+      end
+    endcase
+    steps[s].push_back(mk(S_WAIT_SENT));
+    steps[s].push_back(mk(S_WAIT_WR));
+  endtask
+
+  // Stashing full-line write; a late final pass finds the slot settled, so
+  // a flip may be put into it first
+  task automatic build_stash_full(int s, bit act_first, bit inject);
+    if (act_first) add_stash_act(s, WR_IO, 0, 0);
+    add_io_writes(s, 1);
+    if (!act_first) begin
+      steps[s].push_back(mk(S_WAIT_FULL));
+      if (inject) add_inject(s);
+      add_stash_act(s, WR_IO, 0, int'(rng.below(4)));
+    end
+    steps[s].push_back(mk(S_WAIT_SENT));
+    steps[s].push_back(mk(S_WAIT_WR));
+  endtask
+
+  // Stashing partial write merged over the owner's dirty data. The final
+  // pass may come before the owner's beats.
+  task automatic build_stash_merge(int s, bit act_first, bit poison0, bit poison1);
+    steps[s].push_back(mk(S_ACT));
+    add_io_writes(s, 0);
+    if (act_first) add_stash_act(s, WR_FULL, 0, int'(rng.below(3)));
+    add_fill(s, 0, GAP);
+    for (int j = steps[s].size() - 2; j < steps[s].size(); j++) begin
+      steps[s][j].poison = steps[s][j].beat ? poison1 : poison0;
+    end
+    if (!act_first) add_stash_act(s, WR_FULL, 0, int'(rng.below(3)));
+    steps[s].push_back(mk(S_WAIT_SENT));
+    steps[s].push_back(mk(S_WAIT_WR));
   endtask
 
   task automatic add_inject(int s);
@@ -591,6 +754,9 @@ module tb_data;
           steps[s].push_back(st);
         end
       end
+      K_STASH_FULL:  build_stash_full(s, rng.chance(50), 1);
+      K_STASH_PART:  build_stash_part(s, int'(rng.below(3)), rng.chance(12), rng.chance(12));
+      K_STASH_MERGE: build_stash_merge(s, rng.chance(50), rng.chance(12), rng.chance(12));
       default: begin  // K_MERGE: memory fills the bytes an I/O write left
         st = mk(S_ACT);
         st.send = 1;
@@ -613,11 +779,19 @@ module tb_data;
     started_at[s] = cycle;
     addr[s] = line_addr_t'(rng.next());
     dst[s] = agent_t'(rng.below(AGENTS));
+    tgt[s] = agent_t'(rng.below(AGENTS));
     txn[s] = txn_t'(rng.next());
     for (int b = 0; b < n_line_bytes; b++) begin
       mvalid[s][b] = 0;
       late[s][b]   = 0;
     end
+    stash_rd[s] = 0;
+    cdone[s][0] = 0;
+    cdone[s][1] = 0;
+    cpoison[s] = 0;
+    inj_copy[s][0] = 0;
+    inj_copy[s][1] = 0;
+    cancel_seen[s] = 0;
     late_poison[s][0] = 0;
     late_poison[s][1] = 0;
     mpoison[s][0] = 0;
@@ -735,7 +909,7 @@ module tb_data;
       alloc_valid = 1;
       alloc_trk = trk_t'(s);
       dat_expect[s] = kind[s] inside {K_PUTX, K_IO_MERGE, K_READ_LATE, K_IO_RD, K_ATOMIC,
-                                      K_IO_RACE};
+                                      K_IO_RACE, K_STASH_MERGE};
       advance(s);
       // A beat for the slot's last tracker in the cycle it is taken again
       if (dat_expect[s] && rng.chance(20)) begin
@@ -759,10 +933,17 @@ module tb_data;
       act.send_op = st.send_op;
       act.send_acks = ack_cnt_t'(rng.next());
       act.wr_cond = st.wr;
+      act.stash_target = tgt[s];
+      act.stash_read = st.stash_read;
+      if (st.stash_read) begin
+        act.mem_rd  = 1;
+        stash_rd[s] = 1;
+      end
       if (st.send) begin
         send_armed[s] = 1;
         send_op[s] = st.send_op;
         send_acks[s] = act.send_acks;
+        send_dst[s] = (st.send_op == DAT_DATA_STASH) ? tgt[s] : dst[s];
       end
       if (st.wr != WR_NONE) begin
         wr_armed[s] = 1;
@@ -780,8 +961,13 @@ module tb_data;
       lr.beat = st.beat;
       lr.poison = st.poison;
       lr.data = st.data;
-      lr_cycle[s][st.beat] = beat_empty(s, st.beat) ? cycle : -1;
-      model_write(s, st.beat, st.data, '1, st.poison);
+      if (stash_rd[s]) begin
+        lr_cycle[s][st.beat] = -1;
+        model_copy(s, st.beat, st.data, st.poison);
+      end else begin
+        lr_cycle[s][st.beat] = beat_empty(s, st.beat) ? cycle : -1;
+        model_write(s, st.beat, st.data, '1, st.poison);
+      end
       advance(s);
     end
 
@@ -834,6 +1020,7 @@ module tb_data;
       io_wr_data  = st.data;
       io_wr_strb  = st.strb;
       io_wr_last  = st.last;
+      if (stash_rd[s] && cdone[s][st.beat]) n_copy_merge++;
       model_write(s, st.beat, st.data, st.strb, 0);
       if (st.last) io_loaded[s] = 1;
       io_wr_owner = st.last ? -1 : s;
@@ -885,8 +1072,8 @@ module tb_data;
         amo_rd_owner = s;
         amo_dword[s] = dword_idx_t'(rng.below(8));
         if (s == COUNT_AMO_SLOT && count_case) amo_dword[s][2] = 1'b1;
-        amo_rd_trk   = trk_t'(s);
-        amo_rd_beat  = amo_dword[s][2];
+        amo_rd_trk  = trk_t'(s);
+        amo_rd_beat = amo_dword[s][2];
       end
     end
     amo_rd_valid = (amo_rd_owner >= 0);
@@ -917,13 +1104,19 @@ module tb_data;
       int word = -1;
       int bit_a = int'(rng.below(72));
       int bit_b = (bit_a + 1 + int'(rng.below(71))) % 72;
-      if (beat_empty(s, beat)) beat = 1 - beat;
+      bit copy_word = steps[s][0].copy_word;
+      if (!copy_word && beat_empty(s, beat)) beat = 1 - beat;
       for (int w = 0; w < 4; w++) begin
         bit has_valid = 0;
         for (int b = 0; b < 8; b++) has_valid |= mvalid[s][beat*32+w*8+b];
+        // A copy-only word: the copy filled it and no valid byte is in it
+        if (copy_word) has_valid = !has_valid && cdone[s][beat];
         if (has_valid && (word < 0 || rng.chance(50))) word = w;
       end
+      if (copy_word && word < 0)
+        fail($sformatf("slot %0d beat %0d has no copy-only word", s, beat));
       if (word >= 0) begin
+        inj_copy[s][beat] = copy_word;
         g_flip.flip(beat, s, word * 72 + bit_a);
         if (steps[s][0].flips == 2) g_flip.flip(beat, s, word * 72 + bit_b);
         inj[s][beat] = steps[s][0].flips;
@@ -959,8 +1152,8 @@ module tb_data;
       // A poisoned atomic ends its write job without a write, some cycles
       // after its result reached the slot
       if (evt_wr[s] && !exp_evt_wr[s] && amo_skip[s] && wr_armed[s]) begin
-        wr_armed[s] = 0;
-        amo_skip[s] = 0;
+        wr_armed[s]   = 0;
+        amo_skip[s]   = 0;
         exp_evt_wr[s] = 1;
       end
       if (evt_wr[s] != exp_evt_wr[s]) fail($sformatf("evt_wr[%0d] is %0b", s, evt_wr[s]));
@@ -970,6 +1163,21 @@ module tb_data;
         if (!live[s] || !model_full(s) || full_seen[s])
           fail($sformatf("evt_full[%0d] unexpected", s));
         full_seen[s] = 1;
+      end
+
+      // A stash is cancelled once, on a poisoned line, with no beat sent
+      if (evt_stash_cancel[s]) begin
+        if (!live[s] || !send_armed[s] || send_op[s] != DAT_DATA_STASH || send_done[s] ||
+            cancel_seen[s]) begin
+          fail($sformatf("evt_stash_cancel[%0d] unexpected", s));
+        end else begin
+          if (!stash_poisoned(s)) fail($sformatf("slot %0d: clean stash cancelled", s));
+          if (send_next[s] != 0) fail($sformatf("slot %0d: stash cancelled after a beat", s));
+          if (!stash_line_ready(s))
+            fail($sformatf("slot %0d: stash cancelled before its line was whole", s));
+          cancel_seen[s] = 1;
+          n_stash_cancel++;
+        end
       end
     end
 
@@ -1021,12 +1229,27 @@ module tb_data;
         if (!res_pending[s] || out !== res_msg[s]) fail($sformatf("atomic result of %0d wrong", s));
         res_pending[s] = 0;
         res_seen[s] = 1;
-      end else if (!send_armed[s] || send_done[s]) begin
+      end else if (!send_armed[s] || send_done[s] || cancel_seen[s]) begin
         fail($sformatf("DATA out for slot %0d without a send", s));
+      end else if (send_op[s] == DAT_DATA_STASH) begin
+        int beat = out.beat;
+        if (beat != send_next[s]) fail($sformatf("slot %0d stash beat %0d out of order", s, beat));
+        if (out.op != DAT_DATA_STASH || out.dst != tgt[s] || out.txn != '0 || out.acks != '0 ||
+            out.src != '0 || out.dirty != 0 || out.poison != 0)
+          fail($sformatf("slot %0d: DATA_STASH header wrong", s));
+        if (!stash_line_ready(s))
+          fail($sformatf("slot %0d: DATA_STASH beat %0d before the line was whole", s, beat));
+        if (stash_poisoned(s)) fail($sformatf("slot %0d: poisoned line stashed", s));
+        check_stash_beat(s, beat, out.data);
+        send_next[s] = beat + 1;
+        if (beat == 1) begin
+          send_done[s] = 1;
+          n_stash_sent++;
+        end
       end else begin
         int beat = out.beat;
         if (beat != send_next[s]) fail($sformatf("slot %0d beat %0d out of order", s, beat));
-        if (out.op != send_op[s] || out.dst != dst[s] || out.txn != txn[s] ||
+        if (out.op != send_op[s] || out.dst != send_dst[s] || out.txn != txn[s] ||
             out.acks != send_acks[s] || out.src != '0 || out.dirty != 0)
           fail($sformatf("slot %0d: DATA out header wrong", s));
         if (!beat_full(s, beat))
@@ -1053,8 +1276,11 @@ module tb_data;
             s
         ) : (wr_cond[s] == WR_IO) ? io_loaded[s] : alu_done[s];
         if (!cond) fail($sformatf("slot %0d written before its condition", s));
-        if (wr_cond[s] == WR_ALU && amo_skip[s]) fail($sformatf("slot %0d: poisoned atomic written", s));
+        if (wr_cond[s] == WR_ALU && amo_skip[s])
+          fail($sformatf("slot %0d: poisoned atomic written", s));
         if (lw.addr != line_byte_addr(addr[s])) fail($sformatf("slot %0d: write address", s));
+        if (stash_rd[s] && cdone[s][0] && cdone[s][1]) n_copy_first++;
+        if (stash_rd[s] && !cdone[s][0] && !cdone[s][1]) n_write_first++;
         for (int beat = 0; beat < 2; beat++) begin
           logic [31:0] firm = beat_mask(s, beat);
           for (int b = 0; b < n_beat_bytes; b++) if (late[s][beat*32+b]) firm[b] = 0;
@@ -1119,7 +1345,7 @@ module tb_data;
       if (!live[s] || steps[s].size() == 0 || ready_at[s] > cycle) continue;
       case (steps[s][0].kind)
         S_WAIT_FULL: if (full_seen[s]) advance(s);
-        S_WAIT_SENT: if (send_done[s]) advance(s);
+        S_WAIT_SENT: if (send_done[s] || cancel_seen[s]) advance(s);
         S_WAIT_WR: if (wr_done[s]) advance(s);
         S_WAIT_RES: if (res_seen[s]) advance(s);
         S_END: begin
@@ -1156,6 +1382,8 @@ module tb_data;
     P_HOL,  // a destination without credits holds up no other slot
     P_HOL_RELEASE,
     P_COUNT,  // simultaneous errors counted
+    P_STASH,  // stashes to a target without credits, and the other cases
+    P_STASH_RELEASE,
     P_RANDOM,
     P_DRAIN,
     P_DONE
@@ -1190,6 +1418,8 @@ module tb_data;
     step_t st;
     start_life(COUNT_IO_SLOT, K_IO_RD);
     start_life(COUNT_AMO_SLOT, K_ATOMIC);
+    // Keep the atomic result away from the stash phase's agent
+    dst[COUNT_AMO_SLOT] = agent_t'(1);
     steps[COUNT_IO_SLOT].delete();
     steps[COUNT_AMO_SLOT].delete();
     for (int i = 0; i < 2; i++) begin
@@ -1244,8 +1474,71 @@ module tb_data;
     inj_kind.push_back(2);
     inj_logged.push_back(0);
     count_read_at = cycle + 3;
-    ready_at[a] = count_read_at;
-    ready_at[b] = count_read_at;
+    ready_at[a]   = count_read_at;
+    ready_at[b]   = count_read_at;
+  endtask
+
+  // Directed stashes. Agent STASH_HOLD grants no credit until the phase
+  // releases it; agent 1 has credits.
+  localparam int STASH_SENDS = 6;
+  localparam int STASH_CANCELS = 4;
+  int stash_hold_agent;
+  bit stash_started;
+
+  task automatic start_stash_life(int s, kind_e k, int to);
+    start_life(s, k);
+    steps[s].delete();
+    steps[s].push_back(mk(S_ALLOC));
+    tgt[s] = agent_t'(to);
+    dst[s] = agent_t'(to);
+  endtask
+
+  // A flip in a word that holds copy bytes alone, before the stash reads it
+  task automatic insert_copy_inject(int s, int beat, int flips);
+    step_t st = mk(S_INJECT, 12);
+    st.beat = 1'(beat);
+    st.flips = flips;
+    st.copy_word = 1;
+    steps[s].insert(steps[s].size() - 2, st);
+  endtask
+
+  task automatic start_stash_lives();
+    int x = stash_hold_agent;
+    io_narrow = 1;
+    // Clean copy read, a double flip in a copy word, a single one
+    for (int s = 0; s < 3; s++) begin
+      start_stash_life(s, K_STASH_PART, x);
+      build_stash_part(s, 0, 0, 0);
+    end
+    insert_copy_inject(1, 1, 2);
+    insert_copy_inject(2, 0, 1);
+    // Agent 1: reads, a full-line stash, poisoned and failed copy reads,
+    // poisoned and clean owner data, and copies after and before the
+    // memory write
+    for (int s = 3; s < 5; s++) begin
+      start_life(s, K_READ);
+      dst[s] = agent_t'(1);
+    end
+    start_stash_life(5, K_STASH_FULL, 1);
+    build_stash_full(5, 1, 0);
+    start_stash_life(6, K_STASH_PART, 1);
+    build_stash_part(6, 0, 0, 1);
+    start_stash_life(7, K_STASH_PART, 1);
+    build_stash_part(7, 2, 1, 0);
+    start_stash_life(8, K_STASH_MERGE, 1);
+    build_stash_merge(8, 0, 1, 0);
+    start_stash_life(9, K_STASH_MERGE, 1);
+    build_stash_merge(9, 1, 0, 0);
+    start_stash_life(10, K_STASH_PART, 1);
+    build_stash_part(10, 1, 0, 0);
+    start_stash_life(11, K_STASH_PART, 1);
+    build_stash_part(11, 2, 0, 0);
+    for (int s = 0; s < 12; s++) begin
+      if (s < 3 || s > 4) steps[s].push_back(mk(S_END));
+    end
+    io_narrow = 0;
+    stash_sent_at = n_stash_sent;
+    stash_cancel_at = n_stash_cancel;
   endtask
 
   task automatic sequencer();
@@ -1308,6 +1601,48 @@ module tb_data;
         if ((live_count() == 0 && phase_cycles > 20) || phase_cycles > 1000) begin
           if (!count_checked) fail("simultaneous error case did not run");
           count_case = 0;
+          phase = P_STASH;
+          phase_cycles = 0;
+          stash_started = 0;
+        end
+      end
+      P_STASH: begin
+        // The I/O read of the error case may still be waiting
+        if (!stash_started) begin
+          if (live_count() == 0) begin
+            start_stash_lives();
+            stash_started = 1;
+            phase_cycles  = 0;
+          end else if (phase_cycles > 2000) begin
+            fail("the slots did not empty before the directed stashes");
+            phase_cycles = 0;
+          end
+        end else if (phase_cycles == 600) begin
+          for (int s = 3; s < 12; s++) begin
+            if (live[s]) fail($sformatf("slot %0d waited behind a stash without credit", s));
+          end
+          for (int s = 0; s < 3; s++) begin
+            if (!live[s] || send_next[s] != 0 || send_done[s])
+              fail($sformatf("slot %0d: stash went out without credit", s));
+            if (!wr_done[s]) fail($sformatf("slot %0d: memory write waited for the stash", s));
+          end
+          agent_off[stash_hold_agent] = 0;
+          phase = P_STASH_RELEASE;
+          phase_cycles = 0;
+        end
+      end
+      P_STASH_RELEASE: begin
+        if ((live_count() == 0 && phase_cycles > 20) || phase_cycles > 1000) begin
+          if (live_count() != 0) fail("directed stashes did not finish");
+          if (n_stash_sent - stash_sent_at != STASH_SENDS ||
+              n_stash_cancel - stash_cancel_at != STASH_CANCELS)
+            fail($sformatf(
+                 "directed stashes: %0d sent, %0d cancelled, expected %0d and %0d",
+                 n_stash_sent - stash_sent_at,
+                 n_stash_cancel - stash_cancel_at,
+                 STASH_SENDS,
+                 STASH_CANCELS
+                 ));
           phase = P_RANDOM;
           phase_cycles = 0;
           traffic_on = 1;
@@ -1405,7 +1740,9 @@ module tb_data;
     phase = P_IDLE;
     phase_cycles = 0;
     reset_at = -1;
-    for (int a = 0; a < n_agents; a++) agent_off[a] = (a == 0);
+    stash_hold_agent = n_agents - 1;
+    io_narrow = 0;
+    for (int a = 0; a < n_agents; a++) agent_off[a] = (a == 0) || (a == stash_hold_agent);
     for (int s = 0; s < n_trk; s++) dat_expect[s] = 0;
     model_reset();
     reset_left = 3;
@@ -1442,6 +1779,14 @@ module tb_data;
     if (exp_protocol != 0) fail("a refused DATA in beat was not logged");
     if (n_corr == 0 || n_unc == 0) fail("corrected or uncorrectable errors never seen");
     if (n_resets == 0) fail("no reset in mid-traffic");
+    if (n_stash_sent == 0 || n_stash_cancel == 0) fail("stashes never sent or never cancelled");
+    if (n_copy_first == 0 || n_write_first == 0 || n_copy_merge == 0)
+      fail($sformatf(
+           "copy read before the memory write %0d times, after it %0d, under I/O data %0d",
+           n_copy_first,
+           n_write_first,
+           n_copy_merge
+           ));
     if (cnt_total[ERR_PROTOCOL] != n_protocol_made)
       fail($sformatf(
            "%0d protocol errors counted, %0d made", cnt_total[ERR_PROTOCOL], n_protocol_made));
@@ -1455,6 +1800,8 @@ module tb_data;
     $display("data: %0d flips, %0d corrected and %0d uncorrectable logged, %0d resets",
              inj_addr.size(), n_corr, n_unc, n_resets);
     $display("data: %0d line writes took a racing beat", n_late);
+    $display("data: %0d stashes sent, %0d cancelled; copy before the memory write %0d, after %0d",
+             n_stash_sent, n_stash_cancel, n_copy_first, n_write_first);
     $display("data: counted %0d corrected, %0d uncorrectable and %0d protocol errors",
              cnt_total[ERR_CORRECTED], cnt_total[ERR_UNCORR], cnt_total[ERR_PROTOCOL]);
     if (errors == 0) $display("RESULT PASS");
