@@ -594,7 +594,8 @@ split into the modules below.
      - Role
    * - pvh_data
      - Slot state (valid bytes, poison, generation, I/O and atomic
-       outcome), the I/O and atomic read ports, events, and the two banks
+       outcome, stash copy flags), the I/O and atomic read ports, events,
+       and the two banks
    * - pvh_data_in
      - Write queues: memory and DATA in per bank, combined I/O beats, atomic
        results
@@ -603,8 +604,8 @@ split into the modules below.
    * - pvh_data_bank
      - One bank's RAM with SECDED encode and decode
    * - pvh_data_send
-     - Send jobs, cut-through, DATA out credits, atomic results, the DATA
-       out queue
+     - Send jobs, cut-through, the DATA_STASH hold, DATA out credits,
+       atomic results, the DATA out queue
    * - pvh_data_lw
      - Memory write jobs and the line write register
    * - pvh_data_err
@@ -635,6 +636,12 @@ A merge owns its slot's beat until its R2 write, so a later write to that
 beat waits in the write stage. The read port serves the I/O and atomic reads
 first, then merge reads, memory writes (both banks in one cycle) and sends.
 
+A memory beat for a slot whose read serves a stash copy alone is a copy
+beat. It fills the bytes that are not valid, as any write does, but it
+claims none of them and sets no poison bit. A flag per slot and beat records
+that the copy has filled the beat, and a later write into that beat merges
+even where no byte is valid, so the written bytes win in either order.
+
 Inbound signals are registered before they reach counters or arbiters.
 A DATA in beat is checked against the trackers that expect it at the port,
 takes its slot generation there and enters its queue one cycle later.
@@ -658,9 +665,27 @@ valid on DATA out two cycles after it left the memory master. Atomic results
 are taken into a one-entry buffer and share the credits and the output queue
 with the sends.
 
+A DATA_STASH job is ready once the I/O data is in and the line is whole or
+the copy has filled both beats, and its target holds a credit. It never
+cuts through. Its candidate reads both banks in one cycle into a two-beat
+hold, and the next cycle judges both beats together. A poison bit of the
+slot, the copy's poison flag or an uncorrectable word in either beat
+cancels the job, and pvh_data pulses o_evt_stash_cancel for the tracker one
+cycle later. Otherwise the hold sends beat 0 and then beat 1, each when the
+target has a credit, ahead of every other DATA out message. The hold costs
+512 flops of beat data. We chose it because a beat judged clean is then
+sent from a register that no later bit flip reaches, and the cancel comes
+from a register and not from the bank's decoder. While the hold is busy a
+second DATA_STASH waits, so a stash whose second beat waits for its
+target's credit can delay a stash to another agent until that credit comes
+back. No other message waits for it.
+
 Every error is counted by type in the cycle it is detected: each
 corrected or uncorrectable word of a bank read, each lost queue beat and
-each refused DATA in beat. The detail log keeps one event per source and
+each refused DATA in beat. A read judges the words that hold valid bytes,
+and a merge or a send also judges the words that hold copy bytes alone. An
+uncorrectable copy word sets the copy's poison flag and not the slot's
+poison bit. The detail log keeps one event per source and
 may drop a later one, but the counts in pvh_ras see every event.
 
 Atomics
@@ -1348,10 +1373,15 @@ channels keep no order. A target that was a sharer could otherwise take the
 stash before its INV and then be invalidated as an owner. A line in I has
 no copies, so its look-up is the final pass. The final pass of a partial
 write that has no dirty data from an owner reads the line, and the memory
-beats fill only the bytes the write left invalid. Its memory write takes its
-strobes from the I/O write's own strobes, kept beside the slot, and never
-from the slot's valid bytes, because the read fills those in and the order
-of the read and the write at pvh_axim is free.
+beats fill only the bytes the write left invalid. These copy beats set none
+of the slot's valid bytes, so the slot's memory write still takes exactly
+the I/O write's strobes, data and poison from the valid bytes, as without
+the hint, whichever of the read and the write reaches pvh_axim first. The
+copy's poison or error response sets a flag of its own that only cancels
+DATA_STASH. A flag per beat that the copy has filled, together with the
+I/O data loaded, arms DATA_STASH. We chose these flags over a strobe mask
+kept beside the slot because they take 4 flops a slot (256 at 64 trackers)
+where a mask takes 64 (4,096), and the line writer is left as it is.
 
 The final pass adds one need, the stash reply, and pvh_tt reports the write
 done to the I/O port once every other need is met, so B and the next write
