@@ -189,7 +189,6 @@ module pvh_top
   // Per-tracker events
   logic [TRACKERS-1:0] evt_full;
   logic [TRACKERS-1:0] evt_wr;
-  logic [TRACKERS-1:0] stash_cancel;
   logic [TRACKERS-1:0] evt_fwd;
   logic [TRACKERS-1:0] evt_rsp;
   logic [TRACKERS-1:0] evt_operand;
@@ -417,9 +416,6 @@ module pvh_top
       .o_err             (err[ERR_SRC_TT]),
       .o_err_cnt         (err_cnt[ERR_SRC_TT])
   );
-
-  // Placeholder until pvh_data's o_evt_stash_cancel drives stash_cancel
-  assign stash_cancel = '0;
 
   // Directory cache pipeline
   pvh_dcache #(
