@@ -399,12 +399,15 @@ module pvh_tt
         if (stash_kept) begin
           c.stash_reply = 1'b1;
         end
+        // The recall's data flag is cleared as well, because the drop's
+        // RESOLVE carries no data and the beats are in by then.
         if (stash_lost) begin
           c.stash_reply = 1'b1;
           c.stash_drop = 1'b1;
           c.preq = 1'b1;
           c.pkind = PASS_RESOLVE;
           c.reply = RSP_STASH_DROPPED;
+          c.rdata = 1'b0;
         end
 
         // D3 decision

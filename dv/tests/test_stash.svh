@@ -198,9 +198,9 @@ class hn_test_stash extends hn_test_directed;
     end
   endtask
 
-  // The stash went to target and was kept or dropped, and the agent holds
-  // the line as that answer says
-  task expect_stash(line_addr_t line, int target, longint t0, bit kept, string what);
+  // The stash went to target and was kept or dropped. Where a later
+  // request has already moved the line on, only the answer is checked.
+  task expect_stash_answer(line_addr_t line, int target, longint t0, bit kept, string what);
     hn_stash_out s;
     wait_stash(line, target, t0, what, s);
     if (s == null) return;
@@ -210,6 +210,14 @@ class hn_test_stash extends hn_test_directed;
                 s.kept ? "STASH_KEPT" : "STASH_DROPPED",
                 kept ? "STASH_KEPT" : "STASH_DROPPED"
                 ));
+  endtask
+
+  // The stash was answered, and the agent holds the line as that answer says
+  task expect_stash(line_addr_t line, int target, longint t0, bit kept, string what);
+    hn_stash_out s;
+    wait_stash(line, target, t0, what, s);
+    if (s == null) return;
+    expect_stash_answer(line, target, t0, kept, what);
     wait_idle();
     expect_state(target, line, kept ? CS_E : CS_I, what);
     expect_that(hn_model_dir_state(longint'(line)
@@ -523,7 +531,7 @@ class hn_test_stash extends hn_test_directed;
     op = start(kind, b, x);
     wait_op(op);
     expect_op(op, how, cs, what);
-    expect_stash(x, b, t0, 0, what);
+    expect_stash_answer(x, b, t0, 0, what);
     got = env.ag[b].stash_of(x);
     expect_that(got != null && got.why == "request outstanding", $sformatf(
                 "%s: the target dropped for %s, want its request outstanding",
@@ -617,7 +625,7 @@ class hn_test_stash extends hn_test_directed;
     rd = find_read(line_byte_addr(x));
     expect_that(rd != null, $sformatf("%s: the memory read for the copy is held", what));
     if (rd != null) rd.due = env.now;
-    expect_stash(x, b, t0, 0, what);
+    expect_stash_answer(x, b, t0, 0, what);
     got = env.ag[b].stash_of(x);
     expect_that(got != null && got.why == "request outstanding" && got.busy_retried, $sformatf(
                 "%s: the target dropped for %s (retried %0d), want its retried GETS",
@@ -810,7 +818,7 @@ class hn_test_stash extends hn_test_directed;
     op = start(AOP_LOAD, c, x);
     wait_op(op);
     expect_op(op, "DATA_E", CS_E, "GETS chained behind a dropped stash");
-    expect_stash(x, a, t0, 0, "drop after a delay");
+    expect_stash_answer(x, a, t0, 0, "drop after a delay");
     exp_dropped++;
     env.ag[a].stash_reply_delay = 0;
 
@@ -822,7 +830,7 @@ class hn_test_stash extends hn_test_directed;
     op = start(AOP_STORE, c, x);
     wait_op(op);
     expect_op(op, "DATA_E", CS_M, "GETX chained behind a dropped stash");
-    expect_stash(x, a, t0, 0, "partial write, drop after a delay");
+    expect_stash_answer(x, a, t0, 0, "partial write, drop after a delay");
     exp_dropped++;
     env.ag[a].stash_reply_delay = 0;
     env.ag[a].stash_force = -1;
