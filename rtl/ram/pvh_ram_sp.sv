@@ -1,8 +1,10 @@
 // Single-port RAM wrapper, one-cycle read latency, no write mask. Arrays
-// of up to 4,096 bits stay in flops; larger ones map to fakeram7 macros.
+// of up to 4,096 bits stay in flops unless FORCE_MACRO is set; larger ones
+// map to fakeram7 macros.
 module pvh_ram_sp #(
     parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 256
+    parameter int unsigned WIDTH = 256,
+    parameter bit FORCE_MACRO = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_ce,
@@ -18,7 +20,7 @@ module pvh_ram_sp #(
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
 
-  if (BITS <= 4096) begin : g_flops
+  if (BITS <= 4096 && !FORCE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
 
     always_ff @(posedge i_clk) begin
