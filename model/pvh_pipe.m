@@ -4,6 +4,7 @@ const
   NC: 2;
   NSET: 2;
   NW: 2;
+  NBANK: 2;
   NB: 4;
   NE: 2;
   NVB: 1;
@@ -13,6 +14,9 @@ type
   Client: scalarset(NC);
   SetI: 0..NSET-1;
   WayI: 0..NW-1;
+  -- way w of set s sits in bank w xor s, so the two ways of a set are in
+  -- different banks and each bank holds one way of every set
+  BankI: 0..NBANK-1;
   Blk: 0..NB-1;
   Ent: 0..NE-1;
   VbI: 0..NVB-1;
@@ -91,7 +95,7 @@ type
 var
   cache: array[SetI] of array[WayI] of Way;
   plru: array[SetI] of WayI;
-  wbuf: array[WayI] of WBuf;
+  wbuf: array[BankI] of WBuf;
   fill: array[SetI] of array[WayI] of Fill;
   vbuf: array[VbI] of VBuf;
   mem: array[Blk] of Word;
@@ -108,6 +112,17 @@ var
 function setof(b: Blk): SetI;
 begin
   if b = NB - 1 then return NSET - 1; else return 0; end;
+end;
+
+function bankof(s: SetI; w: WayI): BankI;
+begin
+  if s = w then return 0; else return 1; end;
+end;
+
+-- the way of set s that bank k holds
+function wayof(k: BankI; s: SetI): WayI;
+begin
+  if k = s then return 0; else return 1; end;
 end;
 
 function candidate(s: SetI; w: WayI): boolean;
@@ -130,7 +145,7 @@ function setbusy(s: SetI): boolean;
 begin
   return (d1.valid & setof(d1.b) = s) | (d2.valid & setof(d2.b) = s)
     | (d3.valid & setof(d3.b) = s)
-    | exists w: WayI do wbuf[w].valid & wbuf[w].s = s end;
+    | exists k: BankI do wbuf[k].valid & wbuf[k].s = s end;
 end;
 
 -- a write ages every other copy of the entry
@@ -150,9 +165,10 @@ begin
       end;
     end;
   end;
-  for w: WayI do
-    if wbuf[w].valid & cache[wbuf[w].s][w].valid & cache[wbuf[w].s][w].tag = b then
-      wbuf[w].data[e] := 1;
+  for k: BankI do
+    if wbuf[k].valid & cache[wbuf[k].s][wayof(k, wbuf[k].s)].valid
+       & cache[wbuf[k].s][wayof(k, wbuf[k].s)].tag = b then
+      wbuf[k].data[e] := 1;
     end;
   end;
   for i: VbI do
@@ -247,10 +263,10 @@ begin
         nw[p.e] := 0;
         cache[s][w].dirty := true;
       end;
-      assert !wbuf[w].valid "write buffer still full at the D3 write";
-      wbuf[w].valid := true;
-      wbuf[w].s := s;
-      wbuf[w].data := nw;
+      assert !wbuf[bankof(s, w)].valid "write buffer still full at the D3 write";
+      wbuf[bankof(s, w)].valid := true;
+      wbuf[bankof(s, w)].s := s;
+      wbuf[bankof(s, w)].data := nw;
       if w = 0 then plru[s] := 1; else plru[s] := 0; end;
       if p.kind = KLOOK then
         cl[c].st := CWAIT;
@@ -372,9 +388,9 @@ begin
       fill[s][w].st := FNONE;
     end;
   end;
-  for w: WayI do
-    undefine wbuf[w];
-    wbuf[w].valid := false;
+  for k: BankI do
+    undefine wbuf[k];
+    wbuf[k].valid := false;
   end;
   for i: VbI do
     undefine vbuf[i];
@@ -469,15 +485,16 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
     (x = 0 | eligible(x)) & (r = 0 | fillready(r))
     & (!acc | exists i: VbI do vbuf[i].valid & !vbuf[i].rd end)
   ==>
-  var d1hold: boolean; port: array[WayI] of boolean; p: Pass; c: Client;
+  var d1hold: boolean; port: array[BankI] of boolean; p: Pass; c: Client;
       s: SetI; n: 0..NC; k: 0..NSET*NW; vs: SetI; vw: WayI; issue: boolean;
   begin
-    for w2: WayI do port[w2] := false; end;
+    for kb: BankI do port[kb] := false; end;
 
-    -- stall rule 2: D3 writes a way whose buffer is still full while D1
-    -- reads that way, so D1 holds and the buffer drains
-    d1hold := d3.valid & d3.hit & !d3.hpend & wbuf[d3.way].valid
-      & d1.valid & d1.hit & !d1.hpend & d1.way = d3.way;
+    -- stall rule 2: D3 writes a bank whose buffer is still full while D1
+    -- reads that bank, so D1 holds and the buffer drains
+    d1hold := d3.valid & d3.hit & !d3.hpend & wbuf[bankof(setof(d3.b), d3.way)].valid
+      & d1.valid & d1.hit & !d1.hpend
+      & bankof(setof(d1.b), d1.way) = bankof(setof(d3.b), d3.way);
 
     -- D0 reads the flags as they stand at the start of the cycle
     issue := false;
@@ -529,19 +546,19 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
       end;
     end;
 
-    -- D1 reads the hit way's word
+    -- D1 reads the hit way's word from its bank
     if d1.valid & !d1hold & d1.hit & !d1.hpend then
-      port[d1.way] := true;
+      port[bankof(setof(d1.b), d1.way)] := true;
       for e: Ent do d1.data[e] := cache[setof(d1.b)][d1.way].data[e]; end;
     end;
 
-    -- write buffers drain when the port is free
-    for w2: WayI do
-      if wbuf[w2].valid & !port[w2] then
-        cache[wbuf[w2].s][w2].data := wbuf[w2].data;
-        undefine wbuf[w2];
-        wbuf[w2].valid := false;
-        port[w2] := true;
+    -- write buffers drain when the bank's port is free
+    for kb: BankI do
+      if wbuf[kb].valid & !port[kb] then
+        cache[wbuf[kb].s][wayof(kb, wbuf[kb].s)].data := wbuf[kb].data;
+        undefine wbuf[kb];
+        wbuf[kb].valid := false;
+        port[kb] := true;
       end;
     end;
 
@@ -550,8 +567,8 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
       if vbuf[i].valid & vbuf[i].rd then
         vs := vbuf[i].s;
         vw := vbuf[i].w;
-        if !port[vw] then
-          port[vw] := true;
+        if !port[bankof(vs, vw)] then
+          port[bankof(vs, vw)] := true;
           for e: Ent do
             if !vbuf[i].strb[e] then vbuf[i].data[e] := cache[vs][vw].data[e]; end;
             vbuf[i].strb[e] := true;
@@ -569,9 +586,9 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
     -- fill installs take a free port and no pass
     for s2: SetI do
       for w2: WayI do
-        if fill[s2][w2].st = FD & !port[w2] then
+        if fill[s2][w2].st = FD & !port[bankof(s2, w2)] then
           if !fill[s2][w2].hasv then
-            port[w2] := true;
+            port[bankof(s2, w2)] := true;
             cache[s2][w2].data := fill[s2][w2].data;
             cache[s2][w2].pend := false;
             undefine fill[s2][w2];
@@ -669,14 +686,15 @@ end;
 invariant "cache never holds a stale entry"
   forall s: SetI do
     forall w: WayI do
-      (cache[s][w].valid & !cache[s][w].pend & !(wbuf[w].valid & wbuf[w].s = s))
+      (cache[s][w].valid & !cache[s][w].pend
+       & !(wbuf[bankof(s, w)].valid & wbuf[bankof(s, w)].s = s))
         -> forall e: Ent do cache[s][w].data[e] = 0 end
     end
   end;
 
 invariant "write buffers hold the last write"
-  forall w: WayI do
-    wbuf[w].valid -> forall e: Ent do wbuf[w].data[e] = 0 end
+  forall k: BankI do
+    wbuf[k].valid -> forall e: Ent do wbuf[k].data[e] = 0 end
   end;
 
 invariant "an uncached block's entries are in memory or in pvh_dmem"
