@@ -110,8 +110,8 @@ module pvh_dcache
   logic [1:0][WAYS-1:0] snap_evicting;
   logic [1:0][WAYS-1:0] snap_protected;
   logic [1:0][PLRU_W-1:0] snap_plru;
-  way_vec_t rd_en;
-  logic [ADDR_W-1:0] rd_addr;
+  logic [DATA_BANKS-1:0] rd_en;
+  dset_t rd_row;
   way_vec_t hit_vec;
   logic tag_err;
   tag_vec_t tag_fixed_a;
@@ -207,8 +207,8 @@ module pvh_dcache
   ent_vec_t ue_mask;
 
   // Sub-units
-  way_vec_t wb_full;
-  logic [WAYS-1:0][ADDR_W-1:0] wb_addr;
+  logic [DATA_BANKS-1:0] wb_full;
+  logic [DATA_BANKS-1:0][SET_W-1:0] wb_set;
   logic data_hold_req;
   logic vq_space;
   logic vrd_valid;
@@ -264,7 +264,7 @@ module pvh_dcache
       .i_d3_way        (d3_way),
       .i_d3_may_write  (word_may_write),
       .i_wb_full       (wb_full),
-      .i_wb_addr       (wb_addr),
+      .i_wb_set        (wb_set),
       .i_data_hold_req (data_hold_req),
       .i_err_count     (err_count),
       .i_ue_busy       (ue_busy),
@@ -281,7 +281,7 @@ module pvh_dcache
       .i_snap_protected(snap_protected),
       .i_snap_plru     (snap_plru),
       .o_rd_en         (rd_en),
-      .o_rd_addr       (rd_addr),
+      .o_rd_row        (rd_row),
       .o_d1_go         (d1_go),
       .o_d1_live       (d1_live),
       .o_d1_scrub      (d1_scrub),
@@ -534,7 +534,7 @@ module pvh_dcache
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_rd_en    (rd_en),
-      .i_rd_addr  (rd_addr),
+      .i_rd_row   (rd_row),
       .o_rd_word  (rd_word),
       .i_wr_load  (word_may_write),
       .i_wr_valid (word_write),
@@ -545,7 +545,7 @@ module pvh_dcache
       .i_wr_index (word_index),
       .i_wr_entry (i_proto_entry),
       .o_wb_full  (wb_full),
-      .o_wb_addr  (wb_addr),
+      .o_wb_set   (wb_set),
       .i_vrd_valid(vrd_valid),
       .i_vrd_way  (vrd_way),
       .i_vrd_addr (vrd_addr),

@@ -1,15 +1,14 @@
 // Front of the directory-cache pipeline. D0 takes the tracker pass, or else a
 // scrub pass, when its set has nothing in D1 to D3 or in a write buffer, and
 // reads the tags and the way state. D1 compares copy A's raw tags, picks the
-// hit or a victim, and reads the data word from the hit way. D1 holds for a
-// cycle when a D3 write or the fill path needs its macro.
+// hit or a victim, and reads the data word from the hit way's bank. D1 holds
+// for a cycle when a D3 write or the fill path needs the bank it reads.
 module pvh_dcache_front
   import pvh_pkg::*;
 #(
     parameter  int unsigned SETS        = FULL_SETS,
     parameter  int unsigned ERR_DEPTH   = 4,
     localparam int unsigned SET_W       = $clog2(SETS),
-    localparam int unsigned ADDR_W      = SET_W + 1,
     localparam int unsigned PLRU_W      = WAYS - 1,
     localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1)
 ) (
@@ -31,19 +30,19 @@ module pvh_dcache_front
     input  logic i_scrub_word,
 
     // Later stages, for the stall rules
-    input logic                               i_d2_valid,
-    input logic [      SET_W-1:0]             i_d2_set,
-    input logic                               i_d2_scrub,
-    input logic                               i_d3_valid,
-    input logic [      SET_W-1:0]             i_d3_set,
-    input logic                               i_d3_scrub,
-    input way_t                               i_d3_way,
-    input logic                               i_d3_may_write,
-    input logic [       WAYS-1:0]             i_wb_full,
-    input logic [       WAYS-1:0][ADDR_W-1:0] i_wb_addr,
-    input logic                               i_data_hold_req,
-    input logic [ERR_COUNT_W-1:0]             i_err_count,
-    input logic                               i_ue_busy,
+    input logic                              i_d2_valid,
+    input logic [      SET_W-1:0]            i_d2_set,
+    input logic                              i_d2_scrub,
+    input logic                              i_d3_valid,
+    input logic [      SET_W-1:0]            i_d3_set,
+    input logic                              i_d3_scrub,
+    input way_t                              i_d3_way,
+    input logic                              i_d3_may_write,
+    input logic [ DATA_BANKS-1:0]            i_wb_full,
+    input logic [ DATA_BANKS-1:0][SET_W-1:0] i_wb_set,
+    input logic                              i_data_hold_req,
+    input logic [ERR_COUNT_W-1:0]            i_err_count,
+    input logic                              i_ue_busy,
 
     // Tag read and compare
     output logic             o_tag_re,
@@ -62,8 +61,8 @@ module pvh_dcache_front
     input  logic [1:0][PLRU_W-1:0] i_snap_plru,
 
     // Data read
-    output logic [  WAYS-1:0] o_rd_en,
-    output logic [ADDR_W-1:0] o_rd_addr,
+    output logic [DATA_BANKS-1:0] o_rd_en,
+    output logic [     SET_W-1:0] o_rd_row,
 
     // D1 result, taken into D2 when o_d1_go is set
     output logic              o_d1_go,
@@ -87,6 +86,7 @@ module pvh_dcache_front
 
   typedef logic [SET_W-1:0] dset_t;
   typedef logic [WAYS-1:0] way_vec_t;
+  typedef logic [DATA_BANKS-1:0] bank_vec_t;
 
   // D0
   blk_t pass_blk;
@@ -96,6 +96,8 @@ module pvh_dcache_front
   logic pass_busy;
   logic scrub_busy;
   logic hold;
+  data_bank_t d3_bank;
+  logic write_blocked;
   logic hold_write;
   logic err_room;
   logic scrub_idle;
@@ -118,6 +120,7 @@ module pvh_dcache_front
   pass_t d1_pass_r;
   dset_t d1_set_r;
   logic d1_word_r;
+  way_t d1_key_r;
   way_t d1_scrub_way_r;
   logic [TAG_W-1:0] d1_tag_r;
   way_vec_t d1_valid_ways_r;
@@ -129,7 +132,9 @@ module pvh_dcache_front
   logic d1_kill_now;
   logic d1_dead;
   pass_t d1_pass;
-  way_vec_t rd_en;
+  way_vec_t rd_want;
+  bank_vec_t rd_want_bank;
+  bank_vec_t rd_en;
   way_vec_t cand;
   way_vec_t cand_free;
   way_t victim_way;
@@ -201,20 +206,17 @@ module pvh_dcache_front
     scrub_busy = (d1_valid_r && (d1_set_r == scrub_set)) ||
         (i_d2_valid && (d2_set_copy_r == scrub_set)) ||
         (i_d3_valid && (d3_set_copy_r == scrub_set));
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      pass_busy  = pass_busy || (i_wb_full[way] && (i_wb_addr[way][ADDR_W-1:1] == pass_set));
-      scrub_busy = scrub_busy || (i_wb_full[way] && (i_wb_addr[way][ADDR_W-1:1] == scrub_set));
+    for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
+      pass_busy  = pass_busy || (i_wb_full[bank] && (i_wb_set[bank] == pass_set));
+      scrub_busy = scrub_busy || (i_wb_full[bank] && (i_wb_set[bank] == scrub_set));
     end
   end
 
-  // Stall rule 2: a D3 write to a full buffer needs a cycle without a D1 read
-  always_comb begin
-    hold_write = 1'b0;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      hold_write = hold_write || (i_wb_full[way] && i_d3_may_write && (i_d3_way == WAY_W'(way)));
-    end
-  end
-
+  // Stall rule 2: a D3 write to a full buffer holds D1 only when D1 reads
+  // that bank. Otherwise the buffer drains in the same cycle.
+  assign d3_bank = data_bank(set_t'(i_d3_set), i_d3_way);
+  assign write_blocked = i_d3_may_write && i_wb_full[d3_bank];
+  assign hold_write = write_blocked && rd_want_bank[d3_bank];
   assign hold = d1_valid_r && (hold_write || i_data_hold_req);
 
   // Every pass in flight may queue one error record
@@ -273,6 +275,7 @@ module pvh_dcache_front
       d1_pass_r       <= i_pass;
       d1_set_r        <= d0_set;
       d1_word_r       <= pass_pick ? pass_index[ENT_IDX_W-1] : i_scrub_word;
+      d1_key_r        <= bank_key(set_t'(d0_set));
       d1_scrub_way_r  <= i_scrub_way;
       d1_tag_r        <= pass_blk[SET_W+:TAG_W];
       d1_valid_ways_r <= i_snap_valid[snap_pick];
@@ -303,16 +306,28 @@ module pvh_dcache_front
 
   always_comb begin
     if (d1_scrub_r) begin
-      rd_en = way_vec_t'(1) << d1_scrub_way_r;
-      rd_en = rd_en & d1_valid_ways_r & ~d1_pending_r & ~d1_evicting_r;
+      rd_want = way_vec_t'(1) << d1_scrub_way_r;
+      rd_want = rd_want & d1_valid_ways_r & ~d1_pending_r & ~d1_evicting_r;
     end else begin
-      rd_en = i_hit & ~d1_pending_r & {WAYS{!d1_pass.bad_addr}};
+      rd_want = i_hit & ~d1_pending_r & {WAYS{!d1_pass.bad_addr}};
     end
-    rd_en = rd_en & {WAYS{d1_valid_r && !hold}};
+    rd_want = rd_want & {WAYS{d1_valid_r}};
+  end
+
+  // Bank {w ^ key, set[0]} holds way w of the D1 set. The bank of a held
+  // write is masked directly rather than through the hold, which keeps the
+  // tag compare's path to the macros short. With one hit the two are the
+  // same.
+  for (genvar bank = 0; bank < DATA_BANKS; bank++) begin : g_rd_bank
+    localparam data_bank_t BANK = data_bank_t'(bank);
+
+    assign rd_want_bank[bank] = (d1_set_r[0] == BANK[0]) && rd_want[BANK[DATA_BANK_W-1:1]^d1_key_r];
+    assign rd_en[bank] = rd_want_bank[bank] && !i_data_hold_req &&
+        !(write_blocked && (d3_bank == BANK));
   end
 
   assign o_rd_en = rd_en;
-  assign o_rd_addr = {d1_set_r, d1_word_r};
+  assign o_rd_row = {d1_set_r[SET_W-1:1], d1_word_r};
 
   // Victim: an empty way first, else pseudo-LRU among the candidates
   assign cand = ~(d1_pending_r | d1_evicting_r | d1_protected_r);
@@ -350,8 +365,16 @@ module pvh_dcache_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (pass_pick == take_pass));
   a_tracker_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pass && take_scrub));
+  // A second hit only comes with a tag error, and the pass then replays
+  logic read_single;
+
+  assign read_single = $onehot0(rd_want);
+
   a_hold_no_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> (rd_en == '0) && !take);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold |-> !take && !rd_en[d3_bank] && (!read_single || (rd_en == '0)));
+  a_read_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !hold |-> (rd_en == rd_want_bank));
   // Stored tags hold every block index below the 32-bit DIR_BLOCKS
   logic d1_tag_fits_r;
 

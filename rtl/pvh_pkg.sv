@@ -421,6 +421,11 @@ package pvh_pkg;
   typedef logic [SET_W_MAX-1:0] set_t;
   typedef logic [WAY_W-1:0] way_t;
 
+  // Directory-cache data banks, two per way
+  localparam int unsigned DATA_BANKS = 2 * WAYS;
+  localparam int unsigned DATA_BANK_W = WAY_W + 1;
+  typedef logic [DATA_BANK_W-1:0] data_bank_t;
+
   // Block fetch for a miss, issued by the allocating pass in D3
   typedef struct packed {
     trk_t trk;
@@ -622,6 +627,17 @@ package pvh_pkg;
   // Memory byte address of a directory block
   function automatic axi_addr_t dir_block_addr(cfg_t cfg, blk_t blk);
     return cfg.dir_base + axi_addr_t'({blk, 6'd0});
+  endfunction
+
+  // Way w of set s sits in bank {w ^ key(s), s[0]}, so the ways of one set
+  // are in eight banks and one way's neighbouring sets are in different
+  // ones. Set bits above the build's sets are zero.
+  function automatic way_t bank_key(set_t set);
+    return set[3:1] ^ set[6:4];
+  endfunction
+
+  function automatic data_bank_t data_bank(set_t set, way_t way);
+    return {way ^ bank_key(set), set[0]};
   endfunction
 
   // Count of one event, for units that detect at most one a cycle

@@ -9,9 +9,9 @@ export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell sed -e 's@//.*@@' $(P
 export VERILOG_TOP_PARAMS = AGENTS 4 TRACKERS 16 SETS 16 AXI_READS 16 AXI_WRITES 16
 export SDC_FILE = $(SYN_DIR)constraints.sdc
 
-# Macros of this build: the directory-cache data ways (32 words each) use
-# fakeram7_64x256; the data-buffer banks and both tag copies (16 rows) use
-# fakeregfile_32x46.
+# Macros of this build: the 16 directory-cache data banks (16 words each,
+# 4,096 bits, which the RAM wrapper is told to map) use fakeram7_64x256; the
+# data-buffer banks and both tag copies (16 rows) use fakeregfile_32x46.
 MACROS = fakeram7_64x256 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

@@ -4,11 +4,11 @@
 // names instance paths inside the design.
 
 `ifdef PVH_REDUCED
-`define HN_DCD_MACRO(w) tb_top.u_dut.u_dcache.u_data.g_way[w].u_ram.g_macro.g_col[0].g_64.u_macro
+`define HN_DCD_MACRO(b) tb_top.u_dut.u_dcache.u_data.g_bank[b].u_ram.g_macro.g_col[0].g_64.u_macro
 `define HN_TAG_MACRO(copy, c) tb_top.u_dut.u_dcache.u_tags.copy.g_macro.g_col[c].g_32.u_macro
 `define HN_DBUF_MACRO(b, c) tb_top.u_dut.u_data.g_bank[b].u_bank.u_ram.g_macro.g_col[c].g_32.u_macro
 `else
-`define HN_DCD_MACRO(w) tb_top.u_dut.u_dcache.u_data.g_way[w].u_ram.g_macro.g_col[0].g_256.u_macro
+`define HN_DCD_MACRO(b) tb_top.u_dut.u_dcache.u_data.g_bank[b].u_ram.g_macro.g_col[0].g_256.u_macro
 `define HN_TAG_MACRO(copy, c) tb_top.u_dut.u_dcache.u_tags.copy.g_macro.g_col[c].g_128.u_macro
 `define HN_DBUF_MACRO(b, c) tb_top.u_dut.u_data.g_bank[b].u_bank.u_ram.g_macro.g_col[c].g_64.u_macro
 `endif
@@ -19,7 +19,7 @@ interface hn_sram_if (
   import pvh_pkg::*;
 
   // RAM kinds
-  localparam int KIND_DCD = 0;  // directory-cache data, one macro per way
+  localparam int KIND_DCD = 0;  // directory-cache data, one macro per bank
   localparam int KIND_TAG = 1;  // tag copies A and B
   localparam int KIND_DBUF = 2;  // data-buffer banks, one per beat
   localparam int KINDS = 3;
@@ -29,13 +29,13 @@ interface hn_sram_if (
   localparam int TAG_ROW_W = WAYS * TAG_CW_W;
   localparam int DBUF_W = BEAT_W + 4 * 8;
 `ifdef PVH_REDUCED
-  localparam int DCD_ROWS = PNR_SETS * WORDS_PER_BLOCK;
+  localparam int DCD_ROWS = PNR_SETS * WORDS_PER_BLOCK / 2;  // one set parity a bank
   localparam int TAG_ROWS = PNR_SETS;
   localparam int DBUF_ROWS = PNR_TRACKERS;
   localparam int COL_W = 46;
   localparam int COLS = 7;
 `else
-  localparam int DCD_ROWS = FULL_SETS * WORDS_PER_BLOCK;
+  localparam int DCD_ROWS = FULL_SETS * WORDS_PER_BLOCK / 2;
   localparam int TAG_ROWS = FULL_SETS;
   localparam int DBUF_ROWS = FULL_TRACKERS;
   localparam int COL_W = 64;
@@ -46,9 +46,9 @@ interface hn_sram_if (
   typedef logic [ROW_MAX-1:0] row_t;
 
   // Strobes and addresses of the cycle in progress, for the edge to come
-  logic [WAYS-1:0] dcd_rd;
-  logic [WAYS-1:0] dcd_wr;
-  int unsigned dcd_addr[WAYS];
+  logic [DATA_BANKS-1:0] dcd_rd;
+  logic [DATA_BANKS-1:0] dcd_wr;
+  int unsigned dcd_addr[DATA_BANKS];
   logic [1:0] tag_rd;
   logic [1:0] tag_wr;
   int unsigned tag_raddr[2];
@@ -62,10 +62,10 @@ interface hn_sram_if (
 
   // The netlist is flat, so the gate-level build has no macro paths
 `ifndef PVH_GLS
-  for (genvar w = 0; w < WAYS; w++) begin : g_dcd
-    assign dcd_rd[w]   = `HN_DCD_MACRO(w).ce_in && !`HN_DCD_MACRO(w).we_in;
-    assign dcd_wr[w]   = `HN_DCD_MACRO(w).ce_in && `HN_DCD_MACRO(w).we_in;
-    assign dcd_addr[w] = int'(`HN_DCD_MACRO(w).addr_in);
+  for (genvar b = 0; b < DATA_BANKS; b++) begin : g_dcd
+    assign dcd_rd[b]   = `HN_DCD_MACRO(b).ce_in && !`HN_DCD_MACRO(b).we_in;
+    assign dcd_wr[b]   = `HN_DCD_MACRO(b).ce_in && `HN_DCD_MACRO(b).we_in;
+    assign dcd_addr[b] = int'(`HN_DCD_MACRO(b).addr_in);
   end
 
   assign tag_rd[0] = `HN_TAG_MACRO(u_copy_a, 0).ren_in;
@@ -98,7 +98,7 @@ interface hn_sram_if (
 `endif
 
   function automatic int unit_count(int kind);
-    return (kind == KIND_DCD) ? WAYS : 2;
+    return (kind == KIND_DCD) ? DATA_BANKS : 2;
   endfunction
 
   function automatic int rows(int kind);
@@ -166,7 +166,15 @@ interface hn_sram_if (
         4: `HN_DCD_MACRO(4).flip_bit(addr, bit_index);
         5: `HN_DCD_MACRO(5).flip_bit(addr, bit_index);
         6: `HN_DCD_MACRO(6).flip_bit(addr, bit_index);
-        default: `HN_DCD_MACRO(7).flip_bit(addr, bit_index);
+        7: `HN_DCD_MACRO(7).flip_bit(addr, bit_index);
+        8: `HN_DCD_MACRO(8).flip_bit(addr, bit_index);
+        9: `HN_DCD_MACRO(9).flip_bit(addr, bit_index);
+        10: `HN_DCD_MACRO(10).flip_bit(addr, bit_index);
+        11: `HN_DCD_MACRO(11).flip_bit(addr, bit_index);
+        12: `HN_DCD_MACRO(12).flip_bit(addr, bit_index);
+        13: `HN_DCD_MACRO(13).flip_bit(addr, bit_index);
+        14: `HN_DCD_MACRO(14).flip_bit(addr, bit_index);
+        default: `HN_DCD_MACRO(15).flip_bit(addr, bit_index);
       endcase
       return;
     end
@@ -233,7 +241,15 @@ interface hn_sram_if (
         4: r[DCD_W-1:0] = `HN_DCD_MACRO(4).mem[addr];
         5: r[DCD_W-1:0] = `HN_DCD_MACRO(5).mem[addr];
         6: r[DCD_W-1:0] = `HN_DCD_MACRO(6).mem[addr];
-        default: r[DCD_W-1:0] = `HN_DCD_MACRO(7).mem[addr];
+        7: r[DCD_W-1:0] = `HN_DCD_MACRO(7).mem[addr];
+        8: r[DCD_W-1:0] = `HN_DCD_MACRO(8).mem[addr];
+        9: r[DCD_W-1:0] = `HN_DCD_MACRO(9).mem[addr];
+        10: r[DCD_W-1:0] = `HN_DCD_MACRO(10).mem[addr];
+        11: r[DCD_W-1:0] = `HN_DCD_MACRO(11).mem[addr];
+        12: r[DCD_W-1:0] = `HN_DCD_MACRO(12).mem[addr];
+        13: r[DCD_W-1:0] = `HN_DCD_MACRO(13).mem[addr];
+        14: r[DCD_W-1:0] = `HN_DCD_MACRO(14).mem[addr];
+        default: r[DCD_W-1:0] = `HN_DCD_MACRO(15).mem[addr];
       endcase
       return r;
     end

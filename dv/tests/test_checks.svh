@@ -25,7 +25,7 @@ class hn_test_checks extends hn_test_errors;
     line_addr_t x;
     line_data_t g;
     logic [63:0] old;
-    int way;
+    int bank;
     int row;
     int base;
     int b0;
@@ -34,15 +34,15 @@ class hn_test_checks extends hn_test_errors;
     x = bl(blk, 0);
     store(owner, x, op);
     wait_idle();
-    locate_entry(mk(AOP_LOAD, ag(5), bl(blk, 1)), way, row, ok);
+    locate_entry(mk(AOP_LOAD, ag(5), bl(blk, 1)), bank, row, ok);
     if (!ok) return;
     clear_log();
     mark_counts();
     base = slot_of(0) * ENTRY_CW_W;
     b0   = int'(r.below(ENTRY_CW_W));
     b1   = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
-    inj.flip_now(KIND_DCD, way, row, base + b0);
-    inj.flip_now(KIND_DCD, way, row, base + b1);
+    inj.flip_now(KIND_DCD, bank, row, base + b0);
+    inj.flip_now(KIND_DCD, bank, row, base + b1);
 
     atomic = mk(AOP_ATOMIC, requester, x);
     atomic.amo = AMO_ADD;
@@ -87,7 +87,7 @@ class hn_test_checks extends hn_test_errors;
   // Uncorrectable errors from the tags, the entry words, the data buffer
   // and directory blocks from memory, all at once
   // ---------------------------------------------------------------------
-  int site_way;
+  int site_bank;
   int site_entry_row;
   int site_tag_row;
   axi_addr_t site_block;
@@ -102,8 +102,8 @@ class hn_test_checks extends hn_test_errors;
       forever begin
         @(negedge vif.clk);
         if (site_watch) begin
-          if (!site_read.exists("entry") && hn_sram_inject::vif.rd(KIND_DCD, site_way) &&
-              hn_sram_inject::vif.raddr(KIND_DCD, site_way) == site_entry_row)
+          if (!site_read.exists("entry") && hn_sram_inject::vif.rd(KIND_DCD, site_bank) &&
+              hn_sram_inject::vif.raddr(KIND_DCD, site_bank) == site_entry_row)
             site_read["entry"] = env.now + 1;
           if (!site_read.exists("tag") && hn_sram_inject::vif.rd(KIND_TAG, 0) &&
               hn_sram_inject::vif.raddr(KIND_TAG, 0) == site_tag_row)
@@ -161,7 +161,7 @@ class hn_test_checks extends hn_test_errors;
     locate_tag(mk(AOP_LOAD, ag(3), bl(tag_block + longint'(cfg.sets), 0)), site_tag_row, chunk,
                tag_ok);
     tag_line = bl(tag_block + longint'(cfg.sets), 1);
-    locate_entry(mk(AOP_LOAD, ag(1), bl(entry_block, 1)), site_way, site_entry_row, entry_ok);
+    locate_entry(mk(AOP_LOAD, ag(1), bl(entry_block, 1)), site_bank, site_entry_row, entry_ok);
     wait_idle();
     expect_that(entry_ok && tag_ok && mem_ok, $sformatf("round %0d: every error site found", round
                 ));
@@ -173,8 +173,8 @@ class hn_test_checks extends hn_test_errors;
     site_block = cfg.dir_base + axi_addr_t'(mem_block) * 64;
     site_read.delete();
     site_watch = 1;
-    inj.flip_now(KIND_DCD, site_way, site_entry_row, slot_of(0) * ENTRY_CW_W + b0);
-    inj.flip_now(KIND_DCD, site_way, site_entry_row, slot_of(0) * ENTRY_CW_W + b1);
+    inj.flip_now(KIND_DCD, site_bank, site_entry_row, slot_of(0) * ENTRY_CW_W + b0);
+    inj.flip_now(KIND_DCD, site_bank, site_entry_row, slot_of(0) * ENTRY_CW_W + b1);
     inj.flip_now(KIND_TAG, 0, site_tag_row, chunk * TAG_CW_W + b0 % TAG_CW_W);
     inj.flip_now(KIND_TAG, 0, site_tag_row, chunk * TAG_CW_W + (b0 + 1) % TAG_CW_W);
     env.flip_bits(beat_addr(entry_addr(mem_line)), entry_mask(mem_line, b0, b1));
@@ -310,7 +310,7 @@ class hn_test_checks extends hn_test_errors;
     line_data_t old[longint];
     line_addr_t x;
     line_data_t g;
-    int way;
+    int bank;
     int row;
     int base;
     int b0;
@@ -352,14 +352,14 @@ class hn_test_checks extends hn_test_errors;
       end
       g = env.chk.get(line_index(x));
       wait_idle();
-      locate_entry(mk(AOP_LOAD, ag(2), bl(blk, 1)), way, row, ok);
+      locate_entry(mk(AOP_LOAD, ag(2), bl(blk, 1)), bank, row, ok);
       if (!ok) continue;
       mark_counts();
       base = slot_of(0) * ENTRY_CW_W;
       b0   = int'(r.below(ENTRY_CW_W));
       b1   = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
-      inj.flip_now(KIND_DCD, way, row, base + b0);
-      inj.flip_now(KIND_DCD, way, row, base + b1);
+      inj.flip_now(KIND_DCD, bank, row, base + b0);
+      inj.flip_now(KIND_DCD, bank, row, base + b1);
       apb_write(REG_SCRUB_RATE, SCRUB_FASTEST);
       apb_write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_SCRUB));
       t0 = env.now;

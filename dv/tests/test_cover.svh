@@ -194,7 +194,7 @@ class hn_test_cover extends hn_test_errors;
     logic [ENTRY_CW_W-1:0] p_word;
     logic [ENTRY_CW_W-1:0] ps_word;
     logic [ENTRY_CW_W-1:0] s_word;
-    int way;
+    int bank;
     int row;
     int base;
     int chunk;
@@ -207,15 +207,15 @@ class hn_test_cover extends hn_test_errors;
     // late, then write it back over the entry once the line is in S
     x = bl(90, 0);
     load(ag(0), x, op);
-    locate_entry(mk(AOP_LOAD, ag(2), bl(90, 1)), way, row, ok);
+    locate_entry(mk(AOP_LOAD, ag(2), bl(90, 1)), bank, row, ok);
     if (ok) begin
       base = slot_of(0) * ENTRY_CW_W;
-      now_row = hn_sram_inject::vif.peek(KIND_DCD, way, row);
+      now_row = hn_sram_inject::vif.peek(KIND_DCD, bank, row);
       p_word = now_row[base+:ENTRY_CW_W];
       cfg.out_delay[ag(0)] = 400;
       reader = start(AOP_LOAD, ag(1), x);
       wait_cycles(150);
-      now_row = hn_sram_inject::vif.peek(KIND_DCD, way, row);
+      now_row = hn_sram_inject::vif.peek(KIND_DCD, bank, row);
       ps_word = now_row[base+:ENTRY_CW_W];
       expect_that(ps_word != p_word, "the PS entry reached the directory-cache row");
       wait_op(reader);
@@ -223,12 +223,12 @@ class hn_test_cover extends hn_test_errors;
       cfg.out_delay[ag(0)] = 0;
       wait_idle();
 
-      now_row = hn_sram_inject::vif.peek(KIND_DCD, way, row);
+      now_row = hn_sram_inject::vif.peek(KIND_DCD, bank, row);
       s_word  = now_row[base+:ENTRY_CW_W];
       expect_that(s_word != ps_word, "the entry left PS once the owner replied");
       hn_model_set_option(HN_OPT_RECOVERY, 1);
       for (int b = 0; b < ENTRY_CW_W; b++) begin
-        if (s_word[b] != ps_word[b]) inj.flip_now(KIND_DCD, way, row, base + b);
+        if (s_word[b] != ps_word[b]) inj.flip_now(KIND_DCD, bank, row, base + b);
       end
       load(ag(3), x, op);
       expect_op(op, "DATA_E", CS_E, "GETS to a line in PS without a tracker");

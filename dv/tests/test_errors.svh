@@ -211,14 +211,14 @@ class hn_test_errors extends hn_test_base;
 
   // The directory-cache row that holds op's line: op changes one entry of a
   // block already cached, and exactly one row may change with it
-  task locate_entry(hn_op op, output int way, output int row, output bit ok);
+  task locate_entry(hn_op op, output int bank, output int row, output bit ok);
     longint keys[$];
     sram_row_t was;
     sram_row_t now_row;
     int slot;
     int hits;
     int ent;
-    way = -1;
+    bank = -1;
     row = -1;
     ok  = 0;
     inj.snap(KIND_DCD);
@@ -230,10 +230,10 @@ class hn_test_errors extends hn_test_base;
                     ));
       return;
     end
-    way = inj.unit_of(keys[0]);
+    bank = inj.unit_of(keys[0]);
     row = inj.addr_of(keys[0]);
     was = inj.snap_rows[keys[0]];
-    now_row = hn_sram_inject::vif.peek(KIND_DCD, way, row);
+    now_row = hn_sram_inject::vif.peek(KIND_DCD, bank, row);
     hits = 0;
     slot = -1;
     for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
@@ -393,7 +393,7 @@ class hn_test_errors extends hn_test_base;
     hn_rng r;
     line_addr_t x;
     line_data_t g;
-    int way;
+    int bank;
     int row;
     int chunk;
     int base;
@@ -414,15 +414,15 @@ class hn_test_errors extends hn_test_base;
     // directory-cache word: two bits of the requested entry, line in M
     x = bl(60, 0);
     store(ag(0), x, op);
-    locate_entry(mk(AOP_LOAD, ag(1), bl(60, 1)), way, row, ok);
+    locate_entry(mk(AOP_LOAD, ag(1), bl(60, 1)), bank, row, ok);
     if (ok) begin
       clear_log();
       mark_counts();
       base = slot_of(0) * ENTRY_CW_W;
       b0   = int'(r.below(ENTRY_CW_W));
       b1   = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
-      inj.flip_now(KIND_DCD, way, row, base + b0);
-      inj.flip_now(KIND_DCD, way, row, base + b1);
+      inj.flip_now(KIND_DCD, bank, row, base + b0);
+      inj.flip_now(KIND_DCD, bank, row, base + b1);
       load(ag(2), x, op);
       expect_op(op, "DATA_E", CS_E, "GETS after broadcast recovery of an uncorrectable entry");
       expect_state(ag(0), x, CS_I, "recovery recalled the owner");
@@ -434,8 +434,8 @@ class hn_test_errors extends hn_test_base;
       // used: logged before the entry itself is requested, then recovered
       mark_counts();
       base = slot_of(6) * ENTRY_CW_W;
-      inj.flip_now(KIND_DCD, way, row, base + b0);
-      inj.flip_now(KIND_DCD, way, row, base + b1);
+      inj.flip_now(KIND_DCD, bank, row, base + b0);
+      inj.flip_now(KIND_DCD, bank, row, base + b1);
       for (int k = 0; k < 8; k++) begin
         hn_op o;
         load(ag(4 + k), bl(60, 2 + k % 4), o);
@@ -451,11 +451,11 @@ class hn_test_errors extends hn_test_base;
       // two bits of idle entry 7 with the scrubber at its highest rate: the
       // scrubber finds it, recovers it and the entry is I again
       wait_idle();
-      was  = hn_sram_inject::vif.peek(KIND_DCD, way, row);
+      was  = hn_sram_inject::vif.peek(KIND_DCD, bank, row);
       base = slot_of(7) * ENTRY_CW_W;
       mark_counts();
-      inj.flip_now(KIND_DCD, way, row, base + b0);
-      inj.flip_now(KIND_DCD, way, row, base + b1);
+      inj.flip_now(KIND_DCD, bank, row, base + b0);
+      inj.flip_now(KIND_DCD, bank, row, base + b1);
       apb_write(REG_SCRUB_RATE, SCRUB_FASTEST);
       apb_write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_SCRUB));
       t0 = env.now;
@@ -469,7 +469,7 @@ class hn_test_errors extends hn_test_base;
                   "the scrubber logged the uncorrectable idle entry within %0d cycles", SCRUB_BOUND
                   ));
       expect_count(ERR_UNCORR, 1, 1, "an uncorrectable idle entry scrubbed until recovered");
-      expect_that(hn_sram_inject::vif.peek(KIND_DCD, way, row
+      expect_that(hn_sram_inject::vif.peek(KIND_DCD, bank, row
                   ) [base+:ENTRY_CW_W] === was[base+:ENTRY_CW_W],
                   "the scrubbed entry was recovered to I");
     end
@@ -572,12 +572,12 @@ class hn_test_errors extends hn_test_base;
   // ---------------------------------------------------------------------
   // A flip in an entry nobody asks for, then its neighbours are used
   // ---------------------------------------------------------------------
-  task neighbour_round(int way, int row, int ent, line_addr_t lines[$], int b, int round);
+  task neighbour_round(int bank, int row, int ent, line_addr_t lines[$], int b, int round);
     sram_row_t was;
     int base;
-    was  = hn_sram_inject::vif.peek(KIND_DCD, way, row);
+    was  = hn_sram_inject::vif.peek(KIND_DCD, bank, row);
     base = slot_of(ent) * ENTRY_CW_W;
-    inj.flip_now(KIND_DCD, way, row, base + b);
+    inj.flip_now(KIND_DCD, bank, row, base + b);
     for (int k = 0; k < 24; k++) begin
       hn_op o;
       line_addr_t y;
@@ -591,7 +591,7 @@ class hn_test_errors extends hn_test_base;
       expect_that(o.done && !o.error, $sformatf("neighbour access %0d completed", k));
     end
     wait_idle();
-    expect_that(hn_sram_inject::vif.peek(KIND_DCD, way, row
+    expect_that(hn_sram_inject::vif.peek(KIND_DCD, bank, row
                 ) [base+:ENTRY_CW_W] === was[base+:ENTRY_CW_W], $sformatf(
                 "round %0d: the flipped entry was stored back corrected", round));
   endtask
@@ -601,7 +601,7 @@ class hn_test_errors extends hn_test_base;
     line_addr_t lines[$];
     line_addr_t x;
     logic [ENTRY_CW_W-1:0] orig;
-    int way;
+    int bank;
     int row;
     bit ok;
     int b0;
@@ -614,19 +614,19 @@ class hn_test_errors extends hn_test_base;
 
     // SRAM: entry 5 of word 0 of block 90 is never requested
     load(ag(0), bl(90, 0), op);
-    locate_entry(mk(AOP_LOAD, ag(1), bl(90, 1)), way, row, ok);
+    locate_entry(mk(AOP_LOAD, ag(1), bl(90, 1)), bank, row, ok);
     if (ok) begin
       for (int e = 0; e < ENTRIES_PER_WORD; e++) if (e != 5) lines.push_back(bl(90, e));
       b0 = int'(r.below(ENTRY_CW_W));
       b1 = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
       clear_log();
       mark_counts();
-      neighbour_round(way, row, 5, lines, b0, 0);
+      neighbour_round(bank, row, 5, lines, b0, 0);
       expect_count(ERR_CORRECTED, 1, 1, "flip in a neighbour entry");
       expect_count(ERR_UNCORR, 0, 0, "flip in a neighbour entry");
       expect_first(ERR_CORRECTED, '0, 0, "flip in a neighbour entry");
       // a second flip in the same entry meets a clean entry
-      neighbour_round(way, row, 5, lines, b1, 1);
+      neighbour_round(bank, row, 5, lines, b1, 1);
       expect_count(ERR_CORRECTED, 2, 2, "second flip in the same neighbour entry");
       expect_count(ERR_UNCORR, 0, 0, "second flip in the same neighbour entry");
       load(ag(2), bl(90, 5), op);
@@ -845,13 +845,13 @@ class hn_test_errors extends hn_test_base;
     fork
       begin
         while (!test_over && inj.on) begin
-          int way;
+          int bank;
           int row;
           wait_cycles(r.range(50, 400));
-          way = int'(r.below(WAYS));
+          bank = int'(r.below(hn_sram_inject::vif.unit_count(KIND_DCD)));
           row = int'(r.below(hn_sram_inject::vif.rows(KIND_DCD)));
-          if (inj.may_flip(KIND_DCD, way, row)) begin
-            inj.flip_now(KIND_DCD, way, row, int'(r.below(DWORD_W)));
+          if (inj.may_flip(KIND_DCD, bank, row)) begin
+            inj.flip_now(KIND_DCD, bank, row, int'(r.below(DWORD_W)));
             inj.flips[KIND_DCD]++;
           end
         end

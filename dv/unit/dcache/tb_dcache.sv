@@ -729,10 +729,25 @@ module tb_dcache;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Data banks as the design document maps them: way w of set s in bank
+  // {w ^ (s[3:1] ^ s[6:4]), s[0]}, row {s >> 1, word}, with set bits above
+  // SETS taken as zero
+  // ---------------------------------------------------------------------
+  function automatic int bank_of(int set, int way);
+    int key;
+    key = ((set >> 1) & 7) ^ ((set >> 4) & 7);
+    return ((way ^ key) << 1) | (set & 1);
+  endfunction
+
+  function automatic int row_of(int set, int word);
+    return (set >> 1) * 2 + word;
+  endfunction
+
+  // ---------------------------------------------------------------------
   // Error injection through the macro models, between clock edges
   // ---------------------------------------------------------------------
   logic dflip_req;
-  int dflip_way;
+  int dflip_bank;
   int dflip_addr;
   logic [DWORD_W-1:0] dflip_bits;
   logic tflip_req;
@@ -740,24 +755,25 @@ module tb_dcache;
   logic [ROW_W-1:0] tflip_bits_a;
   logic [ROW_W-1:0] tflip_bits_b;
 
-  if (2 * SETS <= 64) begin : g_dflip_small
-    for (genvar w = 0; w < WAYS; w++) begin : g_way
+  // Data bank macros, as the RAM wrapper picks them for SETS rows
+  if (SETS <= 64) begin : g_dflip_small
+    for (genvar b = 0; b < DATA_BANKS; b++) begin : g_bank
       always @(negedge clk) begin
-        if (dflip_req && dflip_way == w) begin
+        if (dflip_req && dflip_bank == b) begin
           for (int i = 0; i < DWORD_W; i++) begin
             if (dflip_bits[i])
-              dut.u_data.g_way[w].u_ram.g_macro.g_col[0].g_64.u_macro.flip_bit(dflip_addr, i);
+              dut.u_data.g_bank[b].u_ram.g_macro.g_col[0].g_64.u_macro.flip_bit(dflip_addr, i);
           end
         end
       end
     end
   end else begin : g_dflip_big
-    for (genvar w = 0; w < WAYS; w++) begin : g_way
+    for (genvar b = 0; b < DATA_BANKS; b++) begin : g_bank
       always @(negedge clk) begin
-        if (dflip_req && dflip_way == w) begin
+        if (dflip_req && dflip_bank == b) begin
           for (int i = 0; i < DWORD_W; i++) begin
             if (dflip_bits[i])
-              dut.u_data.g_way[w].u_ram.g_macro.g_col[0].g_256.u_macro.flip_bit(dflip_addr, i);
+              dut.u_data.g_bank[b].u_ram.g_macro.g_col[0].g_256.u_macro.flip_bit(dflip_addr, i);
           end
         end
       end
@@ -809,8 +825,8 @@ module tb_dcache;
     if (dut.u_front.d1_valid_r && int'(dut.u_front.d1_set_r) == set) return 1'b0;
     if (dut.u_check.d2_valid_r && int'(dut.u_check.d2_set_r) == set) return 1'b0;
     if (dut.u_decide.d3_valid_r && int'(dut.u_decide.d3_set_r) == set) return 1'b0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (dut.wb_full[w] && int'(dut.wb_addr[w][SET_W:1]) == set) return 1'b0;
+    for (int b = 0; b < DATA_BANKS; b++) begin
+      if (dut.wb_full[b] && int'(dut.wb_set[b]) == set) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -864,8 +880,8 @@ module tb_dcache;
           m_data[set][way][(word*8+entry)*ENTRY_CW_W+bit_index] ^= 1'b1;
           if (dec.status == 0) single_flips.push_back('{set, way, word, entry});
           dflip_req  <= 1'b1;
-          dflip_way  <= way;
-          dflip_addr <= set * 2 + word;
+          dflip_bank <= bank_of(set, way);
+          dflip_addr <= row_of(set, word);
           dflip_bits <= DWORD_W'(1) << (entry * ENTRY_CW_W + bit_index);
           n_data_flip++;
         end
