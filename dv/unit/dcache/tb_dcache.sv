@@ -1,8 +1,8 @@
-// Unit test of pvh_dcache: directed cases, then random passes from a set of
-// tracker models against a behavioral model of the directory cache, the
-// directory in memory and the protocol table, with bit errors injected into
-// the tag and data macros, back-pressure on the memory side and a reset in
-// mid-traffic.
+// Unit test of pvh_dcache: directed cases, the pass rate of hit streams over
+// the data banks, then random passes from a set of tracker models against a
+// behavioral model of the directory cache, the directory in memory and the
+// protocol table, with bit errors injected into the tag and data macros,
+// back-pressure on the memory side and a reset in mid-traffic.
 module tb_dcache;
   import pvh_pkg::*;
 
@@ -562,6 +562,17 @@ module tb_dcache;
   int unsigned credits_total;
   bit traffic_on;
   bit inject_on;
+
+  // Directed hit streams
+  bit stream_on;
+  int stream_set[$];
+  int stream_way[$];
+  int stream_next;
+  int stream_taken;
+  int stream_first;
+  int stream_last;
+  int stream_hold_write;
+  int stream_hold_data;
 
   // Blocks: a few hot sets with more blocks than ways, and cold ones
   blk_t hot_blk[$];
@@ -1564,6 +1575,19 @@ module tb_dcache;
       fail("pass refused in the first cycle after reset");
     expect_first = 1'b0;
 
+    // Stream passes: first and last take, and the D1 holds between
+    if (stream_on && stream_taken < stream_set.size()) begin
+      if (pass_valid && pass_ready) begin
+        if (stream_taken == 0) stream_first = int'(cycle);
+        stream_last = int'(cycle);
+        stream_taken++;
+      end
+      if (stream_taken > 0 && dut.u_front.hold) begin
+        if (dut.u_front.hold_write) stream_hold_write++;
+        else stream_hold_data++;
+      end
+    end
+
     // Tracker pass taken: snapshot of what D0 reads
     if (pass_valid && pass_ready) begin
       t = int'(pass.trk);
@@ -1612,7 +1636,9 @@ module tb_dcache;
       t_first[cand_trk] = 1'b0;
       cand_valid = 1'b0;
     end
-    if (!cand_valid && $urandom_range(9) < 8) begin
+    if (stream_on) begin
+      stream_offer();
+    end else if (!cand_valid && $urandom_range(9) < 8) begin
       count = 0;
       for (int t = 0; t < NT; t++) if (t_state[t] == T_WANT) count++;
       if (count > 0) begin
@@ -1754,6 +1780,254 @@ module tb_dcache;
     if (lat_max != 3) fail($sformatf("zero-load latency %0d", lat_max));
   endtask
 
+  // ---------------------------------------------------------------------
+  // Directed: pass rate of hit streams. By the bank mapping, passes of one
+  // way in set order or in sets a quarter apart never meet the bank of the
+  // pass before, and random sets and ways rarely do. Stall rule 2 holds D1
+  // only when two passes in a row and the pass two behind them meet in one
+  // bank, so each of these streams must run at one pass a cycle, within
+  // STREAM_MARGIN. A stream that reads one bank on every pass is measured
+  // and printed, with no target. Each figure is printed beside what a cycle
+  // model of the two stall rules alone gives for the same stream.
+  // ---------------------------------------------------------------------
+  localparam int unsigned STREAM_PASSES = 512;
+  localparam real STREAM_MARGIN = 0.95;
+  localparam int unsigned STREAM_BUSY = 4;  // passes apart that stall rule 1 may still see
+
+  function automatic void start_directed(int t, lidx_t index, bit write);
+    line_busy[index] = 1'b1;
+    touch_block(block_index(make_line(index)));
+    t_pass[t] = new_pass(t, index, 1'b0);
+    t_pass[t].txn[0] = write;
+    t_first[t] = 1'b0;
+    t_resolve_next[t] = 1'b0;
+    t_start[t] = int'(cycle);
+    t_state[t] = T_WANT;
+  endfunction
+
+  function automatic bit all_idle();
+    for (int t = 0; t < NT; t++) if (t_state[t] != T_IDLE) return 1'b0;
+    return (fills.size() == 0) && (exp_victim.size() == 0);
+  endfunction
+
+  // The next stream pass becomes the candidate as soon as the last one is
+  // taken, on a free tracker and a line no tracker holds
+  function automatic void stream_offer();
+    int set;
+    int way;
+    lidx_t index;
+    if (cand_valid || stream_next >= stream_set.size()) return;
+    set = stream_set[stream_next];
+    way = stream_way[stream_next];
+    for (int t = 0; t < NT; t++) begin
+      if (t_state[t] == T_IDLE) begin
+        for (int e = 0; e < 16; e++) begin
+          index = {m_blk[set][way], 4'((stream_next + e) % 16)};
+          if (!line_busy.exists(index)) begin
+            start_directed(t, index, 1'b1);
+            cand_trk = t;
+            cand_valid = 1'b1;
+            cand_late_bad = 1'b0;
+            stream_next++;
+            return;
+          end
+        end
+        return;
+      end
+    end
+  endfunction
+
+  // Fill every way of every set, so that stream passes all hit
+  task automatic stream_warm();
+    lidx_t queue[$];
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (!m_valid[s][w]) queue.push_back({blk_t'({20'(5000 + w), dset_t'(s)}), 4'd0});
+      end
+    end
+    repeat (LIVE_LIMIT) begin
+      @(posedge clk);
+      #1;
+      for (int t = 0; t < NT && queue.size() > 0; t++) begin
+        if (t_state[t] == T_IDLE) start_directed(t, queue.pop_front(), 1'b0);
+      end
+      if (queue.size() == 0 && all_idle()) break;
+    end
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (!m_valid[s][w] || m_pending[s][w]) fail($sformatf("warm-up left %0d/%0d empty", s, w));
+      end
+    end
+  endtask
+
+  // Cycles the two stall rules alone take for the stream, one pass offered
+  // a cycle: rule 1 against D1..D3 and the buffers, rule 2 against the bank
+  // of the D3 write
+  function automatic int rule_cycles();
+    int d1;
+    int d2;
+    int d3;
+    int next;
+    int first;
+    int last;
+    int buf_set[DATA_BANKS];
+    bit hold;
+    bit busy;
+    int b1;
+    int b3;
+    d1 = -1;
+    d2 = -1;
+    d3 = -1;
+    next = 0;
+    first = -1;
+    last = 0;
+    foreach (buf_set[b]) buf_set[b] = -1;
+    for (int t = 0; next < stream_set.size() || d1 >= 0 || d2 >= 0 || d3 >= 0; t++) begin
+      b1   = (d1 >= 0) ? bank_of(stream_set[d1], stream_way[d1]) : -1;
+      b3   = (d3 >= 0) ? bank_of(stream_set[d3], stream_way[d3]) : -1;
+      hold = (d3 >= 0) && (buf_set[b3] >= 0) && (b1 == b3);
+      busy = 1'b0;
+      if (next < stream_set.size()) begin
+        foreach (buf_set[b]) busy |= (buf_set[b] == stream_set[next]);
+        busy |= (d1 >= 0 && stream_set[d1] == stream_set[next]);
+        busy |= (d2 >= 0 && stream_set[d2] == stream_set[next]);
+        busy |= (d3 >= 0 && stream_set[d3] == stream_set[next]);
+      end
+      foreach (buf_set[b]) begin
+        if (buf_set[b] >= 0 && (b != b1 || hold)) buf_set[b] = -1;
+      end
+      if (d3 >= 0) buf_set[b3] = stream_set[d3];
+      d3 = d2;
+      if (hold) begin
+        d2 = -1;
+      end else begin
+        d2 = d1;
+        d1 = -1;
+        if (next < stream_set.size() && !busy) begin
+          d1 = next;
+          if (first < 0) first = t;
+          last = t;
+          next++;
+        end
+      end
+    end
+    return last - first + 1;
+  endfunction
+
+  task automatic stream_run(string name, bit check);
+    real rate;
+    real rule_rate;
+    int  cycles;
+    int  same;
+    stream_next = 0;
+    stream_taken = 0;
+    stream_hold_write = 0;
+    stream_hold_data = 0;
+    stream_on = 1'b1;
+    repeat (LIVE_LIMIT) begin
+      @(posedge clk);
+      #1;
+      if (stream_taken == stream_set.size() && all_idle()) break;
+    end
+    stream_on = 1'b0;
+    if (stream_taken != stream_set.size()) begin
+      fail($sformatf("stream %s: %0d of %0d passes taken", name, stream_taken, stream_set.size()));
+      return;
+    end
+    same = 0;
+    for (int i = 1; i < stream_set.size(); i++) begin
+      if (bank_of(stream_set[i], stream_way[i]) == bank_of(stream_set[i-1], stream_way[i-1]))
+        same++;
+    end
+    cycles = stream_last - stream_first + 1;
+    rate = real'(stream_taken) / real'(cycles);
+    rule_rate = real'(stream_set.size()) / real'(rule_cycles());
+    $display("stream %s: %0d passes in %0d cycles, %0.3f a cycle, %0.3f by the stall rules alone",
+             name, stream_taken, cycles, rate, rule_rate);
+    $display("stream %s: %0d passes in the bank of the pass before", name, same);
+    $display("stream %s: D1 holds %0d for a D3 write, %0d for a waiting buffer or the fill path",
+             name, stream_hold_write, stream_hold_data);
+    if (check && rate < STREAM_MARGIN)
+      fail($sformatf("stream %s: %0.3f passes a cycle, below %0.2f", name, rate, STREAM_MARGIN));
+  endtask
+
+  // A set drawn at random that none of the last STREAM_BUSY passes used
+  function automatic int fresh_set();
+    int set;
+    bit used;
+    do begin
+      set  = $urandom_range(SETS - 1);
+      used = 1'b0;
+      for (int i = 1; i <= STREAM_BUSY && i <= stream_set.size(); i++) begin
+        used |= (stream_set[stream_set.size()-i] == set);
+      end
+    end while (used);
+    return set;
+  endfunction
+
+  task automatic stream_tests();
+    int way;
+    int bank;
+    int saved_resolve;
+    saved_resolve = p_resolve;
+    p_resolve = 0;
+    stream_warm();
+    way = $urandom_range(WAYS - 1);
+
+    // One way, sets in order
+    stream_set.delete();
+    stream_way.delete();
+    for (int i = 0; i < STREAM_PASSES; i++) begin
+      stream_set.push_back(i % SETS);
+      stream_way.push_back(way);
+    end
+    stream_run("one way, set order", 1'b1);
+
+    // One way, sets a quarter apart (0, 32, 64, 96, 1, 33 ... of 128), which
+    // a split by set parity alone put in one bank four passes in a row
+    stream_set.delete();
+    stream_way.delete();
+    for (int i = 0; i < STREAM_PASSES; i++) begin
+      stream_set.push_back(((i % 4) * (SETS / 4) + i / 4) % SETS);
+      stream_way.push_back(way);
+    end
+    stream_run("one way, sets a quarter apart", 1'b1);
+
+    // One way, sets at random
+    stream_set.delete();
+    stream_way.delete();
+    for (int i = 0; i < STREAM_PASSES; i++) begin
+      stream_set.push_back(fresh_set());
+      stream_way.push_back(way);
+    end
+    stream_run("one way, random sets", 1'b1);
+
+    // Sets and ways at random
+    stream_set.delete();
+    stream_way.delete();
+    for (int i = 0; i < STREAM_PASSES; i++) begin
+      stream_set.push_back(fresh_set());
+      stream_way.push_back($urandom_range(WAYS - 1));
+    end
+    stream_run("random ways", 1'b1);
+
+    // Every pass in one bank: the sets of its parity in order, each in the
+    // way that the mapping puts there
+    bank = $urandom_range(DATA_BANKS - 1);
+    stream_set.delete();
+    stream_way.delete();
+    for (int i = 0; i < STREAM_PASSES; i++) begin
+      int set;
+      set = ((2 * i) % SETS) | (bank & 1);
+      stream_set.push_back(set);
+      for (int w = 0; w < WAYS; w++) begin
+        if (bank_of(set, w) == bank) stream_way.push_back(w);
+      end
+    end
+    stream_run("one bank", 1'b0);
+    p_resolve = saved_resolve;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 30000;
@@ -1775,6 +2049,7 @@ module tb_dcache;
     tflip_req = 1'b0;
     victim_ready = 1'b1;
     expect_first = 1'b0;
+    stream_on = 1'b0;
     credits_total = 4;
     scrub_set = '0;
     scrub_way = '0;
@@ -1788,6 +2063,7 @@ module tb_dcache;
 
     // Directed, then random traffic with errors
     zero_load();
+    stream_tests();
     traffic_on = 1'b1;
     inject_on  = 1'b1;
     repeat (run_cycles / 2) @(posedge clk);
