@@ -75,6 +75,8 @@ class hn_env;
   longint meas_r_data_beats;
   longint meas_req_hs;
   longint meas_retries;
+  longint meas_d1_hold;
+  longint meas_d1_hold_write;
 
   // Latency probes: REQ handshake for lat_line, then the first ARVALID and
   // FWD valid for that line
@@ -420,12 +422,21 @@ class hn_env;
     lat_armed = 1;
   endfunction
 
+  // Cycles in which a directory-cache pass waits in D1, seen inside the home
+  function void count_d1_hold(bit hold, bit hold_write);
+    if (!meas_on) return;
+    if (hold) meas_d1_hold++;
+    if (hold_write) meas_d1_hold_write++;
+  endfunction
+
   function void start_window();
     meas_cycles = 0;
     meas_r_beats = 0;
     meas_r_data_beats = 0;
     meas_req_hs = 0;
     meas_retries = 0;
+    meas_d1_hold = 0;
+    meas_d1_hold_write = 0;
     meas_on = 1;
   endfunction
 

@@ -1,7 +1,8 @@
 // Testbench reach into the home's SRAM macro models: read and write strobes
 // of the directory-cache data, tag and data-buffer macros, bit flips through
-// the models' flip_bit hook, row peeks, and the interrupt pin. Only this file
-// names instance paths inside the design.
+// the models' flip_bit hook, row peeks, the directory-cache pipeline's D1
+// hold and the interrupt pin. Only this file names instance paths inside the
+// design.
 
 `ifdef PVH_REDUCED
 `define HN_DCD_MACRO(b) tb_top.u_dut.u_dcache.u_data.g_bank[b].u_ram.g_macro.g_col[0].g_64.u_macro
@@ -60,6 +61,10 @@ interface hn_sram_if (
 
   logic irq;
 
+  // A pass waits in D1, and whether a D3 write to a full buffer holds it
+  logic d1_hold;
+  logic d1_hold_write;
+
   // The netlist is flat, so the gate-level build has no macro paths
 `ifndef PVH_GLS
   for (genvar b = 0; b < DATA_BANKS; b++) begin : g_dcd
@@ -67,6 +72,10 @@ interface hn_sram_if (
     assign dcd_wr[b]   = `HN_DCD_MACRO(b).ce_in && `HN_DCD_MACRO(b).we_in;
     assign dcd_addr[b] = int'(`HN_DCD_MACRO(b).addr_in);
   end
+
+  assign d1_hold = tb_top.u_dut.u_dcache.u_front.hold;
+  assign d1_hold_write = tb_top.u_dut.u_dcache.u_front.hold &&
+      tb_top.u_dut.u_dcache.u_front.hold_write;
 
   assign tag_rd[0] = `HN_TAG_MACRO(u_copy_a, 0).ren_in;
   assign tag_wr[0] = `HN_TAG_MACRO(u_copy_a, 0).wen_in;
@@ -87,6 +96,8 @@ interface hn_sram_if (
   assign dcd_rd = '0;
   assign dcd_wr = '0;
   assign dcd_addr = '{default: 0};
+  assign d1_hold = 1'b0;
+  assign d1_hold_write = 1'b0;
   assign tag_rd = '0;
   assign tag_wr = '0;
   assign tag_raddr = '{default: 0};

@@ -314,6 +314,7 @@ module tb_top
       if (s.rst_n) to_model(s);
     end
     prev_rst_n <= s.rst_n;
+    env.count_d1_hold(u_sram.d1_hold, u_sram.d1_hold_write);
     dv = env.step(s, cycle);
     if (tests != null && !tests.test_over && cycle > tests.test_cycle_limit) tests.time_out();
     rst_n <= dv.rst_n;

@@ -867,6 +867,9 @@ class hn_test_directed extends hn_test_perf;
              real'(env.meas_r_data_beats) / real'(env.meas_cycles));
     $display("METRIC %s_req_per_cycle=%0.3f", name,
              real'(env.meas_req_hs - env.meas_retries) / real'(env.meas_cycles));
+    $display("METRIC %s_d1_hold=%0.3f", name, real'(env.meas_d1_hold) / real'(env.meas_cycles));
+    $display("METRIC %s_d1_hold_write=%0.3f", name,
+             real'(env.meas_d1_hold_write) / real'(env.meas_cycles));
     $display("METRIC %s_evictions_per_cycle=%0.3f", name,
              real'(count_evictions() - evictions0) / real'(env.meas_cycles));
     expect_that(count_evictions() > evictions0, $sformatf("%s: lines were evicted", name));

@@ -141,6 +141,9 @@ class hn_test_perf extends hn_test_base;
              real'(env.meas_r_data_beats) / real'(env.meas_cycles));
     $display("METRIC %s_req_per_cycle=%0.3f", name,
              real'(env.meas_req_hs - env.meas_retries) / real'(env.meas_cycles));
+    $display("METRIC %s_d1_hold=%0.3f", name, real'(env.meas_d1_hold) / real'(env.meas_cycles));
+    $display("METRIC %s_d1_hold_write=%0.3f", name,
+             real'(env.meas_d1_hold_write) / real'(env.meas_cycles));
     expect_that(bw >= READ_BW_TARGET, $sformatf(
                 "%s: %0.3f of read-data cycles carry a beat, target %0.2f", name, bw, READ_BW_TARGET
                 ));
