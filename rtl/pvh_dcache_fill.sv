@@ -1,8 +1,10 @@
 // Directory-cache fill path. Dirty victims queue here when their miss leaves
-// D3, and the reader copies both words of the oldest one out of its way in
-// free macro cycles and hands the block to pvh_dmem, which ends the eviction.
+// D3, and the reader copies both words of the oldest one out of its bank in
+// free bank cycles and hands the block to pvh_dmem, which ends the eviction.
 // A fetched block waits in the fill buffer until its way is no longer being
-// evicted, is written one word at a time and is then installed.
+// evicted, is written one word at a time and is then installed. The buffer
+// holds two blocks in arrival order, so a block that arrives while another
+// is written does not wait in pvh_dmem.
 module pvh_dcache_fill
   import pvh_pkg::*;
 #(
@@ -84,13 +86,17 @@ module pvh_dcache_fill
   logic out_free;
   logic handoff;
 
-  // Fill buffer
-  logic fb_valid_r;
+  // Fill buffer: the head block is written, the other waits behind it
+  logic [1:0] fb_valid_r;
+  logic fb_head_r;
+  logic fb_tail_r;
   logic fb_step_r;
-  logic [SET_W-1:0] fb_set_r;
-  way_t fb_way_r;
-  logic fb_dirty_r;
-  dir_block_t fb_data_r;
+  logic [1:0][SET_W-1:0] fb_set_r;
+  way_t [1:0] fb_way_r;
+  logic [1:0] fb_dirty_r;
+  dir_block_t [1:0] fb_data_r;
+  logic fb_take;
+  logic fb_last;
   logic inst_valid_r;
   logic [SET_W-1:0] inst_set_r;
   way_t inst_way_r;
@@ -180,20 +186,29 @@ module pvh_dcache_fill
   assign o_evict_set = vq_set_r[head_ptr_r];
   assign o_evict_way = vq_way_r[head_ptr_r];
 
-  // Fill buffer
-  assign o_fill_ready = !fb_valid_r;
-  assign o_fill_set = fb_set_r;
-  assign o_fill_way = fb_way_r;
+  // Fill buffer. Only the valid flags and the pointers follow the bank's
+  // grant, and a block's registers load from the input alone, which keeps
+  // the grant off the wide enables.
+  assign o_fill_ready = !fb_valid_r[fb_tail_r];
+  assign fb_take = i_fill_valid && o_fill_ready;
+  assign fb_last = o_fwr_valid && i_fwr_grant && fb_step_r;
+  assign o_fill_set = fb_set_r[fb_head_r];
+  assign o_fill_way = fb_way_r[fb_head_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fb_valid_r <= 1'b0;
+      fb_valid_r <= '0;
+      fb_head_r  <= 1'b0;
+      fb_tail_r  <= 1'b0;
       fb_step_r  <= 1'b0;
     end else begin
-      if (i_fill_valid && o_fill_ready) begin
-        fb_valid_r <= 1'b1;
-      end else if (o_fwr_valid && i_fwr_grant && fb_step_r) begin
-        fb_valid_r <= 1'b0;
+      if (fb_take) begin
+        fb_valid_r[fb_tail_r] <= 1'b1;
+        fb_tail_r <= !fb_tail_r;
+      end
+      if (fb_last) begin
+        fb_valid_r[fb_head_r] <= 1'b0;
+        fb_head_r <= !fb_head_r;
       end
       if (o_fwr_valid && i_fwr_grant) begin
         fb_step_r <= !fb_step_r;
@@ -202,32 +217,33 @@ module pvh_dcache_fill
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fill_valid && o_fill_ready) begin
-      fb_set_r   <= i_fill.set[SET_W-1:0];
-      fb_way_r   <= i_fill.way;
-      fb_dirty_r <= i_fill.dirty;
-      fb_data_r  <= i_fill.data;
+    if (fb_take) begin
+      fb_set_r[fb_tail_r]   <= i_fill.set[SET_W-1:0];
+      fb_way_r[fb_tail_r]   <= i_fill.way;
+      fb_dirty_r[fb_tail_r] <= i_fill.dirty;
+      fb_data_r[fb_tail_r]  <= i_fill.data;
     end
   end
 
-  assign o_fwr_valid = fb_valid_r && !i_fill_blocked;
-  assign o_fwr_way   = fb_way_r;
-  assign o_fwr_addr  = {fb_set_r, fb_step_r};
-  assign o_fwr_data  = fb_step_r ? fb_data_r[DWORD_W+:DWORD_W] : fb_data_r[0+:DWORD_W];
+  assign o_fwr_valid = fb_valid_r[fb_head_r] && !i_fill_blocked;
+  assign o_fwr_way = fb_way_r[fb_head_r];
+  assign o_fwr_addr = {fb_set_r[fb_head_r], fb_step_r};
+  assign o_fwr_data = fb_step_r ? fb_data_r[fb_head_r][DWORD_W+:DWORD_W] :
+      fb_data_r[fb_head_r][0+:DWORD_W];
 
   // The install reaches every way's state flops, so it leaves a register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inst_valid_r <= 1'b0;
     end else begin
-      inst_valid_r <= o_fwr_valid && i_fwr_grant && fb_step_r;
+      inst_valid_r <= fb_last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    inst_set_r   <= fb_set_r;
-    inst_way_r   <= fb_way_r;
-    inst_dirty_r <= fb_dirty_r;
+    inst_set_r   <= fb_set_r[fb_head_r];
+    inst_way_r   <= fb_way_r[fb_head_r];
+    inst_dirty_r <= fb_dirty_r[fb_head_r];
   end
 
   assign o_inst_valid = inst_valid_r;
@@ -252,6 +268,9 @@ module pvh_dcache_fill
       (o_victim_valid && !i_victim_ready) |=> o_victim_valid && $stable(
       o_victim
   ));
+  a_fill_buffer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fb_valid_r[!fb_head_r] |-> fb_valid_r[fb_head_r]);
   a_fill_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fill_valid |-> (32'(i_fill.set) < SETS) && (32'(i_fill.trk) < TRACKERS));
