@@ -89,6 +89,8 @@ class hn_env;
   longint meas_r_data_beats;
   longint meas_req_hs;
   longint meas_retries;
+  longint meas_d1_hold;
+  longint meas_d1_hold_write;
 
   // Evictions timed at the ports: a PUTX from its REQ handshake to its DBID,
   // its last WB_DATA beat and the AW of its line's memory write, counted
@@ -676,6 +678,13 @@ class hn_env;
     lat_armed = 1;
   endfunction
 
+  // Cycles in which a directory-cache pass waits in D1, seen inside the home
+  function void count_d1_hold(bit hold, bit hold_write);
+    if (!meas_on) return;
+    if (hold) meas_d1_hold++;
+    if (hold_write) meas_d1_hold_write++;
+  endfunction
+
   function void start_window();
     meas_cycles = 0;
     meas_r_beats = 0;
@@ -689,6 +698,8 @@ class hn_env;
     meas_putx_req_aw = 0;
     meas_eject = 0;
     meas_eject_life = 0;
+    meas_d1_hold = 0;
+    meas_d1_hold_write = 0;
     meas_on = 1;
   endfunction
 
