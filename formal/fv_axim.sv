@@ -3,7 +3,8 @@
 // their rules, with every address in a space of four 64-byte lines so that
 // accesses collide. One write and one read, each chosen when it is
 // accepted, are followed to their end, and every access that is younger
-// than them is checked against them for same-address ordering.
+// than them is checked against them for same-address ordering. A write is
+// accepted at its push into the write-data FIFO.
 module fv_axim
   import pvh_pkg::*;
 #(
@@ -616,9 +617,16 @@ module fv_axim
   // Scenarios the bound reaches
   c_raw_wait :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fw_b && (raw_r != '0));
-  c_war_wait :
+  // Writes pushed behind an older access to their address, which they then
+  // wait for in the write-data FIFO
+  c_war_push :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      fr_live_r && i_lw_valid && !lw_ready && (i_lw.addr[AXI_ADDR_W-1:6] == fr_addr_r));
+      fr_live_r && !fr_start && wr_fire && (wr_maddr == fr_addr_r));
+  c_waw_push :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fw_live_r && (fw_aw_left_r != '0) && wr_fire && (wr_maddr == fw_addr_r));
+  c_push_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lw_valid && !lw_ready && (pend_w_r >= 4'd4));
   c_reads_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) reads_in_flight == 4'(AXI_READS));
   c_writes_full :

@@ -109,7 +109,6 @@ module pvh_axim
   logic [WS_W-1:0] act_ws_slot;
   logic br_ws_hit;
   logic [WS_W-1:0] br_ws_slot;
-  logic wr_offer;
   logic wr_fire;
   maddr_t wr_maddr;
   logic [WS_W-1:0] ws_alloc;
@@ -143,7 +142,6 @@ module pvh_axim
       .i_act_ws_slot(act_ws_slot),
       .i_br_ws_hit  (br_ws_hit),
       .i_br_ws_slot (br_ws_slot),
-      .i_wr_offer   (wr_offer),
       .i_wr_fire    (wr_fire),
       .i_wr_maddr   (wr_maddr),
       .i_ws_alloc   (ws_alloc),
@@ -190,7 +188,6 @@ module pvh_axim
       .o_act_ws_slot  (act_ws_slot),
       .o_br_ws_hit    (br_ws_hit),
       .o_br_ws_slot   (br_ws_slot),
-      .o_wr_offer     (wr_offer),
       .o_wr_fire      (wr_fire),
       .o_wr_maddr     (wr_maddr),
       .o_ws_alloc     (ws_alloc),

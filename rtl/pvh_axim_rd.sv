@@ -1,7 +1,7 @@
 // Read side of the memory master. Line reads sit in a table indexed by
 // tracker and directory-block reads in a table of block slots, each until
-// its last R beat. A read behind an outstanding write to its address waits
-// for that write's B. Queued reads are picked round-robin into a one-hot
+// its last R beat. A read behind a pushed write to its address waits for
+// the B of the newest such write. Queued reads are picked round-robin into a one-hot
 // pick register, and the picked entry's ID and address are selected as AR
 // loads; a D3 line read loads the AR register directly when nothing is
 // queued, so it keeps its one-cycle path to ARVALID.
@@ -38,7 +38,6 @@ module pvh_axim_rd
     input  logic [$clog2(AXI_WRITES)-1:0] i_act_ws_slot,
     input  logic                          i_br_ws_hit,
     input  logic [$clog2(AXI_WRITES)-1:0] i_br_ws_slot,
-    input  logic                          i_wr_offer,
     input  logic                          i_wr_fire,
     input  logic [        AXI_ADDR_W-7:0] i_wr_maddr,
     input  logic [$clog2(AXI_WRITES)-1:0] i_ws_alloc,
@@ -112,10 +111,10 @@ module pvh_axim_rd
   maddr_t act_maddr;
   logic act_same_wr;
   logic act_hazard;
-  logic act_near_wr;
   logic [WS_W-1:0] act_wait_slot;
   logic br_fire;
   maddr_t br_maddr;
+  logic br_same_wr;
   logic br_hazard;
   logic [WS_W-1:0] br_wait_slot;
   logic [BLK_SLOTS-1:0] blk_valid;
@@ -131,17 +130,15 @@ module pvh_axim_rd
   assign o_act_maddr   = act_maddr;
   assign o_br_maddr    = br_maddr;
 
-  // A write taken in this cycle counts as older than a read arriving in
-  // this cycle, and the read then waits for the slot that write takes.
+  // A write pushed in this cycle counts as older than a read arriving in
+  // this cycle and is the newest to its address, so the read then waits
+  // for the slot that write takes.
   assign act_same_wr   = i_wr_fire && (i_wr_maddr == act_maddr);
+  assign br_same_wr    = i_wr_fire && (i_wr_maddr == br_maddr);
   assign act_hazard    = i_act_ws_hit || act_same_wr;
-  assign br_hazard     = i_br_ws_hit || (i_wr_fire && (i_wr_maddr == br_maddr));
-  assign act_wait_slot = i_act_ws_hit ? i_act_ws_slot : i_ws_alloc;
-  assign br_wait_slot  = i_br_ws_hit ? i_br_ws_slot : i_ws_alloc;
-
-  // The direct load does not wait for the write's acceptance: any write on
-  // offer to the same address sends the read through the queue instead.
-  assign act_near_wr   = i_act_ws_hit || (i_wr_offer && (i_wr_maddr == act_maddr));
+  assign br_hazard     = i_br_ws_hit || br_same_wr;
+  assign act_wait_slot = act_same_wr ? i_ws_alloc : i_act_ws_slot;
+  assign br_wait_slot  = br_same_wr ? i_ws_alloc : i_br_ws_slot;
 
   // Block-read slot, one outstanding read per block index
   assign blk_valid     = rd_valid_r[RD_ENTRIES-1:TRACKERS];
@@ -169,17 +166,17 @@ module pvh_axim_rd
   assign br_fire    = i_br_valid && o_br_ready;
 
   // ---------------------------------------------------------------------
-  // Write check: an offered write waits for every read of its address that
-  // is outstanding or arrives in this cycle
+  // Write check: a pushed write waits for every read of its address that
+  // waits for no write. Reads that came after the push wait for it or for a
+  // later write, and a read in this cycle's intake is younger too.
   // ---------------------------------------------------------------------
   logic [RD_ENTRIES-1:0] chk_rd_match;
 
   for (genvar e = 0; e < RD_ENTRIES; e++) begin : g_chk_rd_cam
-    assign chk_rd_match[e] = rd_valid_r[e] && (rd_maddr[e] == i_chk_maddr);
+    assign chk_rd_match[e] = rd_valid_r[e] && !rd_wait_r[e] && (rd_maddr[e] == i_chk_maddr);
   end
 
-  assign o_chk_rd_hit = (chk_rd_match != '0) || (act_rd && (act_maddr == i_chk_maddr)) ||
-      (br_fire && (br_maddr == i_chk_maddr));
+  assign o_chk_rd_hit = (chk_rd_match != '0);
 
   // ---------------------------------------------------------------------
   // Pick register: the round-robin choice among queued reads, a cycle
@@ -256,8 +253,7 @@ module pvh_axim_rd
   assign ar_free = !arvalid_r || i_arready;
   assign rd_cap_ok = (rd_out_cnt_r < RCNT_W'(AXI_READS));
   assign ar_take = ar_free && rd_cap_ok && pick_valid_r;
-  assign ar_direct = act_rd && ar_free && rd_cap_ok && !pick_valid_r && !ar_cand_any &&
-      !act_near_wr;
+  assign ar_direct = act_rd && ar_free && rd_cap_ok && !pick_valid_r && !ar_cand_any && !act_hazard;
   assign pick_load = ar_cand_any && (!pick_valid_r || ar_take);
 
   // Pointer: every entry above the one picked, taken from the pick register

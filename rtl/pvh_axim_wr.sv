@@ -1,11 +1,12 @@
 // Write side of the memory master. Line writes from the data slots and
-// directory-block writes take turns; a write is taken only when no older
-// read or write to its 64-byte address is outstanding. The offered write is
-// checked against the tables in one cycle and taken on the registered result
-// in the next. It then holds a write slot until its B, and its data waits in
-// a small buffer from which AW and W leave in acceptance order. B responses
-// of one ID return in order, so each slot links to the previous slot of its
-// ID.
+// directory-block writes are pushed into a write-data FIFO of four entries,
+// and each push also takes a write slot, which it holds until its B. The
+// push only needs room, which a registered ready gives to one writer a
+// cycle, so a write is accepted at once even behind an older access to its
+// address. Each entry then waits in the FIFO until the older writes to its
+// address have their B and the older reads their last beat, and AW and W
+// leave in push order. B responses of one ID return in order, so each slot
+// links to the previous slot of its ID.
 module pvh_axim_wr
   import pvh_pkg::*;
 #(
@@ -37,7 +38,6 @@ module pvh_axim_wr
     output logic [$clog2(AXI_WRITES)-1:0] o_act_ws_slot,
     output logic                          o_br_ws_hit,
     output logic [$clog2(AXI_WRITES)-1:0] o_br_ws_slot,
-    output logic                          o_wr_offer,
     output logic                          o_wr_fire,
     output logic [        AXI_ADDR_W-7:0] o_wr_maddr,
     output logic [$clog2(AXI_WRITES)-1:0] o_ws_alloc,
@@ -86,22 +86,29 @@ module pvh_axim_wr
     logic [BEATS*BEAT_W-1:0] data;
   } wbuf_t;
 
-  // Write slots, held from acceptance to B. The addresses stay in flops
-  // because every read compares against all of them at once.
+  // Write slots, held from the push to B. The addresses stay in flops
+  // because every read compares against all of them at once. The newest
+  // write to an address is the one that later accesses to it wait for.
   logic [AXI_WRITES-1:0] ws_valid_r;
   logic [AXI_WRITES-1:0] ws_tail_r;
+  logic [AXI_WRITES-1:0] ws_newest_r;
   logic [AXI_WRITES-1:0] ws_pred_r;
   logic [WS_W-1:0] ws_pred_slot_r[AXI_WRITES];
   id_t ws_id_r[AXI_WRITES];
   maddr_t ws_addr_r[AXI_WRITES];
 
-  // Write data buffer, 2,512 bits in flops
+  // Write-data FIFO, 2,512 bits in flops. An entry is cleared to go once
+  // the older accesses to its address are done, and AW and W follow.
   wbuf_t wb_r[WBUF];
   logic [WBUF-1:0] wb_valid_r;
+  logic [WBUF-1:0] wb_wait_r;
+  logic [WS_W-1:0] wb_wait_slot_r[WBUF];
+  logic [WBUF-1:0] wb_go_r;
   logic [WBUF-1:0] wb_aw_r;
   logic [WBUF-1:0] wb_w_r;
   logic [WB_W-1:0] wb_tail_r;
   logic [WB_W-1:0] wb_head_r;
+  logic [WB_W-1:0] wb_go_ptr_r;
   logic [WB_W-1:0] wb_aw_ptr_r;
   logic [WB_W-1:0] wb_w_ptr_r;
   logic wb_w_beat_r;
@@ -179,94 +186,31 @@ module pvh_axim_wr
   end
 
   // ---------------------------------------------------------------------
-  // Check stage: the offered write against both tables and the accesses
-  // that join them in this cycle
+  // Push: the writer that holds the registered ready is taken with no
+  // further check
   // ---------------------------------------------------------------------
-  logic chk_offer;
-  logic chk_sel_bw;
+  logic lw_ready_r;
+  logic bw_ready_r;
   logic prefer_bw_r;
-  maddr_t chk_maddr;
-  id_t chk_id;
-  logic [AXI_WRITES-1:0] chk_ws_match;
-  logic chk_hazard;
-  logic [AXI_WRITES-1:0] chk_pred_hit;
-  logic [WS_W-1:0] chk_pred_slot;
-  logic chk_valid_r;
-  logic chk_bw_r;
-  logic chk_hazard_r;
-  logic [AXI_WRITES-1:0] chk_pred_hit_r;
-  logic [WS_W-1:0] chk_pred_slot_r;
+  logic lw_fire;
+  logic bw_fire;
   logic wr_fire;
   maddr_t wr_maddr;
-
-  assign chk_offer  = i_lw_valid || i_bw_valid;
-  assign chk_sel_bw = i_bw_valid && (!i_lw_valid || prefer_bw_r);
-  assign chk_maddr  = chk_sel_bw ? i_bw_addr[AXI_ADDR_W-1:6] : i_lw.addr[AXI_ADDR_W-1:6];
-  assign chk_id     = chk_sel_bw ? {KIND_BLOCK, i_bw_idx} : {KIND_LINE, i_lw.trk};
-  assign o_chk_maddr = chk_maddr;
-
-  for (genvar s = 0; s < AXI_WRITES; s++) begin : g_chk_ws_cam
-    assign chk_ws_match[s] = ws_valid_r[s] && (ws_addr_r[s] == chk_maddr);
-  end
-
-  // A slot that leaves in this cycle still counts; the hazard then clears a
-  // cycle later than it could.
-  assign chk_hazard = i_chk_rd_hit || (chk_ws_match != '0) || (wr_fire && (wr_maddr == chk_maddr));
-
-  // Same-ID chain: B responses of one ID come back in order. The two writers
-  // use different IDs, so no write taken in between can join the chain.
-  always_comb begin
-    chk_pred_hit  = '0;
-    chk_pred_slot = '0;
-    for (int unsigned s = 0; s < AXI_WRITES; s++) begin
-      if (ws_valid_r[s] && ws_tail_r[s] && !ws_free[s] && (ws_id_r[s] == chk_id)) begin
-        chk_pred_hit[s] = 1'b1;
-        chk_pred_slot   = chk_pred_slot | WS_W'(s);
-      end
-    end
-  end
-
-  // Alternate between the two writers while both wait
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prefer_bw_r <= 1'b0;
-    end else if (i_lw_valid && i_bw_valid) begin
-      prefer_bw_r <= !chk_sel_bw;
-    end
-  end
-
-  // A check of the write taken in this cycle is void
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chk_valid_r <= 1'b0;
-    end else begin
-      chk_valid_r <= chk_offer && !(wr_fire && (chk_sel_bw == chk_bw_r));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    chk_bw_r        <= chk_sel_bw;
-    chk_hazard_r    <= chk_hazard;
-    chk_pred_hit_r  <= chk_pred_hit;
-    chk_pred_slot_r <= chk_pred_slot;
-  end
-
-  // ---------------------------------------------------------------------
-  // Write acceptance on the registered check
-  // ---------------------------------------------------------------------
-  logic wr_offer;
   id_t wr_id;
   logic ws_avail;
   logic [AXI_WRITES-1:0] ws_alloc_vec;
-  logic [AXI_WRITES-1:0] unused_ws_above;
+  logic [AXI_WRITES-1:0] ws_above;
   logic [WS_W-1:0] ws_alloc;
-  logic wr_ok;
   logic [AXI_WRITES-1:0] wr_pred_hit;
   logic [WS_W-1:0] wr_pred_slot;
+  logic [AXI_WRITES-1:0] wr_older_hit;
+  logic [WS_W-1:0] wr_older_slot;
 
-  assign wr_offer = chk_valid_r && (chk_bw_r ? i_bw_valid : i_lw_valid);
-  assign wr_maddr = chk_bw_r ? i_bw_addr[AXI_ADDR_W-1:6] : i_lw.addr[AXI_ADDR_W-1:6];
-  assign wr_id    = chk_bw_r ? {KIND_BLOCK, i_bw_idx} : {KIND_LINE, i_lw.trk};
+  assign lw_fire  = i_lw_valid && lw_ready_r;
+  assign bw_fire  = i_bw_valid && bw_ready_r;
+  assign wr_fire  = lw_fire || bw_fire;
+  assign wr_maddr = bw_ready_r ? i_bw_addr[AXI_ADDR_W-1:6] : i_lw.addr[AXI_ADDR_W-1:6];
+  assign wr_id    = bw_ready_r ? {KIND_BLOCK, i_bw_idx} : {KIND_LINE, i_lw.trk};
 
   pvh_axim_first #(
       .N(AXI_WRITES)
@@ -274,21 +218,73 @@ module pvh_axim_wr
       .i_vec   (~ws_valid_r),
       .o_onehot(ws_alloc_vec),
       .o_index (ws_alloc),
-      .o_above (unused_ws_above),
+      .o_above (ws_above),
       .o_any   (ws_avail)
   );
 
-  assign wr_ok = i_live && chk_valid_r && !chk_hazard_r && (wb_cnt_r < (WB_W + 1)'(WBUF)) &&
-      ws_avail;
-  assign o_lw_ready = wr_ok && !chk_bw_r;
-  assign o_bw_ready = wr_ok && chk_bw_r;
-  assign wr_fire = wr_ok && wr_offer;
+  // Same-ID chain: B responses of one ID come back in order. A predecessor
+  // whose B leaves in this cycle is not linked.
+  always_comb begin
+    wr_pred_hit  = '0;
+    wr_pred_slot = '0;
+    for (int unsigned s = 0; s < AXI_WRITES; s++) begin
+      if (ws_valid_r[s] && ws_tail_r[s] && !ws_free[s] && (ws_id_r[s] == wr_id)) begin
+        wr_pred_hit[s] = 1'b1;
+        wr_pred_slot   = wr_pred_slot | WS_W'(s);
+      end
+    end
+  end
 
-  // The predecessor found by the check may leave in this cycle
-  assign wr_pred_hit  = chk_pred_hit_r & ~ws_free;
-  assign wr_pred_slot = chk_pred_slot_r;
+  // The newest older write to the same address, whose B the entry waits for
+  always_comb begin
+    wr_older_hit  = '0;
+    wr_older_slot = '0;
+    for (int unsigned s = 0; s < AXI_WRITES; s++) begin
+      if (ws_valid_r[s] && ws_newest_r[s] && !ws_free[s] && (ws_addr_r[s] == wr_maddr)) begin
+        wr_older_hit[s] = 1'b1;
+        wr_older_slot   = wr_older_slot | WS_W'(s);
+      end
+    end
+  end
 
-  assign o_wr_offer = wr_offer;
+  // Room for one more push in the next cycle, in the FIFO and in the slots
+  logic wb_release;
+  logic [WB_W:0] wb_cnt_nxt;
+  logic slot_room_nxt;
+  logic room_nxt;
+  logic lw_waits;
+  logic bw_waits;
+  logic give_bw;
+
+  assign wb_cnt_nxt = wb_cnt_r + (WB_W + 1)'(wr_fire) - (WB_W + 1)'(wb_release);
+  assign slot_room_nxt = b_valid_r || (wr_fire ? ((~ws_valid_r & ws_above) != '0) : ws_avail);
+  assign room_nxt = (wb_cnt_nxt < (WB_W + 1)'(WBUF)) && slot_room_nxt;
+
+  // The ready goes to the line writer unless a directory write waits, and
+  // the two alternate while both wait
+  assign lw_waits = i_lw_valid && !lw_fire;
+  assign bw_waits = i_bw_valid && !bw_fire;
+  assign give_bw = bw_waits && (!lw_waits || prefer_bw_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lw_ready_r  <= 1'b0;
+      bw_ready_r  <= 1'b0;
+      prefer_bw_r <= 1'b0;
+    end else begin
+      lw_ready_r <= room_nxt && !give_bw;
+      bw_ready_r <= room_nxt && give_bw;
+      if (lw_fire) begin
+        prefer_bw_r <= 1'b1;
+      end else if (bw_fire) begin
+        prefer_bw_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_lw_ready = lw_ready_r;
+  assign o_bw_ready = bw_ready_r;
+
   assign o_wr_fire  = wr_fire;
   assign o_wr_maddr = wr_maddr;
   assign o_ws_alloc = ws_alloc;
@@ -296,19 +292,24 @@ module pvh_axim_wr
   for (genvar s = 0; s < AXI_WRITES; s++) begin : g_ws
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        ws_valid_r[s] <= 1'b0;
-        ws_tail_r[s]  <= 1'b0;
-        ws_pred_r[s]  <= 1'b0;
+        ws_valid_r[s]  <= 1'b0;
+        ws_tail_r[s]   <= 1'b0;
+        ws_newest_r[s] <= 1'b0;
+        ws_pred_r[s]   <= 1'b0;
       end else if (wr_fire && ws_alloc_vec[s]) begin
-        ws_valid_r[s] <= 1'b1;
-        ws_tail_r[s]  <= 1'b1;
-        ws_pred_r[s]  <= (wr_pred_hit != '0);
+        ws_valid_r[s]  <= 1'b1;
+        ws_tail_r[s]   <= 1'b1;
+        ws_newest_r[s] <= 1'b1;
+        ws_pred_r[s]   <= (wr_pred_hit != '0);
       end else begin
         if (ws_free[s]) begin
           ws_valid_r[s] <= 1'b0;
         end
         if (wr_fire && wr_pred_hit[s]) begin
           ws_tail_r[s] <= 1'b0;
+        end
+        if (wr_fire && wr_older_hit[s]) begin
+          ws_newest_r[s] <= 1'b0;
         end
         if (b_valid_r && ws_pred_r[s] && (ws_pred_slot_r[s] == b_slot_r)) begin
           ws_pred_r[s] <= 1'b0;
@@ -327,17 +328,19 @@ module pvh_axim_wr
 
   // ---------------------------------------------------------------------
   // Read CAM: compared against registered slots only, so the read side
-  // adds the write taken in this cycle itself
+  // adds the write pushed in this cycle itself
   // ---------------------------------------------------------------------
   logic [AXI_WRITES-1:0] act_ws_match;
   logic [AXI_WRITES-1:0] br_ws_match;
 
   for (genvar s = 0; s < AXI_WRITES; s++) begin : g_rd_ws_cam
-    assign act_ws_match[s] = ws_valid_r[s] && !ws_free[s] && (ws_addr_r[s] == i_act_maddr);
-    assign br_ws_match[s]  = ws_valid_r[s] && !ws_free[s] && (ws_addr_r[s] == i_br_maddr);
+    assign act_ws_match[s] = ws_valid_r[s] && ws_newest_r[s] && !ws_free[s] &&
+        (ws_addr_r[s] == i_act_maddr);
+    assign br_ws_match[s] = ws_valid_r[s] && ws_newest_r[s] && !ws_free[s] &&
+        (ws_addr_r[s] == i_br_maddr);
   end
 
-  // At most one outstanding write per address, so the match is one-hot
+  // One newest write per address, so the match is one-hot
   always_comb begin
     o_act_ws_slot = '0;
     o_br_ws_slot  = '0;
@@ -355,36 +358,64 @@ module pvh_axim_wr
   assign o_br_ws_hit  = (br_ws_match != '0);
 
   // ---------------------------------------------------------------------
-  // Write buffer, AW and W in acceptance order
+  // Go check: the oldest entry not yet cleared is compared with the reads.
+  // Every read that came after its push waits for its B or a later one, so
+  // the read side reports only reads that wait for no write. An older read
+  // that still waits for an older write keeps the entry waiting on that
+  // write, whose B releases both in the same cycle. The hazards of an entry
+  // only clear, so a check of the previous cycle's state is safe.
   // ---------------------------------------------------------------------
-  logic wb_release;
+  logic go_cand;
+  logic go;
+
+  assign o_chk_maddr = wb_r[wb_go_ptr_r].addr;
+  assign go_cand = wb_valid_r[wb_go_ptr_r] && !wb_go_r[wb_go_ptr_r];
+  assign go = go_cand && !wb_wait_r[wb_go_ptr_r] && !i_chk_rd_hit;
+
+  // ---------------------------------------------------------------------
+  // FIFO, AW and W in push order
+  // ---------------------------------------------------------------------
   logic aw_load;
   logic w_load;
 
   assign wb_release = wb_valid_r[wb_head_r] && wb_aw_r[wb_head_r] && wb_w_r[wb_head_r];
-  assign aw_load = (!awvalid_r || i_awready) && wb_valid_r[wb_aw_ptr_r] && !wb_aw_r[wb_aw_ptr_r];
-  assign w_load = (!wvalid_r || i_wready) && wb_valid_r[wb_w_ptr_r] && !wb_w_r[wb_w_ptr_r];
+  assign aw_load = (!awvalid_r || i_awready) && wb_go_r[wb_aw_ptr_r] && !wb_aw_r[wb_aw_ptr_r];
+  assign w_load = (!wvalid_r || i_wready) && wb_go_r[wb_w_ptr_r] && !wb_w_r[wb_w_ptr_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_valid_r  <= '0;
+      wb_wait_r   <= '0;
+      wb_go_r     <= '0;
       wb_aw_r     <= '0;
       wb_w_r      <= '0;
       wb_tail_r   <= '0;
       wb_head_r   <= '0;
+      wb_go_ptr_r <= '0;
       wb_aw_ptr_r <= '0;
       wb_w_ptr_r  <= '0;
       wb_w_beat_r <= 1'b0;
       wb_cnt_r    <= '0;
     end else begin
+      for (int unsigned e = 0; e < WBUF; e++) begin
+        if (b_valid_r && (wb_wait_slot_r[e] == b_slot_r)) begin
+          wb_wait_r[e] <= 1'b0;
+        end
+      end
       if (wb_release) begin
         wb_valid_r[wb_head_r] <= 1'b0;
+        wb_go_r[wb_head_r]    <= 1'b0;
+        wb_aw_r[wb_head_r]    <= 1'b0;
+        wb_w_r[wb_head_r]     <= 1'b0;
         wb_head_r             <= wb_head_r + 1'b1;
+      end
+      if (go) begin
+        wb_go_r[wb_go_ptr_r] <= 1'b1;
+        wb_go_ptr_r          <= wb_go_ptr_r + 1'b1;
       end
       if (wr_fire) begin
         wb_valid_r[wb_tail_r] <= 1'b1;
-        wb_aw_r[wb_tail_r]    <= 1'b0;
-        wb_w_r[wb_tail_r]     <= 1'b0;
+        wb_wait_r[wb_tail_r]  <= (wr_older_hit != '0);
         wb_tail_r             <= wb_tail_r + 1'b1;
       end
       if (aw_load) begin
@@ -398,15 +429,16 @@ module pvh_axim_wr
           wb_w_ptr_r         <= wb_w_ptr_r + 1'b1;
         end
       end
-      wb_cnt_r <= wb_cnt_r + (WB_W + 1)'(wr_fire) - (WB_W + 1)'(wb_release);
+      wb_cnt_r <= wb_cnt_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (wr_fire) begin
-      wb_r[wb_tail_r].id   <= wr_id;
-      wb_r[wb_tail_r].addr <= wr_maddr;
-      if (chk_bw_r) begin
+      wb_wait_slot_r[wb_tail_r] <= wr_older_slot;
+      wb_r[wb_tail_r].id        <= wr_id;
+      wb_r[wb_tail_r].addr      <= wr_maddr;
+      if (bw_ready_r) begin
         wb_r[wb_tail_r].strb   <= i_bw_strb;
         wb_r[wb_tail_r].poison <= '0;
         wb_r[wb_tail_r].data   <= i_bw_data;
@@ -466,7 +498,7 @@ module pvh_axim_wr
 
   // Address bits below the line that the writers leave at zero
   logic unused_wr;
-  assign unused_wr = ^{i_bw_addr[5:0], i_lw, unused_ws_above};
+  assign unused_wr = ^{i_bw_addr[5:0], i_lw};
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -492,24 +524,68 @@ module pvh_axim_wr
   ));
   a_wbuf_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_cnt_r <= (WB_W + 1)'(WBUF));
+  a_wbuf_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_cnt_r == (WB_W + 1)'($countones(
+      wb_valid_r
+  )));
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_fire |-> (wb_cnt_r < (WB_W + 1)'(WBUF)) && ws_avail && !wb_valid_r[wb_tail_r]);
+  a_one_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lw_ready_r && bw_ready_r));
   a_b_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid && i_live |-> $onehot(b_hit));
-  a_one_write_per_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(act_ws_match) && $onehot0(br_ws_match));
+  a_one_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      act_ws_match
+  ) && $onehot0(
+      br_ws_match
+  ) && $onehot0(
+      wr_older_hit
+  ));
   a_one_pred :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chk_pred_hit));
-  logic [AXI_WRITES-1:0] taken_ws_match;
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_pred_hit));
+  a_go_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((wb_go_r & ~wb_valid_r) == '0) && ((wb_aw_r & ~wb_go_r) == '0) &&
+    ((wb_w_r & ~wb_go_r) == '0));
 
-  for (genvar s = 0; s < AXI_WRITES; s++) begin : g_taken_ws_cam
-    assign taken_ws_match[s] = ws_valid_r[s] && (ws_addr_r[s] == wr_maddr);
+  // A write goes out on AW only when no older write to its address is
+  // still without B. Slots are marked when their write leaves on AW.
+  logic [WS_W-1:0] wb_slot_r[WBUF];
+  logic [AXI_WRITES-1:0] ws_sent_r;
+  logic [AXI_WRITES-1:0] aw_older_sent;
+
+  always_ff @(posedge i_clk) begin
+    if (wr_fire) begin
+      wb_slot_r[wb_tail_r] <= ws_alloc;
+    end
   end
 
-  a_no_hazard_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_fire |-> (taken_ws_match == '0));
-  a_check_current :
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ws_sent_r <= '0;
+    end else begin
+      if (wr_fire) begin
+        ws_sent_r[ws_alloc] <= 1'b0;
+      end
+      if (aw_load) begin
+        ws_sent_r[wb_slot_r[wb_aw_ptr_r]] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < AXI_WRITES; s++) begin : g_aw_older
+    assign aw_older_sent[s] = ws_valid_r[s] && !ws_free[s] && ws_sent_r[s] &&
+        (ws_addr_r[s] == wb_r[wb_aw_ptr_r].addr);
+  end
+
+  a_no_write_overtaken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_load |-> (aw_older_sent == '0));
+  a_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_fire |-> (wr_id == $past(chk_id)) && (wr_maddr == $past(chk_maddr)));
+    aw_load |-> ws_valid_r[wb_slot_r[wb_aw_ptr_r]] &&
+    (ws_addr_r[wb_slot_r[wb_aw_ptr_r]] == wb_r[wb_aw_ptr_r].addr));
 `endif
 
 endmodule

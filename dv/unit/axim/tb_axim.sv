@@ -1,6 +1,7 @@
 // Memory master bench: client models, an AXI memory with random latency,
 // interleaved read beats, back-pressure and error responses, a reference
-// memory updated in acceptance order, and an ordering monitor.
+// memory updated in acceptance order, an ordering monitor, and a check that
+// a write with room in the write-data FIFO is never refused.
 `timescale 1ns / 1ps
 
 module tb_axim
@@ -209,6 +210,8 @@ module tb_axim
   int n_bw = 0;
   int n_direct_checked = 0;
   int n_hazard_waits = 0;
+  int n_push_behind = 0;
+  int room_wait = 0;
   int n_interleaved = 0;
   int n_poison = 0;
   int n_berr = 0;
@@ -368,9 +371,25 @@ module tb_axim
     return 1'b0;
   endfunction
 
-  // A write on offer to the line keeps a read from the direct load
-  function automatic bit wr_offered_to(longint unsigned maddr);
-    return (lw_valid && longint'(lw.addr) == maddr) || (bw_valid && longint'(bw_addr) == maddr);
+  // Accepted writes that may still hold a write-data FIFO entry (AW not
+  // seen or W beats not all taken) and writes without B. The memory master
+  // has at least this much room, and frees it a cycle or two after the
+  // handshakes.
+  function automatic bit wr_room_seen();
+    int in_fifo = 0;
+    int no_b = 0;
+    foreach (wr_ops[i]) begin
+      if (!wr_ops[i].aw_loaded || wr_ops[i].w_beats < 2) in_fifo++;
+      if (!wr_ops[i].b_done) no_b++;
+    end
+    return (in_fifo < 4) && (no_b < AXI_WRITES);
+  endfunction
+
+  function automatic bit rd_outstanding_to(longint unsigned maddr);
+    foreach (rd_ops[id]) begin
+      if (rd_ops[id].maddr == maddr) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit rd_waiting_ar();
@@ -518,6 +537,15 @@ module tb_axim
     since_reset++;
     if (lw_fire && bw_fire) fail("two writes accepted in one cycle");
 
+    // A write is pushed whenever the FIFO and the write slots have room,
+    // whatever is outstanding to its address
+    if ((lw_valid || bw_valid) && !lw_fire && !bw_fire && wr_room_seen()) begin
+      room_wait++;
+      if (room_wait > 4) fail("a write waits with room in the write-data FIFO");
+    end else begin
+      room_wait = 0;
+    end
+
     // Handshake stability on the master channels
     if (arvalid_q && !ar_hs_q && (!arvalid || arid != arid_q || araddr != araddr_q))
       fail("AR changed before ready");
@@ -561,6 +589,7 @@ module tb_axim
             fail($sformatf("read %0h issued before an older write's B", id));
         end
         rd_ops[id].loaded = 1'b1;
+        $display("TRACE %0d AR id %0h addr %h", cycle, id, araddr);
         tb_rd_inflight++;
         if (tb_rd_inflight > AXI_READS) fail("reads in flight above the limit");
       end
@@ -580,11 +609,9 @@ module tb_axim
       w.aw_loaded = 1'b0;
       w.w_beats = 0;
       w.b_done = 1'b0;
-      // Accepted only when nothing older to the address is outstanding
-      foreach (rd_ops[id]) begin
-        if (rd_ops[id].maddr == w.maddr) fail("write accepted over an outstanding read");
-      end
-      if (wr_outstanding_to(w.maddr)) fail("write accepted over an outstanding write");
+      // Accepted behind older accesses to its address, which it then waits for
+      if (rd_outstanding_to(w.maddr) || wr_outstanding_to(w.maddr)) n_push_behind++;
+      $display("TRACE %0d push seq %0d id %0h addr %h slot %0d", cycle, w.seq, w.id, w.maddr, dut.u_wr.ws_alloc);
       ref_mem[w.maddr] = merge(ref_get(w.maddr), w.data, w.strb);
       wr_ops.push_back(w);
       if (bw_fire) begin
@@ -611,14 +638,17 @@ module tb_axim
       r.pois = '0;
       r.last_r = -1;
       r.r_done = 1'b0;
-      // The AR register takes it directly when it is free and nothing blocks
+      // The AR register takes it directly when it is free and nothing blocks.
+      // A write pushed in this cycle is already in the list as the older one,
+      // and a write still on offer is younger.
       if ((!arvalid || arready) && !rd_waiting_ar() && (tb_rd_inflight < AXI_READS) &&
-          !wr_outstanding_to(maddr) && !wr_offered_to(maddr)) begin
+          !wr_outstanding_to(maddr)) begin
         direct_expect_id = id;
       end else if (wr_outstanding_to(maddr)) begin
         n_hazard_waits++;
       end
       rd_ops[id] = r;
+      $display("TRACE %0d act seq %0d id %0h addr %h hit %0d slot %0d haz %0d", cycle, r.seq, id, maddr, dut.u_wr.o_act_ws_hit, dut.u_wr.o_act_ws_slot, dut.u_rd.act_hazard);
       trk_busy[act.trk] = 1'b1;
       n_act_rd++;
     end
@@ -637,6 +667,7 @@ module tb_axim
       r.last_r = -1;
       r.r_done = 1'b0;
       rd_ops[id] = r;
+      $display("TRACE %0d br seq %0d id %0h addr %h hit %0d slot %0d haz %0d", cycle, r.seq, id, r.maddr, dut.u_wr.o_br_ws_hit, dut.u_wr.o_br_ws_slot, dut.u_rd.br_hazard);
       blk_rd_busy[br_idx] = 1'b1;
       br_hold = 1'b0;
       n_blk_rd++;
@@ -670,6 +701,7 @@ module tb_axim
             fail("write issued before an older write's B");
         end
         wr_ops[k].aw_loaded = 1'b1;
+        $display("TRACE %0d AW seq %0d id %0h addr %h", cycle, wr_ops[k].seq, wr_ops[k].id, wr_ops[k].maddr);
         tb_wr_inflight++;
         if (tb_wr_inflight > AXI_WRITES) fail("writes in flight above the limit");
       end
@@ -759,6 +791,7 @@ module tb_axim
       int id = int'(bid);
       int k = oldest_wr_of_id(id);
       sl_b_t b = sl_b[b_cur];
+      $display("TRACE %0d B id %0h addr %h", cycle, id, b.maddr);
       mem[b.maddr] = merge(mem_get(b.maddr), b.data, b.strb);
       if (k < 0) begin
         fail("B for no write");
@@ -896,6 +929,7 @@ module tb_axim
     direct_expect_id = -1;
     bw_done_expect = -1;
     since_reset = 0;
+    room_wait = 0;
     rst_n = 1'b1;
   endtask
 
@@ -1017,11 +1051,12 @@ module tb_axim
              n_bw);
     $display("direct AR checks %0d, reads behind writes %0d, interleaved R %0d", n_direct_checked,
              n_hazard_waits, n_interleaved);
+    $display("writes pushed behind an older access to their address %0d", n_push_behind);
     $display("poisoned reads %0d, write errors %0d, error events %0d", n_poison, n_berr, err_seen);
     $display("cycles counting both error types %0d, details dropped %0d", n_both_cnt,
              details_dropped);
     if (n_direct_checked < 50 || n_hazard_waits < 20 || n_interleaved < 20 || n_poison < 5 ||
-        n_berr < 5 || n_blk_rd < 100 || n_bw < 100 || n_both_cnt < 10)
+        n_berr < 5 || n_blk_rd < 100 || n_bw < 100 || n_both_cnt < 10 || n_push_behind < 20)
       fail("coverage of the random run too thin");
     // The small build, with 8 writes in flight, seldom outpaces the queue
     if (AXI_WRITES >= 16 && details_dropped < 1)
