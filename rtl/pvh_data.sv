@@ -247,6 +247,8 @@ module pvh_data
   logic       [BEATS-1:0]               io_take;
   logic       [BEATS-1:0]               amo_take;
   logic       [BEATS-1:0]               port_used;
+  logic       [BEATS-1:0]               merge_due;
+  logic                                 port_due;
   logic                                 lw_take;
   slot_t                                lw_slot;
   logic                                 send_read;
@@ -319,6 +321,7 @@ module pvh_data
         .i_send_take    (send_take && (send_beat == BANK_BEAT)),
         .i_send_slot    (send_slot),
         .o_port_used    (port_used[bank]),
+        .o_merge_due    (merge_due[bank]),
         .o_x_go         (x_go[bank]),
         .o_x_claim      (x_claim[bank]),
         .o_x_full       (x_full[bank]),
@@ -531,6 +534,10 @@ module pvh_data
   // ---------------------------------------------------------------------
   // Memory write jobs
   // ---------------------------------------------------------------------
+  // A memory write yields the read ports to a due merge and to any I/O or
+  // atomic read request, known from registers before the takes
+  assign port_due = (merge_due != '0) || i_io_rd_valid || i_amo_rd_valid;
+
   logic  lw_done;
   slot_t lw_done_slot;
   logic  skip_any;
@@ -554,7 +561,7 @@ module pvh_data
       .i_alu_written_nxt(alu_written_nxt),
       .i_inflight_nxt   (inflight_nxt),
       .i_addr           (addr_r),
-      .i_port_used      (port_used),
+      .i_port_due       (port_due),
       .o_lw_take        (lw_take),
       .o_lw_slot        (lw_slot),
       .i_rd_slot        (rd_slot[0]),

@@ -1,10 +1,12 @@
 // Memory write jobs of the data buffer. D3 arms a job with the condition
 // that makes the slot ready (both beats in, the I/O data complete, or the
 // atomic's result written); a ready slot reads both banks in one cycle and
-// the line goes to the memory master from an output register. A poisoned
-// atomic ends its job without a write. The round-robin pick is made a cycle
-// ahead from the next slot state, so the banks' read address comes from a
-// register.
+// the line is pushed into the memory master's write-data FIFO from an
+// output register, which ends the job. A second line can be read into a
+// holding register while the first waits for room, so a line can leave
+// every second cycle. A poisoned atomic ends its job without a write. The
+// round-robin pick is made a cycle ahead from the next slot state, so the
+// banks' read address comes from a register.
 module pvh_data_lw
   import pvh_pkg::*;
 #(
@@ -34,8 +36,9 @@ module pvh_data_lw
     input logic [TRACKERS-1:0] i_alu_written_nxt,
     input logic [TRACKERS-1:0] i_inflight_nxt,
 
-    // Bank read ports and their data one cycle later
-    input  logic  [           BEATS-1:0] i_port_used,
+    // Bank reads, behind every other read but the sends, and their data
+    // one cycle later
+    input  logic                         i_port_due,
     output logic                         o_lw_take,
     output logic  [$clog2(TRACKERS)-1:0] o_lw_slot,
     input  logic  [$clog2(TRACKERS)-1:0] i_rd_slot,
@@ -43,7 +46,7 @@ module pvh_data_lw
     input  logic  [           BEATS-1:0] i_rd_poison,
     input  beat_t [           BEATS-1:0] i_rd_data,
 
-    // Line writes to the memory master
+    // Line pushes into the memory master's write-data FIFO
     output logic     o_lw_valid,
     input  logic     i_lw_ready,
     output line_wr_t o_lw,
@@ -79,7 +82,13 @@ module pvh_data_lw
   logic                    lw_ret_r;
   logic                    lw_valid_r;
   line_wr_t                lw_r;
+  logic                    hold_valid_r;
+  line_wr_t                hold_r;
+  line_wr_t                ret_line;
   logic                    lw_done;
+  logic                    out_from_ret;
+  logic                    out_from_hold;
+  logic                    hold_from_ret;
   slot_t                   act_slot;
 
   assign act_slot = i_act.trk[SLOT_W-1:0];
@@ -134,9 +143,8 @@ module pvh_data_lw
   end
 
   // Round robin over the ready slots of the next cycle, with the pointer
-  // that this cycle's take leaves. The take comes late, behind the I/O and
-  // atomic reads, so the pick is made for both outcomes and the take
-  // selects one.
+  // that this cycle's take leaves. The pick is made for both outcomes and
+  // the take selects one.
   logic  [TRACKERS-1:0] rr_mask_r;
   logic  [TRACKERS-1:0] rr_mask_nxt;
   logic  [TRACKERS-1:0] rr_above_r;
@@ -179,35 +187,60 @@ module pvh_data_lw
   assign lw_grant = pick_onehot_r;
   assign lw_slot = pick_slot_r;
 
-  // Both banks in one cycle, into a free output register
-  assign lw_take = lw_any && !i_port_used[0] && !i_port_used[1] && !lw_ret_r &&
-      (!lw_valid_r || i_lw_ready);
+  // Both banks in one cycle. The take yields to a due merge and to the I/O
+  // and atomic read requests rather than to their takes, because a take
+  // behind those did not fit in the cycle with the pick. It needs a free
+  // output or holding register when its data returns: with no take in the
+  // cycle before, nothing else can fill one in between.
+  assign lw_take = lw_any && !lw_ret_r && !(lw_valid_r && hold_valid_r) && !i_port_due;
   assign lw_done = lw_valid_r && i_lw_ready;
 
   assign o_lw_take = lw_take;
   assign o_lw_slot = lw_slot;
 
+  // The returning line goes to the output register when it is free or
+  // pushed now, and otherwise into the holding register, which is empty
+  // whenever a line returns
+  assign out_from_hold = hold_valid_r && lw_done;
+  assign out_from_ret = lw_ret_r && (!lw_valid_r || lw_done);
+  assign hold_from_ret = lw_ret_r && !out_from_ret;
+
+  always_comb begin
+    ret_line.trk    = trk_t'(i_rd_slot);
+    ret_line.addr   = line_byte_addr(i_addr[i_rd_slot]);
+    ret_line.strb   = {i_rd_live[1], i_rd_live[0]};
+    ret_line.poison = i_rd_poison;
+    ret_line.data   = {i_rd_data[1], i_rd_data[0]};
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lw_ret_r   <= 1'b0;
-      lw_valid_r <= 1'b0;
+      lw_ret_r     <= 1'b0;
+      lw_valid_r   <= 1'b0;
+      hold_valid_r <= 1'b0;
     end else begin
       lw_ret_r <= lw_take;
-      if (lw_ret_r) begin
+      if (out_from_hold || out_from_ret) begin
         lw_valid_r <= 1'b1;
       end else if (lw_done) begin
         lw_valid_r <= 1'b0;
+      end
+      if (hold_from_ret) begin
+        hold_valid_r <= 1'b1;
+      end else if (out_from_hold) begin
+        hold_valid_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (lw_ret_r) begin
-      lw_r.trk    <= trk_t'(i_rd_slot);
-      lw_r.addr   <= line_byte_addr(i_addr[i_rd_slot]);
-      lw_r.strb   <= {i_rd_live[1], i_rd_live[0]};
-      lw_r.poison <= i_rd_poison;
-      lw_r.data   <= {i_rd_data[1], i_rd_data[0]};
+    if (out_from_hold) begin
+      lw_r <= hold_r;
+    end else if (out_from_ret) begin
+      lw_r <= ret_line;
+    end
+    if (hold_from_ret) begin
+      hold_r <= ret_line;
     end
   end
 
@@ -301,6 +334,12 @@ module pvh_data_lw
       o_lw_valid && !i_lw_ready |=> o_lw_valid && $stable(
       o_lw
   ));
+  a_hold_behind_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_valid_r |-> lw_valid_r);
+  a_ret_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lw_ret_r |-> !hold_valid_r);
+  a_take_every_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lw_take |=> !lw_take);
   a_skip_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       skip_any |-> !lw_ready_nxt[skip_slot] && !pick_onehot_r[skip_slot]);
@@ -309,7 +348,9 @@ module pvh_data_lw
       i_act.valid && (i_act.wr_cond != WR_NONE) |->
       (wr_cond_r[act_slot] == WR_NONE) || (i_clear_valid && (i_clear_slot == act_slot)));
   a_no_job_out_of_reset :
-  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !lw_take && !lw_ret_r && !o_lw_valid);
+  assert property (@(posedge i_clk) $rose(
+      i_rst_n
+  ) |-> !lw_take && !lw_ret_r && !o_lw_valid && !hold_valid_r);
   a_lw_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lw_grant));
   a_alu_outcome_onehot :

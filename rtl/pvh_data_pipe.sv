@@ -44,6 +44,7 @@ module pvh_data_pipe
     input  logic                        i_send_take,
     input  logic [$clog2(TRACKERS)-1:0] i_send_slot,
     output logic                        o_port_used,
+    output logic                        o_merge_due,
 
     // Write stage
     output logic                         o_x_go,
@@ -270,6 +271,10 @@ module pvh_data_pipe
   assign x_go = x_valid_r && (x_nop || (!x_busy && ((x_direct && !r2_valid_r) ||
       (x_merge && !i_io_take && !i_amo_take))));
 
+  // A merge read that only the I/O and atomic reads can hold back. It
+  // comes from registers, so the memory write can yield to it early.
+  assign o_merge_due = x_valid_r && !x_busy && x_merge;
+
   assign o_x_go = x_go;
   assign o_x_claim = x_go && !x_nop;
   assign o_x_full = ((x_old | x_eff) == '1);
@@ -434,7 +439,7 @@ module pvh_data_pipe
       x_valid_r |-> x_gen_off_r == (x_r.gen != i_gen[x_r.slot]));
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_io_take && i_amo_take) && !(i_send_take && i_lw_take));
+      !(i_io_take && i_amo_take) && !(i_send_take && i_lw_take) && !(i_lw_take && o_port_used));
   a_send_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_send_take |-> i_send_read && !o_port_used && !i_lw_take && (o_raddr == i_send_slot));
