@@ -525,9 +525,10 @@ module pvh_axim_wr
   a_wbuf_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_cnt_r <= (WB_W + 1)'(WBUF));
   a_wbuf_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_cnt_r == (WB_W + 1)'($countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_cnt_r == (WB_W + 1)'(unsigned'($countones(
       wb_valid_r
-  )));
+  ))));
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_fire |-> (wb_cnt_r < (WB_W + 1)'(WBUF)) && ws_avail && !wb_valid_r[wb_tail_r]);
