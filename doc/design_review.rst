@@ -6,7 +6,9 @@ requirements and the plan, and who worked concrete cases through it. A
 second review of the refined plan followed, and the protocol models added
 their own findings. Rows 24 and 25 come from a later review of the
 intake's allocation register, by a reader who had only the requirements
-and the plan. Every fault below was fixed in the specification. Tests named
+and the plan. Rows 26 to 31 come from two later reviews of the same kind,
+one of stashing and one of the directory cache's data banks and the
+line-write rate. Every fault below was fixed in the specification. Tests named
 test_* are top-level tests.
 
 .. list-table::
@@ -211,3 +213,65 @@ test_* are top-level tests.
        bad address never becomes a tail, so the second request is checked
        on its own and both are answered with ERROR.
      - unit_tt, formal tt, test_bad_addr_chain
+   * - 26
+     - A stashing write's target keeps the line while AWREADY and WREADY
+       are held low. The tracker completes on STASH_KEPT, its id is reused,
+       the slot is cleared and refilled with another line, and the queued
+       memory write of the stashed line then writes that data. A dropped
+       stash does the same, and a PUTX chained behind can overtake the
+       older write.
+     - critical
+     - The stash tracker completes only after the target's reply and after
+       its memory write has been handed to the memory master, on both
+       paths.
+     - unit_tt, test_stash_wstall
+   * - 27
+     - A stashing partial write to a line in I rebuilt the whole line from a
+       memory read and wrote all of it, so a double-bit error or SLVERR on
+       that read poisoned good bytes for good, stored garbage or lost the
+       I/O master's bytes.
+     - major
+     - The memory write carries only the I/O write's own strobes and data,
+       as without the hint. The read builds the stashed copy alone, and a
+       poisoned or failed read drops the stash.
+     - unit_data, test_stash_partial_bad_read
+   * - 28
+     - With each way's data split by set parity, passes to sets 0, 32, 64
+       and 96 of one way find their bank's write buffer full twice in a
+       row and run at 0.67 passes a cycle, below the 0.85 the eviction
+       mixes need.
+     - major
+     - 16 banks with the ways skewed across them, way w of set s in bank
+       (w XOR (s[3:1] XOR s[6:4]), s[0]). The 8 ways of a set stay in 8
+       banks, and the skew is known in D0.
+     - unit_dcache pass-rate streams, pvh_pipe.m, the eviction mixes' D1
+       hold figures
+   * - 29
+     - A line writer matched to the W channel is 85% busy in the dirty
+       eviction mix, so PUTX data waits about 6 cycles for W, PUTX
+       trackers live about 23 cycles and the mix needs 67 trackers.
+     - major
+     - The memory master takes line data into a write-data FIFO of 4
+       lines, and the push is the hand-off at which a tracker with a memory
+       write may complete. The data buffer reads both beat banks in one
+       cycle and can push a line every second cycle.
+     - unit_lw, the dirty eviction mix
+   * - 30
+     - A stashing partial write to a line in I reads the line for the
+       copy, the read returns poison, and the poison lands in the slot's
+       beat. The stash is dropped, but the memory write reads the same slot
+       and writes the I/O master's bytes as poisoned.
+     - major
+     - The copy read's bytes set no valid or poison bit of the slot. Its
+       poison is held in a flag of its own that only cancels the stash, so
+       the memory write carries the I/O writer's poison alone.
+     - unit_data, test_stash_partial_bad_read
+   * - 31
+     - An uncorrectable entry in the reduced build (4 agents) would be
+       rebuilt with all 16 agents as sharers, and the recovery tracker
+       would wait for acks from agents that do not exist.
+     - critical
+     - None needed. The recovery sharer vector and the broadcast targets
+       already come from the build's agent count, and sharer bits above it
+       are asserted zero.
+     - dvr-ecc_double, dvr-ecc_neighbour
