@@ -53,8 +53,9 @@ Units
    * - pvh_dcache
      - 8-way, 128-set directory-block cache and the D0..D3 pipeline, PLRU,
        pending and protected ways, parking
-     - two SECDED tag copies in 1R1W RAMs, one data macro per way with a
-       one-entry write buffer, flags in flops
+     - two SECDED tag copies in 1R1W RAMs, 16 single-port data banks with
+       the ways skewed across them, each with a one-entry write buffer,
+       flags in flops
    * - pvh_proto
      - The transition table, evaluated in D3
      - combinational table and action encoder
@@ -480,12 +481,12 @@ few client classes.
    * - D1
      - Compare copy A's raw tags for the 8 ways while both copies' ECC is
        checked, choose the hit way or a victim, read the word {set, L[3]}
-       from the hit way's macro.
+       from the bank that holds the hit way.
    * - D2
      - Check and correct all 8 entries of the word, register the requested
        entry, flag uncorrectable entries.
    * - D3
-     - pvh_proto decides, and the whole corrected word goes to the way's
+     - pvh_proto decides, and the whole corrected word goes to its bank's
        write buffer with its uncorrectable entries rebuilt and the new
        entry beside it, which is encoded and put in place when the buffer
        drains. Tags are written through the tag RAMs' write port, actions
@@ -493,19 +494,45 @@ few client classes.
 
 D0 and D1 are in ``pvh_dcache_front``, D2 in ``pvh_dcache_check`` and D3
 with its registers in ``pvh_dcache_decide``. ``pvh_dcache`` itself only
-connects them to the tag store, the way state, the data macros, the fill
-path and the error log.
+connects them to the tag store, the way state, the data banks
+(``pvh_dcache_data``), the fill path and the error log.
+
+The data words sit in 16 single-port banks, and the ways are skewed across
+them. Way w of set s is in bank 2 × (w XOR k(s)) + s[0], with
+k(s) = s[3:1] XOR s[6:4], at row {s[6:1], word}. The reduced build has 16
+sets, so there k(s) is s[3:1] and the row is {s[3:1], word}. The 8 ways of
+one set are in the 8 banks of the set's parity, and neighbouring sets of
+one way are in different banks. For example, set 21 (binary 0010101) has
+k = 2 XOR 1 = 3, so its way 0 is in bank 7 and its way 5 in bank 13, both
+at rows 20 and 21. Way 0 of sets 20 to 23 is in banks 6, 7, 4 and 5, and
+way 0 of sets 0, 32, 64 and 96 in banks 0, 4, 8 and 12. D0 computes k(s)
+and registers it with the pass, so D1 finds the hit way's bank with one XOR
+and reads it without an extra stage.
 
 Two stall rules are the only hazard mechanisms, and there are no bypasses.
 First, D0 does not issue a pass for a set while an older pass for that set
 is in D1, D2 or D3 or has a write waiting in a write buffer. That makes
 every read-modify-write of a word, every PLRU update and every victim choice
-atomic. Second, a way macro is single-ported, so the D3 write goes into that
-macro's one-entry write buffer and drains in a later cycle in which D1 does
-not read that macro. When D3 writes a way whose buffer is still full and D1
-reads the same way in that cycle, D1 holds for one cycle and the buffer
-drains. The macro's port is given, in order, to that forced drain, the D1
-read, a normal drain, a victim readout and a fill install.
+atomic. Second, a bank is single-ported, so the D3 write goes into the
+bank's one-entry write buffer and drains in a later cycle in which D1 does
+not read that bank. When D3 writes a bank whose buffer is still full and D1
+reads the same bank in that cycle, D1 holds for one cycle and the buffer
+drains. When D1 reads another bank or none, the buffer drains in that cycle
+and takes the new write. D3 counts as writing whenever it read its word,
+because pvh_proto's decision comes too late for the hold. The hold follows
+D1's tag compare through the hit way's bank, but the D1 read of the held
+bank is masked directly, so the compare reaches the macros without passing
+through the hold. A bank's port is given, in order, to that forced drain,
+the D1 read, a normal drain, a victim readout and a fill install. A buffer
+that has been denied its drain in two cycles in a row, or a victim readout
+or fill install that has waited two cycles, holds D1 for a cycle in the
+next cycle, so that nothing starves.
+
+A D3 write finds its bank's buffer still full only when the write before
+it went to the same bank, or when D1 has read that bank in every cycle
+since, and D1 then holds only if it reads that bank as well. Passes to
+consecutive sets never share a bank, because their set parity alternates,
+so a way filled in set order is read back at one pass a cycle.
 
 A miss chooses a victim in D1 from the flags read in D0: an invalid way
 first, else the PLRU way if it is a candidate, else the lowest-numbered
@@ -513,14 +540,25 @@ candidate. A candidate is neither pending, nor being evicted, nor protected.
 In D3 the miss writes the new tag into both copies, marks the way pending
 and parks on it. A dirty victim needs a credit for pvh_dmem's block buffer.
 The victim's block address enters pvh_dmem in the same cycle, and its 16
-entries are read out in free port cycles before the fill of the same way is
-written. A clean victim is dropped.
+entries are read out in free cycles of the victim's bank before the fill of
+the same way is written. A clean victim is dropped.
 
-The fill path writes the new block's words in cycles the port is free, then
-clears pending and releases the passes parked on the way, so an install
-takes no pass. A freshly installed way is protected (not a victim candidate)
-until every pass released by its install has been through D3 again. This is
-what keeps a set with more blocks in demand than ways from livelocking.
+The fill path writes the new block's words in free cycles of their bank,
+then clears pending and releases the passes parked on the way, so an install
+takes no pass. Its buffer holds two fetched blocks in arrival order, and the
+older one is written. A block that pvh_dmem delivers while another is
+written therefore waits here rather than in pvh_dmem, and its first word can
+be written in the cycle after the last word of the block before. Only the
+buffer's valid flags and pointers follow the bank's grant, so the grant does
+not reach the enables of the 512-bit block registers. With the banks and a
+one-block buffer the cold read-bandwidth test fell just below its target of
+0.85 (printed as 0.850), and a fill waited about 1.3 cycles in pvh_dmem for
+the buffer. The second block cut those waits by 86%, counted with counters
+added for that measurement only, and the test now gives 0.856.
+
+A freshly installed way is protected (not a victim candidate) until every
+pass released by its install has been through D3 again. This is what keeps
+a set with more blocks in demand than ways from livelocking.
 
 A pass parks in D3 when its way is pending (PARK_FILL), when its set has no
 candidate (PARK_WAY), or when it needs a buffer credit that is not there
@@ -751,53 +789,100 @@ a cycle is the limit, and when trackers run out every request costs a RETRY,
 a CRD_GRANT and a resend, so saturation is measured apart from these
 targets.
 
-The eviction mixes reach only about 0.6 beats a cycle, and the pipeline is
-what holds them back. Every pass reads its word from the way's data macro in
-D1 and writes it back through that way's write buffer, and the macro has a
-single port, so one way takes at most one pass every two cycles. The
-read-bandwidth tests warm the directory by reading one line of every block
-in address order. The misses fill way 0 of all 128 sets, then way 1 and so
-on, and the measured reads walk the blocks in the same order, so about two
-thirds of the D1 reads go to the same way as the read before. The warm test
-needs 0.44 passes a cycle and stays below that limit. The mixes need twice
-as many, and a pass waits on a D1 hold for the write buffers in about 40% of
-cycles. A lookup then waits 22 to 32 cycles for D0, the trackers live longer
-and run out, requests are retried, and the agents send fewer reads, because
-an agent's 4 outstanding requests include its evictions. The budget above
-counted passes against the pipeline as a whole and assumed that they spread
-over the ways.
+The read-bandwidth tests warm the directory by reading one line of every
+block in address order. The misses fill way 0 of all 128 sets, then way 1
+and so on, and the measured reads walk the blocks in the same order, so
+most passes go to the same way as the pass before. With one data macro per
+way, every such pass needed two cycles of that way's single port, one for
+its D1 read and one for its write-back, so one way took at most one pass
+every two cycles. The warm test needs 0.44 passes a cycle and got by, but
+the eviction mixes need twice as many, and a pass waited on a D1 hold in
+about 40% of cycles. Lookups then waited 22 to 32 cycles for D0, the
+trackers lived longer and ran out, requests were retried, and the mixes
+reached only about 0.6 beats a cycle. With the ways skewed over 16 banks,
+consecutive sets of one way sit in different banks, and a pass waits on a
+D1 hold in less than 1% of cycles in each of these tests. The table below
+gives the figures of both designs.
 
-Even with the passes spread, these mixes cannot reach 0.85 beats a cycle. In
-the warm test a read holds one of its agent's 4 request slots for about 147
-cycles, and an eviction needs at least 12 more, so the 64 slots of the 16
-agents carry at most 64 / 159 = 0.40 lines a cycle, which is 0.81 beats.
-Sent in random order, the same requests spread over the ways, and only 13%
-of the D1 reads go to the same way as the read before. The clean mix then
-reaches 0.801 beats a cycle, at that bound. The dirty mix reaches 0.667. Its
-PUTX trackers live 43 cycles rather than the 12 budgeted, 35 of them after
-the DBID while the data comes in and the memory write is handed over, so the
-trackers run out, about 0.24 requests a cycle are retried, and a read then
-holds its slot at the agent about 36 cycles longer than its tracker.
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 16 16 16
 
-Most of the 35 cycles are spent waiting to hand the line write to
-pvh_axim. A write reads both banks of its slot in one cycle, loads the
-output register of pvh_data in the next, and is taken on pvh_axim's
-registered check a cycle later. Line writes therefore leave at most one
-every three cycles, which is the PUTX rate of the dirty mix at 0.667 beats a
-cycle, so the mix is held at that figure, and about 7 full slots wait for
-the hand-off, each for 21 cycles. The other 13 cycles are close to the
-zero-load figure, where a PUTX in ``dv-table_wb-s1`` frees its tracker
-12 cycles after the DBID (17 after allocation): one for the agent to answer,
-one between the beats, three to write the slot, three to read it and hand
-the line over, and four to report the write and complete. The agents answer
-at once and never wait for a DATA in credit, and the DBID itself waits about
-3 cycles longer in pvh_fwd because RSP out carries 0.8 messages a cycle.
+   * - Figure (8,000-cycle window, seed 1)
+     - Warm
+     - Cold
+     - Clean mix
+     - Dirty mix
+   * - Read-data cycles with a beat, one macro per way
+     - 0.878
+     - 0.851
+     - 0.595
+     - 0.593
+   * - Same, 16 banks
+     - 0.875
+     - 0.856
+     - 0.826
+     - 0.665
+   * - Cycles in which a pass waits on a D1 hold, one macro per way
+     - 13.5%
+     - 0.6%
+     - 39.6%
+     - 40.1%
+   * - Same, 16 banks
+     - 0.0%
+     - 0.1%
+     - 0.3%
+     - 0.2%
+
+These are the figures that ``make dv-read_bw_warm-s1``,
+``dv-read_bw_cold-s1``, ``dv-read_bw_evict_clean-s1`` and
+``dv-read_bw_evict_dirty-s1`` print (``METRIC`` lines, the hold as
+``_d1_hold``). The bank rows are this tree, with its two-block fill buffer.
+The other rows are the tree just before the banks, run with its testbench
+given the same hold count. With the banks, stall rule 2 holds D1 in 0.1% of
+the cycles of each eviction mix and in less than 0.05% of the warm and cold
+tests' cycles. The other holds are for a buffer, victim readout or fill
+install that has waited two cycles (``_d1_hold_write`` counts stall rule 2
+alone).
+
+The clean mix now reaches 0.826 beats a cycle, close to what the agents'
+request slots allow. A read holds one of its agent's 4 slots for about 147
+cycles in the warm test, and every EJECT holds one too, so the 64 slots of
+the 16 agents carry about 64 / (147 + 8) = 0.41 lines a cycle, or 0.83
+beats, if an EJECT frees its slot about 8 cycles after it is sent. We did
+not measure the slot times with the banks. The dirty mix reaches 0.665
+beats a cycle, at the line writer's limit of 0.667 described below.
+
+The line writer's limit was first measured with one macro per way, with
+the eviction tests' reads shuffled so that the passes spread over the ways
+(only 13% of the D1 reads then went to the same way as the read before).
+The clean mix then reached 0.801 beats a cycle and the dirty mix 0.667. The
+dirty mix's PUTX trackers lived 43 cycles rather than the 12 budgeted, 35
+of them after the DBID while the data came in and the memory write was
+handed over, so the trackers ran out, about 0.24 requests a cycle were
+retried, and a read then held its slot at the agent about 36 cycles longer
+than its tracker.
+
+Most of the 35 cycles were spent waiting to hand the line write to pvh_axim,
+and that has not changed with the banks. A write reads both banks of its
+slot in one cycle, loads the output register of pvh_data in the next, and is
+taken on pvh_axim's registered check a cycle later. Line writes therefore
+leave at most one every three cycles, which is the PUTX rate of the dirty
+mix at 0.667 beats a cycle, so the mix is held at that figure, and about 7
+full slots wait for the hand-off, each for 21 cycles. The other 13 cycles
+are close to the zero-load figure, where a PUTX in ``dv-table_wb-s1`` frees
+its tracker 12 cycles after the DBID (17 after allocation): one for the
+agent to answer, one between the beats, three to write the slot, three to
+read it and hand the line over, and four to report the write and complete.
+The agents answer at once and never wait for a DATA in credit, and the DBID
+itself waits about 3 cycles longer in pvh_fwd because RSP out carries 0.8
+messages a cycle.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 14 14 14 14 14
 
-   * - Figure (8,000-cycle window, seed 1)
+   * - One macro per way (8,000-cycle window, seed 1)
      - Warm
      - Clean mix
      - Dirty mix
@@ -870,15 +955,15 @@ at once and never wait for a DATA in credit, and the DBID itself waits about
      - none
      - 21
 
-The read-data figures of the first three columns are those of ``make
-dv-read_bw_warm-s1``, ``dv-read_bw_evict_clean-s1`` and
-``dv-read_bw_evict_dirty-s1`` on the tree before the allocation register.
-On the current tree the same tests give 0.878, 0.595 and 0.593. The other
-rows come from the same tests run with counters on the pipeline, the
-trackers and the agents, which were added to the testbench for this
-measurement only, and the zero-load PUTX comes from ``dv-table_wb-s1`` run
-with the same counters. The random order is the eviction tests with their
-reads shuffled, run the same way, and is not in the suite.
+This table was measured with one data macro per way, on the tree before
+the allocation register, whose warm and eviction tests gave 0.877, 0.588
+and 0.600. Its rows other than the read-data figures come from the same
+tests run with counters on the pipeline, the trackers and the agents,
+which were added to the testbench for this measurement only, and the
+zero-load PUTX comes from ``dv-table_wb-s1`` run with the same counters.
+The random order is the eviction tests with their reads shuffled, run the
+same way, and is not in the suite. It has not been measured again with the
+banks.
 
 Memory stays far from its limits. The dirty mix keeps about 37 writes in
 flight, and AR, AW and W never wait for ready. Note that the warm test also
@@ -1162,9 +1247,9 @@ Every array over 4,096 bits sits behind the project's RAM wrapper.
      - Ports
      - Macros
    * - Directory-cache data
-     - 8 ways × 256 words × 256 bits
+     - 16 banks × 128 words × 256 bits
      - single port, no mask
-     - 8 × fakeram7_256x256
+     - 16 × fakeram7_256x256, half used
    * - Directory-cache tags, two copies
      - 128 × 8 × 35 bits each
      - 1R1W
@@ -1173,6 +1258,15 @@ Every array over 4,096 bits sits behind the project's RAM wrapper.
      - 64 × 288 bits each
      - 1R1W
      - 5 × fakeregfile_64x64 per bank
+
+A directory-cache bank takes one fakeram7_256x256 with half its rows
+unused, rather than two fakeram7_64x256, because one 256-row macro
+(33.25 × 84.0 µm) is smaller than two 64-row ones (33.25 × 46.8 µm each).
+In the reduced build a bank is 8 sets × 2 words × 256 bits, exactly 4,096
+bits, which the wrapper would keep in flops. The 16 banks would then add
+65,536 registers to the layout, so the wrapper's FORCE_MACRO parameter maps
+every bank to a fakeram7_64x256, of which it uses 16 rows. ``syn/config.mk``
+lists the macros of the reduced build.
 
 A beat of the data buffer sits in whole macros, so one beat is written
 without touching the other and AXI read data may interleave beats of
@@ -1184,7 +1278,9 @@ entry at a time. The memory master's read addresses (128 entries of 42 bits,
 5,376 bits) also stay in flops, because every write compares its address
 against all of them in one cycle, and so do its 64 write-slot addresses,
 which every read compares against. Its write-data buffer holds four lines,
-2,512 bits, below the limit.
+2,512 bits, below the limit. The directory cache's 16 write buffers (one
+256-bit word each) and its fill buffer (two 512-bit blocks) are flops as
+well.
 
 Errors and RAS
 --------------
@@ -1440,18 +1536,37 @@ agent, and the directory cache (every lookup finds its entry at once).
 Passes, the atomic and completion are taken as soon as they are due, because
 they touch only their own line and tracker.
 
-``pvh_pipe.m`` is the pipeline cycle by cycle: D0 to D3, 2 sets of 2 ways, 4
-blocks (3 in set 0, so that set evicts), 2 entries in one word of block 0, 2
-trackers, a one-block pvh_dmem buffer, the write buffers, pending and
-protected ways, the three park reasons with the re-check, fills that install
-without a pass, victim readout, dirty victims that need a credit, posted
-entry writes, and only the two stall rules. Memory latency and AWREADY are
-free choices every cycle. It checks that a lookup never reads a stale entry,
-that no way or write buffer holds a stale entry, that every write of an
-uncached block is in memory or in pvh_dmem, that a parked pass always waits
-for an event still to come, and, as liveness, that every pass can complete.
-It leaves out ECC, the scrubber, the tag copies, more than two entries per
-word and the CAM kill in D1.
+``pvh_pipe.m`` is the pipeline cycle by cycle: D0 to D3, 2 sets of 2 ways in
+2 data banks, 4 blocks (3 in set 0, so that set evicts), 2 entries in one
+word of block 0, 2 trackers, a one-block pvh_dmem buffer, the banks' write
+buffers, pending and protected ways, the three park reasons with the
+re-check, fills that install without a pass, victim readout, dirty victims
+that need a credit, posted entry writes, and only the two stall rules.
+Memory latency and AWREADY are free choices every cycle. It checks that a
+lookup never reads a stale entry, that no way or write buffer holds a stale
+entry, that every write of an uncached block is in memory or in pvh_dmem,
+that a parked pass always waits for an event still to come, and, as
+liveness, that every pass can complete. It leaves out ECC, the scrubber, the
+tag copies, more than two entries per word and the CAM kill in D1.
+
+At this size the model's banks follow the skew alone: way w of set s is in
+bank w XOR s. The two ways of a set are then in different banks, and each
+bank holds one way of each set, so a write buffered for one set sits in a
+bank that the other set's D1 read can need. Adding the set-parity bit of
+the real mapping would give every way of every set a bank of its own, and
+no two passes could ever meet in one bank.
+
+Note that with 2 sets the model never reaches stall rule 2, whatever the
+mapping. A hold needs D1 to read a bank while D3 writes it and its buffer
+still holds the write of the pass before, and stall rule 1 keeps those
+three passes in three different sets. A copy of the model that asserts
+that D1 never holds, without the liveness property, explored the same
+2,572,163 states in 154 s with no error, and so did a copy without stall
+rule 2 at all, with the liveness property. The model therefore checks the
+banks' drains, victim readouts and fill installs, and the hold itself is
+checked by the directory cache's unit test (its one-bank stream holds D1
+for about one cycle a pass) and by the assertion that D3 never writes a full
+buffer that does not drain.
 
 .. list-table:: Model runs (``make model``, rumur with 8 threads)
    :header-rows: 1
@@ -1472,15 +1587,17 @@ word and the CAM kill in D1.
      - 443,422
      - 80 to 155 s
      - no error
-   * - pvh_pipe.m
+   * - pvh_pipe.m, data banks
      - 2,572,163
-     - 124 to 497 s
+     - 328 s
      - no error
 
 The times were taken on a shared 8-core machine with other jobs running
 (load average 3 to 15), and most of each run is rumur's liveness check.
-The longest pvh_pipe.m time comes from its last run, made at a lower
-priority beside a layout run and a full check (load average about 20).
+The pvh_pipe.m run with the data banks was made at a lower priority at a
+load average of 40 to 50, and a first run of the same model at 35 to 48
+took 1,442 s. With a write buffer per way it had explored the same number
+of states in 124 to 497 s.
 The stashing run and the last runs of the other two messages runs were made
 beside synthesis runs at a load average of 55 to 75, and they give the
 upper ends of the messages rows. Adding the stash fields, which stay idle without STASH, moved the
@@ -1516,7 +1633,7 @@ Decisions taken while modelling
   and with AWREADY low for long a fixed store of posted writes overflows.
 * Wake-ups use the park flags at the start of the cycle, and the re-check
   before parking sees installs and credit returns of the same cycle.
-* Stall rule 2 holds D1 only when D1 reads the way whose full buffer D3
+* Stall rule 2 holds D1 only when D1 reads the bank whose full buffer D3
   writes. Otherwise the buffer drains in that cycle.
 * A stashing write takes effect in the model at its final pass, once every
   copy is gone and any dirty data is in the slot. Every other copy becomes

@@ -4,10 +4,11 @@ Design review
 The plan was reviewed before design work by readers who had only the
 requirements and the plan, and who worked concrete cases through it. A
 second review of the refined plan followed, and the protocol models added
-their own findings. Rows 24 and 25 come from a later review of the
-intake's allocation register, by a reader who had only the requirements
-and the plan. Every fault below was fixed in the specification. Tests named
-test_* are top-level tests.
+their own findings. Rows 24 and 25 come from a later review of the intake's
+allocation register, by a reader who had only the requirements and the plan,
+and row 26 from the same kind of review of the directory cache's data banks.
+Every fault below was fixed in the specification. Tests named test_* are
+top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -211,3 +212,18 @@ test_* are top-level tests.
        bad address never becomes a tail, so the second request is checked
        on its own and both are answered with ERROR.
      - unit_tt, formal tt, test_bad_addr_chain
+   * - 26
+     - With one data macro per way, a way filled in set order is read back
+       at one pass every second cycle, and the eviction mixes waited on a
+       D1 hold in about 40% of cycles. Splitting each way by set parity
+       still holds D1 whenever four or more passes in a row read one bank.
+       Passes to sets 0, 32, 64 and 96 of one way run four in six cycles
+       (0.67 a cycle), and random parity within one way gives 0.73, where
+       the eviction mixes need 0.85.
+     - major
+     - 16 banks with the ways skewed across them: way w of set s in bank
+       2 × (w XOR (s[3:1] XOR s[6:4])) + s[0]. The 8 ways of a set stay in
+       8 banks, D0 computes the skew, and D1 holds only when it reads the
+       bank of a D3 write that finds the bank's buffer full.
+     - unit_dcache (hit streams), test_read_bw_evict_clean,
+       test_read_bw_evict_dirty (D1 holds reported)

@@ -51,7 +51,8 @@ Tests
    * - test_throughput, test_throughput_large, test_read_bw_warm,
        test_read_bw_cold
      - the throughput and read-bandwidth targets, reported with their
-       conditions
+       conditions and, for read bandwidth, the cycles in which a
+       directory-cache pass waits on a D1 hold
    * - test_ecc_single, test_ecc_double, test_ecc_neighbour, test_poison,
        test_scrub
      - error injection at one per 1,000 reads, uncorrectable entries and
@@ -81,7 +82,8 @@ Tests
        AWREADY is low
    * - test_read_bw_evict_clean
      - the warm read-bandwidth traffic with every miss evicting a clean line
-       (EJECT), reported beside the read-bandwidth figure
+       (EJECT), reported beside the read-bandwidth figure with the cycles in
+       which a directory-cache pass waits on a D1 hold
    * - test_read_bw_evict_dirty
      - the same with every miss evicting a dirty line (PUTX)
    * - test_atomic_recovery
@@ -155,6 +157,52 @@ Tests
      - not yet written: a stashing partial write whose memory read is
        poisoned or fails
 
+Directory-cache unit test
+-------------------------
+
+``make unit_dcache`` runs the directory cache's own bench, at full size
+(seeds 1 to 4) and at the reduced build's 16 sets (seeds 5 to 10). Random
+passes from tracker models run against a model of the cache, the directory
+in memory and the protocol table, with bit errors flipped into the tag and
+data macros. The testbench places a data flip by its own copy of the bank
+mapping, so a design that stored a way in another bank would show the
+flip in the wrong entry and fail.
+
+Before the random traffic the bench fills every way of every set and then
+offers streams of 512 hits, one pass a cycle, each pass writing its entry.
+A stream's rate is its passes divided by the cycles from its first take to
+its last. By the mapping, passes of one way in set order or in sets a
+quarter apart never use the bank of the pass before, and random sets or
+ways rarely do, so stall rule 2 lets these streams run at one pass a cycle.
+The test requires 0.95 passes a cycle of each of them. A stream that reads
+one bank on every pass is measured and printed with no target. Each figure
+is printed beside what a cycle model of the two stall rules alone gives
+for the same stream, with the D1 holds counted in the design. The figures
+below are from one ``make unit_dcache``, which passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Stream (512 passes)
+     - Target
+     - Passes a cycle, seeds 1 to 10
+   * - one way, sets in order
+     - 0.95
+     - 1.000 in every run
+   * - one way, sets a quarter apart (0, 32, 64, 96, 1, 33 ... of 128)
+     - 0.95
+     - 1.000 in every run
+   * - one way, sets at random, none of the last four again
+     - 0.95
+     - 0.990 to 1.000
+   * - sets and ways at random, no set of the last four again
+     - 0.95
+     - 0.987 to 0.998
+   * - one bank, the sets of its parity in order
+     - none
+     - 0.502 in every run, as the stall rules alone give
+
 Cover points
 ------------
 
@@ -221,7 +269,8 @@ files that the passing runs of ``make test`` leave, one a run, and
      - a victim-buffer credit frees while a pass is parked on PARK_VCRD
    * - ``c_victim_skips_protected_way``, ``c_write_buffer_hold``
      - a victim choice passes over a freshly filled, protected way, and D1
-       holds because D3 writes a full write buffer (pvh_dcache)
+       holds because D3 writes the full write buffer of the bank that D1
+       reads (pvh_dcache)
    * - ``c_post_entry_write``, ``c_resolve_posts``
      - an entry write is posted, and a RESOLVE posts because its block was
        evicted while the tracker held the line
