@@ -75,8 +75,8 @@ Units
      - AXI4 master with 64 reads and 64 writes in flight and same-address
        ordering
      - read side (pvh_axim_rd) with the read table and AR pick register,
-       write side (pvh_axim_wr) with the write slots and write-data
-       sequencer, hazard CAMs in both
+       write side (pvh_axim_wr) with the write slots and the write-data
+       FIFO, hazard CAMs in both
    * - pvh_atomic
      - 64-bit add, swap, CAS, signed and unsigned min and max
      - operand store for 8 atomics, two-stage ALU
@@ -606,7 +606,8 @@ split into the modules below.
      - Send jobs, cut-through, DATA out credits, atomic results, the DATA
        out queue
    * - pvh_data_lw
-     - Memory write jobs and the line write register
+     - Memory write jobs, the line output register and the holding
+       register
    * - pvh_data_err
      - Error counts and the error detail log
 
@@ -634,6 +635,25 @@ A write goes through each bank in these stages.
 A merge owns its slot's beat until its R2 write, so a later write to that
 beat waits in the write stage. The read port serves the I/O and atomic reads
 first, then merge reads, memory writes (both banks in one cycle) and sends.
+A memory write decides from registers whether it may read, so it yields to
+a merge that is due in either bank and to any I/O or atomic read request,
+whether or not that request is taken in the cycle.
+
+A memory write job is armed by D3 with the condition that makes its slot
+ready: both beats full (write-backs, recall data, atomics' old lines), the
+I/O data complete (``WR_IO``, whose strobes are the slot's valid bytes), or
+the atomic's result written. The round-robin pick among the ready slots is
+made a cycle ahead. A taken slot is read in both banks at once, and the line
+goes into the output register in the next cycle, or into a holding register
+when the output register still waits. The output register pushes the line
+into pvh_axim's write-data FIFO whenever the FIFO offers room, and the push
+is the hand-off: the tracker's memory write need is met in the cycle after
+it. Because the holding register is free whenever a line returns, a full
+FIFO never keeps the next ready slot from being read, and the next push can
+follow in the cycle after the FIFO frees an entry. A take needs no take in
+the cycle before, so with the FIFO free a line is pushed every second
+cycle, the rate at which W drains it. A poisoned atomic ends its job
+without a write.
 
 Inbound signals are registered before they reach counters or arbiters.
 A DATA in beat is checked against the trackers that expect it at the port,
@@ -662,6 +682,41 @@ Every error is counted by type in the cycle it is detected: each
 corrected or uncorrectable word of a bank read, each lost queue beat and
 each refused DATA in beat. The detail log keeps one event per source and
 may drop a later one, but the counts in pvh_ras see every event.
+
+Memory master
+-------------
+
+pvh_axim keeps reads in a read table, one entry per tracker and per block
+fill, from D3 or pvh_dmem to their last R beat, and writes in write slots
+from their push to their B. Line writes from pvh_data and directory-block
+writes from pvh_dmem are pushed into a write-data FIFO of four lines
+(2,512 bits of flops). The FIFO gives a registered ready to one writer a
+cycle, when it and the write slots will have room for one more push, and
+the two writers alternate while both wait. A push never waits for another
+access to its address, so a tracker may complete at its push, and the
+memory master orders everything it has accepted.
+
+Ordering rests on one rule: each access waits for the older accesses to its
+64-byte address. A write slot remembers whether it holds the newest write
+to its address. A read that arrives checks the slots, and a write pushed in
+the same cycle counts as older, so the read waits for the B of the newest
+write to its address. The FIFO entry of a pushed write notes the newest
+older write to its address and waits for its B. Its check against the reads
+is made when the entry is the oldest not yet cleared to go: it waits while
+any read of its address is in the table and waits for no write. A read
+that arrived after the push waits for this write or a later one, so only
+older reads are seen, and an older read that still waits for an older
+write is released by the same B that releases the entry. An entry's
+hazards only clear, so the check may use the previous cycle's state. AW and
+W leave in push order from the entries cleared to go, so a held entry holds
+the later ones behind it.
+
+For example, with AWREADY and WREADY held low, a write-back pushes its
+line and its tracker completes. A read of the line then waits for that
+write's B. A second write of the line, pushed after the read, waits for the
+first write's B and then for the read's last beat before it goes out on AW.
+The read returns the first write's data, and memory ends with the second.
+``unit_lw`` runs this case.
 
 Atomics
 -------
@@ -709,9 +764,12 @@ No unit on this path adds a queue stage that is not bypassed when empty.
 
 We recomputed the throughput budgets from the figures above. A memory read
 that hits the directory holds its tracker for about 132 cycles with a
-120-cycle memory: 6 to AR, 120 to the first R beat and one more for the
-second, two to cut the data through to DATA out, and about 3 for the agent's
-COMP_ACK to come back and the tracker to free.
+120-cycle memory at zero load: 6 to AR, 120 to the first R beat and one
+more for the second, two to cut the data through to DATA out, and about 3
+for the agent's COMP_ACK to come back and the tracker to free. Under load
+the warm test measures 135 cycles, and the budgets below use that figure.
+A PUTX that completes at the push of its line holds its tracker about 17
+cycles at zero load, and a clean eviction about 8.
 
 .. list-table::
    :header-rows: 1
@@ -723,12 +781,16 @@ COMP_ACK to come back and the tracker to free.
      - Other limit
    * - Read-bandwidth test, directory warm (0.85 beats a cycle)
      - 0.425
-     - 0.425 × 132 = 56
+     - 0.425 × 135 = 57
      - 0.425 passes a cycle
-   * - Same, every read paired with a dirty eviction (about 12 cycles)
+   * - Same, every read paired with a clean eviction (about 8 cycles)
      - 0.425
-     - 0.425 × 144 = 61
+     - 0.425 × 143 = 61
      - 0.85 passes a cycle
+   * - Same, every read paired with a dirty eviction (about 17 cycles)
+     - 0.425
+     - 0.425 × 152 = 65
+     - 0.85 passes and 0.425 line writes a cycle, W 85% busy
    * - Every read also misses the directory (4 beats a request)
      - 0.2125
      - 0.2125 × 264 = 56
@@ -744,12 +806,13 @@ upgrades (25). Below a directory hit rate of about 80% the trackers, and
 below about 60% the AXI read channel, cannot sustain 0.4 requests a cycle.
 With a 120-cycle write response, 0.21 victim writes a cycle keep about 26
 writes in flight, within the 64 that pvh_axim allows. The default
-reservations leave 60 trackers to class 0 alone, so the 56 reads fit in one
-class, and in the dirty-eviction mix the write-backs take the two reserved
-trackers and three shared ones. At the REQ and RSP-out channels one message
-a cycle is the limit, and when trackers run out every request costs a RETRY,
-a CRD_GRANT and a resend, so saturation is measured apart from these
-targets.
+reservations leave 60 trackers to class 0 alone, so the 57 reads fit in one
+class. The dirty-eviction mix needs 65 trackers, one more than the home
+has, so even with nothing else in the way the trackers hold it just below
+0.85 beats a cycle, and the clean mix needs 61. At the REQ and RSP-out
+channels one message a cycle is the limit, and when trackers run out every
+request costs a RETRY, a CRD_GRANT and a resend, so saturation is measured
+apart from these targets.
 
 The eviction mixes reach only about 0.6 beats a cycle, and the pipeline is
 what holds them back. Every pass reads its word from the way's data macro in
@@ -773,25 +836,38 @@ cycles, and an eviction needs at least 12 more, so the 64 slots of the 16
 agents carry at most 64 / 159 = 0.40 lines a cycle, which is 0.81 beats.
 Sent in random order, the same requests spread over the ways, and only 13%
 of the D1 reads go to the same way as the read before. The clean mix then
-reaches 0.801 beats a cycle, at that bound. The dirty mix reaches 0.667. Its
-PUTX trackers live 43 cycles rather than the 12 budgeted, 35 of them after
-the DBID while the data comes in and the memory write is handed over, so the
-trackers run out, about 0.24 requests a cycle are retried, and a read then
-holds its slot at the agent about 36 cycles longer than its tracker.
+reaches 0.801 beats a cycle, at that bound. With the line writer of the
+previous tree the dirty mix reached 0.667. Its PUTX trackers lived 43
+cycles rather than the 12 budgeted, 35 of them after the DBID while the
+data came in and the memory write was handed over, so the trackers ran out,
+about 0.24 requests a cycle were retried, and a read then held its slot at
+the agent about 36 cycles longer than its tracker. Most of the 35 cycles
+were spent waiting to hand the line over. A write read both banks of its
+slot, loaded the output register of pvh_data in the next cycle and was
+taken on pvh_axim's registered check a cycle later, so line writes left at
+most one every three cycles, which is the PUTX rate of the mix at 0.667
+beats a cycle, and about 7 full slots waited for the hand-off, each for 21
+cycles. The agents answer at once and never wait for a DATA in credit, and
+the DBID itself waited about 3 cycles longer in pvh_fwd because RSP out
+carried 0.8 messages a cycle.
 
-Most of the 35 cycles are spent waiting to hand the line write to
-pvh_axim. A write reads both banks of its slot in one cycle, loads the
-output register of pvh_data in the next, and is taken on pvh_axim's
-registered check a cycle later. Line writes therefore leave at most one
-every three cycles, which is the PUTX rate of the dirty mix at 0.667 beats a
-cycle, so the mix is held at that figure, and about 7 full slots wait for
-the hand-off, each for 21 cycles. The other 13 cycles are close to the
-zero-load figure, where a PUTX in ``dv-table_wb-s1`` frees its tracker
-12 cycles after the DBID (17 after allocation): one for the agent to answer,
-one between the beats, three to write the slot, three to read it and hand
-the line over, and four to report the write and complete. The agents answer
-at once and never wait for a DATA in credit, and the DBID itself waits about
-3 cycles longer in pvh_fwd because RSP out carries 0.8 messages a cycle.
+pvh_data now pushes a line every second cycle into pvh_axim's write-data
+FIFO, and the tracker completes at the push. A PUTX in ``dv-table_wb-s1``
+is pushed two cycles after its slot is ready, where it was taken three
+cycles after, so at zero load the tracker frees one cycle earlier than the
+12 cycles after the DBID (17 after allocation) measured before: one for the
+agent to answer, one between the beats, three to write the slot, two to
+read it and push the line, and four to report the write and complete. In
+the dirty mix in random order a ready slot now waits 2.6 cycles on average
+for its push (24.6 before, at most 17 against 62), no line ever waits for
+room in the FIFO, a PUTX tracker lives 22.7 cycles from allocation to
+release (42.9 before), and the mix reaches 0.759 beats a cycle (0.666 on
+the previous tree in the same run). It stays below the clean mix because
+at that PUTX life the mix needs 0.425 × (135 + 23) = 67 trackers, and
+because an agent's evictions share its 4 request slots with its reads. In
+address order the mixes stay at 0.595 (clean) and 0.592
+(dirty, 0.593 before), because the way macros hold them, and a ready slot
+waits 2.3 cycles for its push there (6.6 before).
 
 .. list-table::
    :header-rows: 1
@@ -870,15 +946,58 @@ at once and never wait for a DATA in credit, and the DBID itself waits about
      - none
      - 21
 
-The read-data figures of the first three columns are those of ``make
-dv-read_bw_warm-s1``, ``dv-read_bw_evict_clean-s1`` and
-``dv-read_bw_evict_dirty-s1`` on the tree before the allocation register.
-On the current tree the same tests give 0.878, 0.595 and 0.593. The other
-rows come from the same tests run with counters on the pipeline, the
-trackers and the agents, which were added to the testbench for this
-measurement only, and the zero-load PUTX comes from ``dv-table_wb-s1`` run
-with the same counters. The random order is the eviction tests with their
-reads shuffled, run the same way, and is not in the suite.
+The table above was measured with the previous line writer. Its read-data
+figures of the first three columns are those of ``make dv-read_bw_warm-s1``,
+``dv-read_bw_evict_clean-s1`` and ``dv-read_bw_evict_dirty-s1`` on the tree
+before the allocation register. The other rows come from the same tests run
+with counters on the pipeline, the trackers and the agents, which were added
+to the testbench for this measurement only, and the zero-load PUTX comes
+from ``dv-table_wb-s1`` run with the same counters. The random order is the
+eviction tests with their reads shuffled, run the same way, and is not in
+the suite.
+
+The table below compares the line writers on one tree, before and after
+the write-data FIFO, with counters on the trackers' allocation and release
+and on pvh_data's line writer, again for the measurement only. A PUTX's life
+is counted for the PUTX allocated in the 8,000 cycles that start 1,500
+cycles after the run's first PUTX, which is about the measurement window.
+A slot is ready when its write condition holds, and its hand-off is the
+cycle pvh_axim takes the line. On this tree ``dv-read_bw_warm-s1``,
+``dv-read_bw_cold-s1`` and ``dv-latency-s1`` give 0.878, 0.851 and 6 and 6
+cycles, as before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Figure (seed 1)
+     - Dirty mix, before
+     - Dirty mix, after
+     - Dirty, random order, before
+     - Dirty, random order, after
+   * - Read-data cycles with a beat
+     - 0.593
+     - 0.592
+     - 0.666
+     - 0.759
+   * - Ready slot to hand-off, mean and worst (cycles)
+     - 6.6, 47
+     - 2.3, 7
+     - 24.6, 62
+     - 2.6, 17
+   * - PUTX, allocation to tracker release (cycles)
+     - 48.1
+     - 46.0
+     - 42.9
+     - 22.7
+   * - Cycles a line waits at pvh_axim before it is taken
+     - one each
+     - none
+     - one each
+     - none
+
+The clean mix gives 0.595 in address order and 0.804 in random order with
+either line writer.
 
 Memory stays far from its limits. The dirty mix keeps about 37 writes in
 flight, and AR, AW and W never wait for ready. Note that the warm test also
@@ -912,11 +1031,14 @@ loads of the AR and FWD registers keep their one cycle.
      - A queued read reaches AR one cycle later. A pick in the cycle after
        another sees the older pointer.
    * - pvh_axim
-     - An offered write is checked against the read table, the write slots
-       and the accesses that join them in the same cycle, and is taken on
-       the registered result in the next cycle.
-     - A writer gets ready no earlier than the cycle after valid, so one
-       writer alone is taken at most every second cycle.
+     - A write is pushed on a registered ready, which offers room for one
+       push a cycle to one writer. The oldest FIFO entry not yet cleared to
+       go is checked against the read table, and AW and W load from
+       entries cleared in an earlier cycle.
+     - A waiting writer gets ready the cycle after valid, and the line
+       writer, whose ready stays high while there is room, is taken at
+       once. A write reaches AWVALID three cycles after its push at the
+       earliest.
    * - pvh_axim
      - The R ID is looked up in the read table in the handshake cycle, and
        the beat with its slot, bank and poison leaves for pvh_data and
@@ -939,8 +1061,10 @@ loads of the AR and FWD registers keep their one cycle.
      - None at the ports.
    * - pvh_data
      - The memory write pick is made for both outcomes of the cycle's
-       take, and the take, which comes late behind the I/O and atomic
-       reads, selects one. A pick into an empty send candidate register is
+       take, and the take selects one. The take is decided from registers:
+       it yields to a due merge and to the I/O and atomic read requests
+       rather than to their takes. A pick into an empty send candidate
+       register is
        made from the registered jobs alone, because there is no candidate
        to leave out. The candidate's bank is read whenever its port is
        free, and the send decision, which waits for the credit check, only
@@ -1146,7 +1270,10 @@ and completion logic, the data buffer's pick after the atomic read take,
 and the intake's pick into its room flags.
 
 The estimate moves by 150 to 250 ps between trees that differ in
-unrelated logic, and a rerun of one tree gives the same figures. The
+unrelated logic, and a rerun of one tree gives the same figures. Since the
+fourth run, pvh_data's memory write take is decided from registers and the
+I/O and atomic read requests instead of behind their takes, which removes
+the unit's worst path above. Synthesis has not run on that change. The
 third round's best figure was -496 ps.
 
 RAMs

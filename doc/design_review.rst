@@ -5,8 +5,9 @@ The plan was reviewed before design work by readers who had only the
 requirements and the plan, and who worked concrete cases through it. A
 second review of the refined plan followed, and the protocol models added
 their own findings. Rows 24 and 25 come from a later review of the
-intake's allocation register, by a reader who had only the requirements
-and the plan. Every fault below was fixed in the specification. Tests named
+intake's allocation register, and row 26 from a review of line writes at
+the W channel's rate, each by a reader who had only the requirements and
+the plan. Every fault below was fixed in the specification. Tests named
 test_* are top-level tests.
 
 .. list-table::
@@ -211,3 +212,18 @@ test_* are top-level tests.
        bad address never becomes a tail, so the second request is checked
        on its own and both are answered with ERROR.
      - unit_tt, formal tt, test_bad_addr_chain
+   * - 26
+     - A line writer matched to the W channel is 85% busy at 0.425 writes a
+       cycle in the dirty eviction mix, so a PUTX waits about 6 cycles on
+       average to hand its line over, its tracker lives about 23 cycles,
+       and the mix needs about 67 trackers. The budgets also used 131 and
+       135 cycles for the same read.
+     - major
+     - pvh_axim takes line data into a write-data FIFO of four lines at
+       once, and the push is the hand-off, so a tracker with a memory write
+       completes at the push. The FIFO's entries wait there for the older
+       accesses to their line. pvh_data reads both banks of a slot in one
+       cycle, can push a line every second cycle, and reads the next line
+       into a holding register while a push waits. The budgets use the
+       measured 135 cycles.
+     - unit_lw, unit_axim, formal axim_order, test_read_bw_evict_dirty

@@ -155,6 +155,55 @@ Tests
      - not yet written: a stashing partial write whose memory read is
        poisoned or fails
 
+Line writes
+-----------
+
+``make unit_lw`` builds pvh_data and pvh_axim together around an AXI memory
+model and a reference memory kept in issue order, where a write is issued
+at its push into the write-data FIFO and a read at its D3 decision. It runs
+at the full size on seeds 1 to 3 and at the reduced size (16 trackers, 16
+reads and 16 writes in flight) on seeds 11 and 12, from random initial
+state with assertions on, in three phases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Phase
+     - Traffic and checks
+   * - Rate
+     - Up to 48 write-backs fill their slots, and their decisions then
+       come one a cycle with memory always ready. Each line must be pushed
+       no later than two cycles after the one before. The test reports the
+       push rate (``lw_push_rate``, 0.500 at both sizes) and the W beats a
+       cycle while the lines leave.
+   * - Hold
+     - AWREADY and WREADY are held low. A write-back is pushed and handed
+       off, a read of its line is decided, and a second write of the line
+       is pushed after it, then a second read. Two more writes fill the
+       FIFO, the next waits in the output register and the one after it
+       is read into the holding register, and neither may be handed off.
+       After the release the first read must return the first write's
+       data, the second read the second write's, and memory must end with
+       the second write.
+   * - Random
+     - Write-backs, strobed I/O writes and reads on 5 or 12 lines and on
+       lines far apart, with back-pressure and random latency on every
+       memory channel and on DATA out. A write may start while a read of
+       its line is outstanding, and a read waits until the writes of its
+       line are handed off, as the trackers' chains make it.
+
+In every phase each push is compared with its operation's line and
+strobes, and the tracker's write event must come exactly one cycle after
+its push. AR is checked against the older writes of its line and AW against
+the older reads and writes, both in issue order, AW and W against push
+order, and every read's DATA out against the reference line at its
+decision. The memory model changes memory only at B and reads it at every R
+beat, so an access issued out of order returns or leaves the wrong data,
+and at the end memory must equal the reference. The run also fails if the
+random phase did not push enough writes behind an outstanding write or
+read of their line.
+
 Cover points
 ------------
 
@@ -297,7 +346,9 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - pass, 112 s
    * - axim_cover
      - as axim_flow
-     - the scenarios both bounded checks rely on
+     - the scenarios both bounded checks rely on, including writes pushed
+       behind an older read and an older write of their address and a
+       write refused with the FIFO full
      - cover, depth 13
      - pass, 8 s
    * - req_in
