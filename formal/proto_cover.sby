@@ -1,5 +1,8 @@
 # pvh_proto at 4 agents: an upgrade with invalidations, an owner forwarded
 # to, a PS waiter, a RESOLVE to two sharers and a recovery are reached
+# The table's own immediate assertions are read as well (no SYNTHESIS
+# define). a_reply_data checks a rule of the trackers that the harness
+# leaves free, so it is checked in simulation only.
 [options]
 mode cover
 depth 1
@@ -9,8 +12,9 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL pvh_pkg.sv pvh_proto.sv fv_proto.sv --top fv_proto
+read_slang --no-synthesis-define -D FORMAL pvh_pkg.sv pvh_proto.sv fv_proto.sv --top fv_proto
 prep -top fv_proto
+chformal -assert -remove c:*.a_reply_data
 opt_clean
 setundef -undriven -anyseq
 
