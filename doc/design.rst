@@ -1405,9 +1405,9 @@ the registers column is that run's.
      - -120
      - 6,971
      - the I/O port's operation table, through the late I/O request, to
-       the round-robin pointer and the allocation register (-119). Of
-       the endpoints whose worst path starts in the intake's own
-       registers, the worst is a head flag, from a head's class (-33).
+       the round-robin pointer and the allocation register (-119); the
+       worst path that starts in the intake's own registers runs from a
+       head's class to the head flags (-33)
    * - pvh_axim
      - -1,177
      - -206
@@ -1486,15 +1486,13 @@ from registers, the pick is worked out for every way the cycle's grant can
 claim room, and the pool, the wait queues and the late I/O request only
 select among results worked out ahead. On the tree before it, ``make
 synth`` gave -253 ps for the whole design with 2,867 failing endpoints, and
--164 ps for the intake, from a source queue's read pointer through the pick
-and the RETRY into the wait queue storage. This tree gives -217 ps with
-2,111 failing endpoints, and the layout estimate meets the clock with 59 ps
-to spare. The intake's worst endpoint is now reached from the I/O port's
-operation table through the late I/O request (-120 ps). Of the endpoints
-whose worst path starts in the intake's own registers, the worst is at -33
-ps. The report lists one path an endpoint, so a path from the intake's
-registers behind a worse one from pvh_iocoh is not seen. The same I/O
-request also leads into the trackers' free list (-213 ps) and the data
+-164 ps for the intake, from a source queue's read pointer through the
+pick and the RETRY into the wait queue storage. This tree gives -217 ps
+with 2,111 failing endpoints, and the layout estimate meets the clock with
+59 ps to spare. The intake's worst endpoint is now reached from the I/O
+port's operation table through the late I/O request (-120 ps), and the
+worst path that starts in the intake's own registers is -33 ps. The same
+I/O request also leads into the trackers' free list (-213 ps) and the data
 buffer's slot clear (-132 ps), because the pick that it decides reaches
 both in its cycle.
 

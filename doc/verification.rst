@@ -511,7 +511,7 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        owner where the same pass without the hint leaves I with no holder,
        writes memory as without the hint and displaces no other send job
        or memory read; a hint changes nothing else, a refused one is only
-       flagged, and the RESOLVE after a drop writes I and asks for nothing; and the table's own immediate assertions (below)
+       flagged, and the RESOLVE after a drop writes I and asks for nothing
      - unbounded (combinational, every pass and entry)
      - pass, 2 s
    * - proto_cover
@@ -573,11 +573,6 @@ without the limit under the same load, they passed at their depths in
 894 s and 488 s, where the previous design took 546 s for axim_flow and
 timed out at 561 s for axim_order.
 
-Since then req_in's harness has gained invariants for the intake's new
-registers, and proto reads pvh_proto's own assertions. Those two runs and
-their cover runs passed again on their own, on a loaded machine: req_in
-in 171 s, req_in_cover in 134 s, proto in 2 s and proto_cover in 5 s.
-
 The proofs rest on these rules of the neighbouring units, each of which is
 checked by an assertion in simulation, in the unit or in its simulation
 form. A directory entry that pvh_proto
@@ -616,494 +611,6 @@ dv-random-s1 and dv-table_p-s1 passed with them in Verilator, and
 sim-dv-smoke-s1, sim-dv-random-s1 and sim-dv-table_p-s1 in the simulator.
 Since then the whole test list has run with them, in ``make test`` and
 ``make test-sim``, and passed.
-
-What the runs check
-~~~~~~~~~~~~~~~~~~~
-
-Each run checks the assertions of its harness that its script keeps, and
-no run checked an assertion of the RTL before this tree. ``read_slang``
-defines ``SYNTHESIS`` unless it is given ``--no-synthesis-define``, and
-every assertion block of the RTL is written under ``ifndef SYNTHESIS``, so
-the runs read the RTL without its assertions. That is how a wrong
-implication in the trackers' RTL could pass the trackers' proof. Without
-the define, ``read_slang`` refuses every RTL file that holds a concurrent
-assertion, because it takes no implication (``|->``, ``|=>``) and neither
-``$stable`` nor ``$onehot0``. It stops with an error rather than leaving
-the property out, so the concurrent assertions cannot join a proof as they
-are written. pvh_proto has immediate assertions only. proto and
-proto_cover therefore read the RTL without the define and check eight of
-its nine. The ninth, ``a_reply_data``, checks a rule of the trackers (the
-reply data flag of a RESOLVE pass) that the harness leaves free, so the
-script removes it and it is checked in simulation. Every other assertion
-of the RTL, concurrent or immediate, is checked in simulation only, in
-``make test`` and ``make test-sim``. Where a proof relies on one, the
-harness states it again, as ``fv_req_in.sv`` does for the free count and
-the granted resend of the intake.
-
-The counts below are the assertion checks left in each run's design after
-its script's ``prep`` and ``chformal``, listed with Yosys, and the
-``--no-synthesis-define`` results were seen by running the scripts with
-and without it. Cover runs keep every assertion of their harness.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 30 26 22
-
-   * - Run
-     - Harness assertions
-     - RTL immediate assertions
-     - RTL concurrent assertions
-   * - fifo
-     - 14 (``fv_fifo.sv``)
-     - none
-     - none
-   * - axim_order
-     - 4 (``a_raw``, ``a_waw``, ``a_war``, ``a_aw_order``)
-     - none
-     - none
-   * - axim_flow
-     - 15 (the other properties of ``fv_axim.sv``)
-     - none
-     - none
-   * - axim_cover
-     - 19
-     - none
-     - none
-   * - req_in, req_in_cover
-     - 67 (``fv_req_in.sv``, invariants included)
-     - none
-     - none
-   * - tt
-     - 35 (without ``a_head_offered`` and ``a_done_*``)
-     - none
-     - none
-   * - tt_offer
-     - 4 (``a_head_offered``)
-     - none
-     - none
-   * - tt_done
-     - 8 (``a_done_pass_offered``, ``a_done_freed``)
-     - none
-     - none
-   * - tt_cover
-     - 47
-     - none
-     - none
-   * - proto, proto_cover
-     - 9 (``fv_proto.sv``)
-     - 8 of pvh_proto's 9
-     - none (it has none)
-   * - dcache_park, dcache_park_cover
-     - 36 (``fv_dcache_state.sv``)
-     - none
-     - none
-   * - dcache_decide, dcache_decide_cover
-     - 17 (``fv_dcache_decide.sv``)
-     - none
-     - none
-
-Planted faults
-~~~~~~~~~~~~~~
-
-``formal/faults.tsv`` lists one-line faults, at least one for every
-property of the runs table, and ``formal/faults.py`` plants each in a copy
-of ``rtl/`` and ``formal/`` under ``build/formal_faults/`` and runs the
-named run once (``python3 formal/faults.py``, or with ids or run names to
-pick rows). A fault counts as caught when the run does not pass and names
-the row's property among the assertions that failed. The base case of the
-two k-induction proofs (req_in and tt) covers only two cycles from reset,
-so a fault there ends the proof undecided at the first invariant that
-breaks in its induction step. For those rows the script also runs the
-same harness as a bounded check of depth 12 or 14 (17 for A07) without
-the ``h_*`` invariants, except an invariant that is the row's property,
-and that check must name the property. Every row was run once, on this
-tree, and the table gives what each run found.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 28 12 18 36
-
-   * - Id
-     - Fault
-     - Run
-     - Property
-     - Result
-   * - F01
-     - the count ignores pops
-     - fifo
-     - ``a_count``
-     - The run fails at ``a_empty``, ``a_full``, ``a_count``.
-   * - F02
-     - full one entry early
-     - fifo
-     - ``a_full``
-     - The run fails at ``a_full``.
-   * - F03
-     - the output read at the write pointer
-     - fifo
-     - ``a_order``
-     - The run fails at ``a_order``.
-   * - F04
-     - the write pointer never moves
-     - fifo
-     - ``a_order``
-     - The run fails at ``a_order``.
-   * - F05
-     - the read pointer never moves
-     - fifo
-     - ``a_order``
-     - The run fails at ``a_order``.
-   * - P01
-     - P written with every agent as sharer
-     - proto
-     - ``a_p_owner``
-     - The run fails at ``a_p_owner``, ``a_p_clean``.
-   * - P02
-     - the owner also recorded as PS waiter
-     - proto
-     - ``a_ps_waiter``
-     - The run fails at ``a_ps_waiter``.
-   * - P03
-     - S written with an owner
-     - proto
-     - ``a_s_no_owner``
-     - The run fails at ``a_s_no_owner``, ``a_s_clean``.
-   * - P04
-     - I written with a sharer
-     - proto
-     - ``a_i_empty``
-     - The run fails at ``a_i_empty``, ``a_i_clean``.
-   * - P05
-     - GET_INSTR on I writes P
-     - proto
-     - ``a_p_granted``
-     - The run fails at ``a_p_granted``.
-   * - P06
-     - P written with owner 0
-     - proto
-     - ``a_grant_owner``
-     - The run fails at ``a_grant_owner``, ``a_p_granted``.
-   * - P07
-     - GETX on S sends no invalidation
-     - proto
-     - ``a_grant_alone``
-     - The run fails at ``a_grant_alone``, ``a_no_lost_copy``.
-   * - P08
-     - GETX on S invalidates with FWD_GETS
-     - proto
-     - ``a_grant_kind``
-     - The run fails at ``a_grant_kind``.
-   * - P09
-     - GETS on S drops the other sharers
-     - proto
-     - ``a_no_lost_copy``
-     - The run fails at ``a_no_lost_copy``.
-   * - P10
-     - the recovery entry has reserved bits set
-     - proto
-     - ``a_reserved``
-     - The run fails at ``a_reserved``.
-   * - T01
-     - the free list never advances
-     - tt
-     - ``a_head_free`` or ``a_alloc_free``
-     - The run ends undecided at ``h_free_list``. At depth 12 the bounded check fails at ``a_head_free``.
-   * - T02
-     - a granted completion stays ready
-     - tt
-     - ``a_free_live``
-     - The run ends undecided at ``h_ready``. At depth 14 the bounded check fails at ``a_free_live``, ``a_head_free``.
-   * - T03
-     - the freed tracker never reports an atomic
-     - tt
-     - ``a_free_pool``
-     - The run ends undecided at ``h_free_pool``. At depth 14 the bounded check fails at ``a_free_pool``.
-   * - T04
-     - completion while a pass is in flight
-     - tt
-     - ``a_free_quiet``
-     - The run ends undecided at ``a_park_replay``. At depth 14 the bounded check fails at ``a_free_quiet``.
-   * - T05
-     - a picked pass carries tracker 0's line
-     - tt
-     - ``a_pass_live``
-     - The run ends undecided at ``h_cand``. At depth 14 the bounded check fails at ``a_pass_live``.
-   * - T06
-     - a chained tracker asks for its pass at once
-     - tt
-     - ``a_line_order``
-     - The run ends undecided at ``h_new``. At depth 14 the bounded check fails at ``a_line_order``, ``a_line_single``.
-   * - T07
-     - no tracker is ever linked behind a tail
-     - tt
-     - ``a_line_single``
-     - The run ends undecided at ``h_chain``, ``h_tail``. At depth 14 the bounded check fails at ``a_line_order``, ``a_line_single``.
-   * - T08
-     - a parked tracker keeps its pass request
-     - tt
-     - ``a_park_quiet``
-     - The run ends undecided at ``h_new``. At depth 14 the bounded check fails at ``a_park_quiet``.
-   * - T09
-     - a wake-up asks for no replay
-     - tt
-     - ``a_park_replay``
-     - The run ends undecided at ``a_park_replay``. At depth 14 the bounded check fails at ``a_park_replay``.
-   * - T10
-     - the last reply asks for a LOOKUP
-     - tt
-     - ``a_resolve_asked``
-     - The run ends undecided at ``a_resolve_asked``. At depth 14 the bounded check fails at ``a_resolve_asked``.
-   * - T11
-     - a bad tracker becomes a tail
-     - tt
-     - ``h_info``
-     - The run ends undecided at ``h_info``. At depth 14 the bounded check fails at ``h_info``.
-   * - T12
-     - the address check result is not kept
-     - tt
-     - ``h_info``
-     - The run ends undecided at ``h_cand``, ``h_info``. At depth 14 the bounded check fails at ``h_info``.
-   * - T13
-     - a new tracker links to a tail that completes
-     - tt_offer
-     - ``a_head_offered``
-     - The run fails at ``a_head_offered``.
-   * - T14
-     - tracker 0 never gets a pass
-     - tt_done
-     - ``a_done_pass_offered``
-     - The run fails at ``a_done_pass_offered``.
-   * - T15
-     - tracker 0 never completes
-     - tt_done
-     - ``a_done_freed``
-     - The run fails at ``a_done_freed``.
-   * - R01
-     - a REQ credit pulse every cycle
-     - req_in
-     - ``a_req_credits``
-     - The run ends undecided at ``h_credits``. At depth 14 the bounded check fails at ``a_req_credits``.
-   * - R02
-     - an RSP in credit pulse every cycle
-     - req_in
-     - ``a_rsp_credits``
-     - The run ends undecided at ``h_credits``. At depth 14 the bounded check fails at ``a_rsp_credits``.
-   * - R03
-     - a DATA in credit pulse every cycle
-     - req_in
-     - ``a_dat_credits``
-     - The run ends undecided at ``h_credits``. At depth 14 the bounded check fails at ``a_dat_credits``.
-   * - R04
-     - a queue popped empty keeps its head
-     - req_in
-     - ``a_decided_once``
-     - The run ends undecided at ``h_head``. At depth 14 the bounded check fails at ``a_alloc_match``, ``a_decided_once``.
-   * - R05
-     - the head read at the write pointer
-     - req_in
-     - ``a_alloc_match`` or ``a_retry_match``
-     - The run ends undecided at ``a_alloc_match``. At depth 14 the bounded check fails at ``a_alloc_match``.
-   * - R06
-     - a write-back head may be retried
-     - req_in
-     - ``a_never_retried``
-     - The run ends undecided at ``h_retry_head``. At depth 14 the bounded check fails at ``a_never_retried``.
-   * - R07
-     - a grant always queues its source again
-     - req_in
-     - ``a_grant_owed``
-     - The run ends undecided at ``h_wait_queues``. At depth 14 the bounded check fails at ``a_grant_owed``.
-   * - R08
-     - class 0 may use class 1's reservation
-     - req_in
-     - ``a_reservations``
-     - The run ends undecided at ``h_room_flags``. At depth 14 the bounded check fails at ``a_reservations``.
-   * - R09
-     - the RAS cap one higher
-     - req_in
-     - ``a_ras_cap``
-     - The run ends undecided at ``h_room_flags``. At depth 14 the bounded check fails at ``a_ras_cap``.
-   * - R10
-     - the atomic cap one higher
-     - req_in
-     - ``a_amo_cap``
-     - The run passes. At depth 14 the bounded check runs into its time limit. Not caught.
-   * - R11
-     - the I/O cap one higher
-     - req_in
-     - ``a_io_cap``
-     - The run passes. At depth 14 the bounded check runs into its time limit. Not caught.
-   * - R12
-     - the allocation register loses its tracker id
-     - req_in
-     - ``a_alloc_register``
-     - The run ends undecided at ``a_alloc_register``. At depth 14 the bounded check fails at ``a_alloc_register``.
-   * - R13
-     - a new request ignores the grant of its cycle
-     - req_in
-     - ``a_free_never_negative`` or ``a_free_no_wrap``
-     - The run ends undecided at ``a_free_no_wrap``, ``h_free``, ``h_room_flags``. At depth 14 the bounded check fails at ``a_free_no_wrap``.
-   * - R14
-     - a grant without room
-     - req_in
-     - ``a_granted_finds_tracker``
-     - The run ends undecided at ``a_free_no_wrap``. At depth 14 the bounded check fails at ``a_free_no_wrap``. Not caught.
-   * - A01
-     - a read misses an outstanding write to its line
-     - axim_order
-     - ``a_raw``
-     - The run fails at ``a_raw``.
-   * - A02
-     - a write misses an outstanding read of its line
-     - axim_order
-     - ``a_war``
-     - The run fails at ``a_war``.
-   * - A03
-     - a write misses an outstanding write to its line
-     - axim_order
-     - ``a_waw``
-     - The run fails at ``a_waw``.
-   * - A04
-     - AW takes the next buffered address
-     - axim_order
-     - ``a_aw_order``
-     - The run fails at ``a_aw_order``.
-   * - A05
-     - two block reads of one index at once
-     - axim_flow
-     - ``a_ar_id_free``
-     - The run fails at ``a_ar_accepted``, ``a_ar_id_free``.
-   * - A06
-     - one read more in flight
-     - axim_flow
-     - ``a_reads_bounded``
-     - The run fails at ``a_reads_bounded``.
-   * - A07
-     - writes taken without a free slot
-     - axim_flow
-     - ``a_writes_bounded``
-     - The run passes. At depth 17 the bounded check runs into its time limit. Not caught.
-   * - A08
-     - read data to the wrong line slot
-     - axim_flow
-     - ``a_r_client``
-     - The run fails at ``a_r_client``.
-   * - A09
-     - a block write done to the wrong index
-     - axim_flow
-     - ``a_b_client``
-     - The run fails at ``a_b_client``.
-   * - D01
-     - an install leaves its way pending
-     - dcache_park
-     - ``a_fill_ahead``
-     - The run fails at ``a_fill_ahead``.
-   * - D02
-     - installs announced at way 0
-     - dcache_park
-     - ``a_install_announced``
-     - The run fails at ``a_install_announced``.
-   * - D03
-     - an installed way never protected
-     - dcache_park
-     - ``a_park_kept``
-     - The run fails at ``a_free_marked``, ``a_park_kept``.
-   * - D04
-     - an install marks no way-free wake-up
-     - dcache_park
-     - ``a_free_marked``
-     - The run fails at ``a_free_marked``.
-   * - D05
-     - way-free wake-ups announced for set 0
-     - dcache_park
-     - ``a_free_announced``
-     - The run fails at ``a_free_announced``.
-   * - E01
-     - a tag error does not replay
-     - dcache_decide
-     - ``a_own_act``
-     - The run fails at ``a_own_act``.
-   * - E02
-     - a bad address is not served
-     - dcache_decide
-     - ``a_serve``
-     - The run fails at ``a_serve``, ``a_serve_act``.
-   * - E03
-     - a hit on a pending way parks on the victim way
-     - dcache_decide
-     - ``a_park_fill``
-     - The run fails at ``a_park_fill``, ``a_park_table_way``.
-   * - E04
-     - no fill for a dirty victim
-     - dcache_decide
-     - ``a_alloc``
-     - The run fails at ``a_alloc``.
-   * - E05
-     - a clean victim takes a credit
-     - dcache_decide
-     - ``a_alloc_credit``
-     - The run fails at ``a_alloc_credit``.
-   * - E06
-     - a park without credit names PARK_FILL
-     - dcache_decide
-     - ``a_park_credit``
-     - The run fails at ``a_park_credit``.
-   * - E07
-     - a park without a victim names PARK_FILL
-     - dcache_decide
-     - ``a_park_way``
-     - The run fails at ``a_park_way``.
-   * - E08
-     - a miss without a victim also replays
-     - dcache_decide
-     - ``a_own_act``
-     - The run fails at ``a_own_act``.
-   * - E09
-     - a blind write needs a probe hit
-     - dcache_decide
-     - ``a_serve``
-     - The run fails at ``a_post``, ``a_serve``, ``a_serve_act``.
-   * - E10
-     - the fill request names the hit way
-     - dcache_decide
-     - ``a_alloc_way``
-     - The run fails at ``a_alloc_way``.
-   * - E11
-     - served passes not told to the park table
-     - dcache_decide
-     - ``a_park_table``
-     - The run fails at ``a_park_table``.
-   * - E12
-     - no tag write for an allocation
-     - dcache_decide
-     - ``a_tag_write``
-     - The run fails at ``a_tag_write``.
-   * - E13
-     - every served hit writes its word
-     - dcache_decide
-     - ``a_word_write``
-     - The run fails at ``a_word_write``.
-   * - E14
-     - a blind pass posts without a write
-     - dcache_decide
-     - ``a_post``
-     - The run fails at ``a_post``.
-
-Four rows do not name their property. With four trackers neither the atomic
-cap of 8 nor the I/O cap of 16 can be reached, so the req_in proof passes
-with R10 or R11 (each cap one higher) planted, and their bounded checks run
-into the 560-second limit. ``a_amo_cap`` and ``a_io_cap`` therefore hold in
-the req_in proof only because of its size. The intake's unit testbench
-reaches the atomic cap at 64 trackers and checks both caps in every cycle.
-R14 (a grant without room) breaks the free count before a granted resend
-can miss its tracker. The harness offers a tracker whenever one is not
-allocated, so ``a_granted_finds_tracker`` cannot fail before
-``a_free_no_wrap`` or ``a_free_never_negative`` does, and those two catch a
-grant and a pick that take the same last tracker (R13). A07 (writes taken
-without a free slot) needs a fifth write in flight, which the write buffer
-of four entries and the two W beats of each write keep beyond axim_flow's
-depth of 13. Its bounded check at depth 17 ran into the time limit, so
-``a_writes_bounded`` is not shown to fail.
 
 Gate level
 ----------

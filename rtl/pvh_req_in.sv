@@ -221,7 +221,7 @@ module pvh_req_in
       hd_amo[s] = head_amo[s];
       hd_cls[s] = head_cls[s];
       // Wait queue of a retry: atomics apart from the classes
-      hd_queue[s] = hd_amo[s] ? WQ_N'(1'b1) << WQ_AMO : WQ_N'(1'b1) << hd_cls[s];
+      hd_queue[s] = hd_amo[s] ? WQ_N'(1) << WQ_AMO : WQ_N'(1) << hd_cls[s];
       hd_grant_ok[s] = head_granted[s] && !hd_wb[s] &&
           (hd_amo[s] ? pend_amo_nz : class_pending(pend_nz, hd_cls[s]));
       // Resend without a grant left: handled as a new request, logged
@@ -750,7 +750,7 @@ module pvh_req_in
 `ifndef SYNTHESIS
   a_alloc_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid |-> (io_take ? POOLS'(1'b1) << POOL_IO : win_hit) == POOLS'(1'b1) << pick_req.pool);
+      pick_valid |-> (io_take ? POOLS'(1) << POOL_IO : win_hit) == POOLS'(1) << pick_req.pool);
   a_alloc_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> i_alloc_avail);
   // A granted resend always finds a free tracker

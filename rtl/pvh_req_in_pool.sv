@@ -122,11 +122,11 @@ module pvh_req_in_pool
   endfunction
 
   // Claims, one or two, that a pool's own shortfall takes
-  function automatic logic [1:0] absorb(logic [1:0] count, logic [2:1] short_at_least);
-    if (count == 2'd2) begin
+  function automatic logic [1:0] absorb(logic [1:0] claims, logic [2:1] short_at_least);
+    if (claims == 2'd2) begin
       return short_at_least[2] ? 2'd2 : {1'b0, short_at_least[1]};
     end
-    return {1'b0, count[0] && short_at_least[1]};
+    return {1'b0, claims[0] && short_at_least[1]};
   endfunction
 
   // Shortfall left after the claims it absorbs
@@ -264,7 +264,7 @@ module pvh_req_in_pool
   logic alloc_amo;
 
   assign alloc_valid = i_io_take || i_alloc_valid;
-  assign alloc_hit = i_io_take ? POOLS'(1'b1) << POOL_IO : i_alloc_hit;
+  assign alloc_hit = i_io_take ? POOLS'(1) << POOL_IO : i_alloc_hit;
   assign alloc_granted = i_alloc_granted && !i_io_take;
   assign alloc_amo = i_alloc_amo && !i_io_take;
   assign alloc_new_claim = alloc_valid && !alloc_granted;
@@ -437,12 +437,12 @@ module pvh_req_in_pool
       for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
         pend_r[c] <= step_cnt(pend_r[c], grant_q[c], pend_use[c]);
         pend_nz_r[c] <= nonzero_after(
-            pend_r[c] == '0, pend_r[c] == cnt_t'(1'b1), grant_q[c], pend_use[c]
+            pend_r[c] == '0, pend_r[c] == cnt_t'(1), grant_q[c], pend_use[c]
         );
       end
       pend_amo_r <= step_amo(pend_amo_r, grant_q[WQ_AMO], pend_use[WQ_AMO]);
       pend_amo_nz_r <= nonzero_after(
-          pend_amo_r == '0, pend_amo_r == AMO_W'(1'b1), grant_q[WQ_AMO], pend_use[WQ_AMO]
+          pend_amo_r == '0, pend_amo_r == AMO_W'(1), grant_q[WQ_AMO], pend_use[WQ_AMO]
       );
       amo_used_r <= step_amo(amo_used_r, alloc_valid && alloc_amo, i_free_valid && i_free_amo);
       case (free_claims)

@@ -228,9 +228,9 @@ module pvh_req_in_src
     for (int unsigned s = 0; s < AGENTS; s++) begin
       second[s] = q_mem_r[s][QPTR_W'(q_rd_r[s]+1'b1)];
       stay_valid[s] = (q_cnt_r[s] != '0) || req_take[s];
-      pop_valid[s] = (q_cnt_r[s] > QCNT_W'(1'b1)) || req_take[s];
+      pop_valid[s] = (q_cnt_r[s] > QCNT_W'(1)) || req_take[s];
       stay_entry[s] = (q_cnt_r[s] == '0) ? q_in : o_head[s];
-      pop_entry[s] = (q_cnt_r[s] > QCNT_W'(1'b1)) ? second[s] : q_in;
+      pop_entry[s] = (q_cnt_r[s] > QCNT_W'(1)) ? second[s] : q_in;
       next_valid[s] = i_pop[s] ? pop_valid[s] : stay_valid[s];
       next_entry[s] = i_pop[s] ? pop_entry[s] : stay_entry[s];
     end
