@@ -398,13 +398,10 @@ RECOVER pass uses the data as in the tables above. Replies to the forward
 of an I/O read carry data anyway and are exempt. One source per tracker is
 enough, because only one agent can hold dirty data. If two agents send
 data in one phase, only a clean reply from the agent of the latest beat is
-caught. RSP in is registered on entry to pvh_tt, and a reply is checked
-and updates its tracker in the next cycle, when the tracker state already
-holds the beats of the reply's own cycle. A clean reply in the cycle of its
-agent's first beat is therefore caught too. A beat of the cycle in which
-the reply is checked is not compared, because the source compare from the
-DATA in port into the tracker state missed the clock by about 300 ps, but
-that beat came after the reply.
+caught. A beat in the reply's own cycle is not compared, because the source
+compare from the DATA in port into the tracker state missed the clock by
+about 300 ps, so a clean reply in the cycle of the first beat is taken as
+clean.
 
 A stashing write keeps its hint with the other request fields and puts it
 into every pass. Its final pass adds the stash need. The tracker then takes
@@ -452,25 +449,9 @@ registers as well, in an array of their own below the synthesis memory
 limit.
 
 A tracker that is ready to complete, to start its atomic or to release its
-I/O operation stays ready until its grant takes effect. The atomic and I/O
-readiness vectors are registered before their round-robin arbiters. The
-completion arbiter works on the current readiness instead, less the tracker
-whose grant waits in a register, and that registered grant clears the
-tracker, wakes its successor and returns its id in the next cycle, so the
-arbiter stays off the paths into the tracker state. Completion takes one
+I/O operation stays ready until it is granted, so these readiness vectors
+are registered before their round-robin arbiters. Completion then takes one
 cycle more than the needs alone would, which is off the latency path.
-
-Every reply takes effect a cycle after its RSP handshake, because of the
-register on entry, and a reply that is a protocol error reaches the error
-record a cycle later than a check at the port would have logged it. Both
-paths, from the port through the check into the tracker state and into the
-error record, missed the clock behind the port's input delay, by 242 ps in
-the fourth round of timing below. The intake's pick comes late in the cycle too, so it gates the
-look-up after a recovery only after that look-up has been picked, and the
-free list works out its next count and pointers for a refill of its head
-and for none, which the pick then selects. A decision that waits for no
-agent makes its tracker ask for its RESOLVE at once, and whether its reply
-set is empty is found once for all trackers, beside the tracker match.
 
 In the same way a tracker keeps its pass request until its pass is loaded
 into the candidate. The pass arbiter therefore writes a registered pick,
@@ -1330,23 +1311,6 @@ loads of the AR and FWD registers keep their one cycle.
      - Error counts for the register block are registered where the events
        are found, independent of the detail queue.
      - A count reaches the register block one cycle after detection.
-   * - pvh_tt
-     - RSP in is registered on entry, and a reply is checked and updates
-       its tracker in the next cycle.
-     - A reply takes effect, and a PROTOCOL error for it reaches the error
-       record and the counts, one cycle later. A clean reply in the cycle of
-       its agent's first WB_DATA beat is taken as the one that carries data.
-   * - pvh_tt
-     - The completion arbiter picks from the current readiness into a
-       registered grant, which clears the tracker, wakes its successor and
-       frees its id in the next cycle. The readiness was registered before
-       the arbiter.
-     - None. Completion keeps its cycle.
-   * - pvh_tt
-     - The intake's pick gates the look-up after a recovery after that
-       look-up's priority pick, and the free list's next count and pointers
-       are worked out for a refill of its head and for none.
-     - None.
 
 The round-robin arbiter, the memory master's picks over its 128-entry read
 table and 64-entry write slots, and the package's lowest-set-bit functions
@@ -1504,22 +1468,6 @@ figure says little about one unit's change. Synthesized alone with its
 clock cut to 1,300 ps, the intake's worst path was -417 ps on the fourth
 round's RTL and -205 ps on this one. The third round's
 best figure was -496 ps.
-
-The trackers' round of registered paths (RSP in on entry, the completion
-grant after its arbiter and the late pick, see "Registered paths") was
-measured with two full-size runs of a tree that had stashing in the
-trackers but not yet in the other units, one before the round and one
-after it. pvh_tt's worst endpoint went from -92 ps (229 failing endpoints)
-to -68 ps (139). In the run before, the worst tracker paths were the
-intake's queue read through the pick into the tracker state (-92 ps), RSP
-in into the tracker state (-61 ps) and the D3 decision into the tracker
-state (-50 ps), and RSP in into the error record had 14 ps to spare. In
-the run after, RSP in reaches neither the tracker state nor the error
-record from the port. The worst tracker paths were then the allocation
-register through the line compare into the tracker state (-68 ps), the
-tracker state through the completion arbiter into its index and pointer
-(-51 ps and -47 ps), the I/O arbiter into the error flag of its result
-(-47 ps) and the reply register into the tracker state (-8 ps).
 
 Since the fourth run, pvh_data's memory write take is decided from
 registers and the I/O and atomic read requests instead of behind their

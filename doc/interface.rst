@@ -556,13 +556,14 @@ only as a TIMEOUT record.
 An agent answering a forward sends WB_DATA only with a reply that carries
 data (PUTS, PUTX or RECALL_DATA). The exception is the FWD_GETS with
 to_home of an I/O read, which brings data with every reply. When a clean
-reply (ACCEPTS, EJECT or RECALL_ACK) comes from an agent in or after the
-cycle of the first beat of its WB_DATA for that tracker, the home cannot
-tell which of the two is wrong. It then keeps the data and takes the
+reply (ACCEPTS, EJECT or RECALL_ACK) comes from an agent after one or both
+beats of its WB_DATA for that tracker, or in the cycle of the second, the home
+cannot tell which of the two is wrong. It then keeps the data and takes the
 reply as the one that carries data, ACCEPTS as PUTS, EJECT as PUTX and
 RECALL_ACK as RECALL_DATA. One PROTOCOL error is logged with the line
 address, the tracker waits for the second beat if it has not come yet, and
-the operation ends exactly as after the reply that it is taken as.
+the operation ends exactly as after the reply that it is taken as. A clean
+reply in the same cycle as the first beat is taken as clean.
 
 After FWD_GETS or FWD_GET_INSTR the line is written to memory and the entry
 resolves to S{o, r} after ACCEPTS and to S{r} after EJECT. The requester

@@ -462,9 +462,8 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        freed tracker; per-line order: a tracker is served only after every
        older tracker on its line completed, and one tracker a line at a
        time; a parked tracker has no pass anywhere, and the first matching
-       wake-up makes it ask for exactly one replay; the last expected reply,
-       checked a cycle after its handshake, turns into a RESOLVE or RECOVER
-       request in the next cycle; a
+       wake-up makes it ask for exactly one replay; the last expected reply
+       turns into a RESOLVE or RECOVER request in the next cycle; a
        tracker holds its address check's result and a bad one is never a
        chain tail; a stash reply is taken only from the target of a tracker
        that waits for one and is reported once; a tracker is freed only
@@ -593,8 +592,7 @@ earlier. In dcache_decide, D1 reads the word of every tracker hit on a way
 that is not pending.
 
 The bound on a request is composed of the steps above. Once the last
-expected reply has been checked, a cycle after its handshake because RSP in
-is registered on entry, the tracker asks for its RESOLVE pass in the next
+expected reply is in, the tracker asks for its RESOLVE pass in the next
 cycle, reaches D0 within TRACKERS + 2 cycles in which D0 is ready, and,
 once the jobs that the decision armed are done, completes within TRACKERS
 cycles. How long the memory, the forwards and the agents take is not

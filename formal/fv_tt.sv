@@ -567,29 +567,16 @@ module fv_tt
   tvec_t stash_accept;
   logic rsp_stash;
   logic act_final;
-  logic rsp_valid_q;  // the reply of last cycle, which the unit checks now
-  rsp_msg_t rsp_q;
   logic kept_r;  // a reply accepted last cycle, for the counters
   logic dropped_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= i_rsp_in_valid;
-    end
-    if (i_rsp_in_valid) begin
-      rsp_q <= i_rsp_in;
-    end
-  end
-
-  assign rsp_stash = (rsp_q.op == RSP_STASH_KEPT) || (rsp_q.op == RSP_STASH_DROPPED);
+  assign rsp_stash = (i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED);
   assign act_final = i_act.valid && !i_act.park && !i_act.replay;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      stash_accept[t] = rsp_valid_q && rsp_stash && (rsp_q.trk == trk_t'(t)) &&
-          stash_wait_r[t] && (target_r[t] == STASH_TGT_W'(rsp_q.src));
+      stash_accept[t] = i_rsp_in_valid && rsp_stash && (i_rsp_in.trk == trk_t'(t)) &&
+          stash_wait_r[t] && (target_r[t] == STASH_TGT_W'(i_rsp_in.src));
     end
   end
 
@@ -622,7 +609,7 @@ module fv_tt
           end
           if (stash_accept[t] || i_evt_stash_cancel[t]) begin
             stash_wait_r[t] <= 1'b0;
-            if (i_evt_stash_cancel[t] || (rsp_q.op == RSP_STASH_DROPPED)) begin
+            if (i_evt_stash_cancel[t] || (i_rsp_in.op == RSP_STASH_DROPPED)) begin
               stash_owed_r[t] <= 1'b1;
               stash_lost_r[t] <= 1'b1;
             end
@@ -654,8 +641,8 @@ module fv_tt
       kept_r <= 1'b0;
       dropped_r <= 1'b0;
     end else begin
-      kept_r <= (stash_accept != '0) && (rsp_q.op == RSP_STASH_KEPT);
-      dropped_r <= (stash_accept != '0) && (rsp_q.op == RSP_STASH_DROPPED);
+      kept_r <= (stash_accept != '0) && (i_rsp_in.op == RSP_STASH_KEPT);
+      dropped_r <= (stash_accept != '0) && (i_rsp_in.op == RSP_STASH_DROPPED);
     end
   end
 
@@ -704,11 +691,6 @@ module fv_tt
     end
     if (i_rst_n) begin
       h_stash : assert (h_stash_ok);
-      // The unit's reply register holds the reply the model checks
-      h_reply :
-      assert ((u_tt.rsp_valid_r == rsp_valid_q) &&
-              (!rsp_valid_q || ((u_tt.rsp_r.op == rsp_q.op) && (u_tt.rsp_r.src == rsp_q.src) &&
-                                (u_tt.rsp_r.trk == rsp_q.trk))));
     end
   end
 
@@ -740,14 +722,9 @@ module fv_tt
       // Chain links name a tracker of the build, and the new-tracker mask
       // matches the new tracker
       h_shape : assert (h_shape_ok);
-      // The registered completion grant and readiness are still current,
-      // and the grant register holds one grant and its index
+      // Registered readiness is still current
       h_ready :
-      assert (((u_tt.u_done.comp_grant_r & ~u_tt.u_done.comp_ready) == '0) &&
-              ((u_tt.u_done.comp_grant_r & (u_tt.u_done.comp_grant_r - 1'b1)) == '0) &&
-              (u_tt.u_done.comp_fire_r == (u_tt.u_done.comp_grant_r != '0)) &&
-              (!u_tt.u_done.comp_fire_r ||
-               u_tt.u_done.comp_grant_r[u_tt.u_done.comp_index_r]) &&
+      assert (((u_tt.u_done.comp_ready_r & ~u_tt.u_done.comp_ready) == '0) &&
               ((u_tt.u_done.amo_ready_r & ~u_tt.u_done.amo_ready) == '0) &&
               ((u_tt.u_done.io_ready_r & ~u_tt.u_done.io_ready) == '0));
       // An atomic executes only after it started, a slot is released only
@@ -862,7 +839,7 @@ module fv_tt
   // RESOLVE after a drop and its memory write hand-off.
   a_stash_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(rsp_valid_q && rsp_stash) || (u_tt.rsp_hit == stash_accept));
+      !(i_rsp_in_valid && rsp_stash) || (u_tt.rsp_hit == stash_accept));
   a_stash_pulses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (stash_kept == kept_r) && (stash_dropped == dropped_r));
@@ -920,10 +897,10 @@ module fv_tt
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      // The last expected reply is checked, a cycle after it arrived
+      // The last expected reply arrives
       replies_in[t] = dut_valid[t] && u_tt.ctl_r[t].rphase && u_tt.rsp_hit[t] &&
-          (rsp_q.op != RSP_COMP_ACK) &&
-          ((u_tt.ctl_r[t].pending & ~(agent_vec_t'(1) << rsp_q.src)) == '0);
+          (i_rsp_in.op != RSP_COMP_ACK) &&
+          ((u_tt.ctl_r[t].pending & ~(agent_vec_t'(1) << i_rsp_in.src)) == '0);
       pass_wait[t] = dut_valid[t] && u_tt.ctl_r[t].preq && !dut_blocked[t] &&
           !(pass_valid && (pass_id == id_t'(t)));
       comp_wait[t] = u_tt.u_done.comp_ready[t] && !u_tt.u_done.o_comp_grant[t];

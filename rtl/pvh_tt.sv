@@ -53,7 +53,7 @@ module pvh_tt
     input set_t i_way_free_set,
     input logic i_vcrd_free,
 
-    // RSP in, credit-checked, registered on entry
+    // RSP in, credit-checked
     input logic     i_rsp_in_valid,
     input rsp_msg_t i_rsp_in,
 
@@ -217,27 +217,6 @@ module pvh_tt
   );
 
   // ---------------------------------------------------------------------
-  // RSP in, registered on entry. The reply is checked in the next cycle
-  // against the tracker state, which then holds the WB_DATA beats of the
-  // reply's own cycle too. The port's input delay left no room for the
-  // check and the update of the tracker state or the error record.
-  // ---------------------------------------------------------------------
-  logic     rsp_valid_r;
-  rsp_msg_t rsp_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-      rsp_r <= '0;
-    end else begin
-      rsp_valid_r <= i_rsp_in_valid;
-      if (i_rsp_in_valid) begin
-        rsp_r <= i_rsp_in;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------
   // Replies, completion, atomic start and I/O release
   // ---------------------------------------------------------------------
   tvec_t rsp_hit;
@@ -262,8 +241,8 @@ module pvh_tt
       // A look-up after recovery empties its slot, never beside the
       // pick's slot clear
       .i_alloc_valid  (i_pick),
-      .i_rsp_in_valid (rsp_valid_r),
-      .i_rsp_in       (rsp_r),
+      .i_rsp_in_valid (i_rsp_in_valid),
+      .i_rsp_in       (i_rsp_in),
       .o_rsp_hit      (rsp_hit),
       .o_rsp_op       (rsp_op),
       .o_rsp_is_data  (rsp_is_data),
@@ -309,9 +288,9 @@ module pvh_tt
       .i_head       (i_alloc_tracker),
       .o_tick       (tick),
       .i_rsp_err    (rsp_err),
-      .i_rsp_op     (rsp_r.op),
-      .i_rsp_src    (rsp_r.src),
-      .i_rsp_trk    (rsp_r.trk),
+      .i_rsp_op     (i_rsp_in.op),
+      .i_rsp_src    (i_rsp_in.src),
+      .i_rsp_trk    (i_rsp_in.trk),
       .i_rsp_line   (rsp_line),
       .o_err        (o_err),
       .o_err_cnt    (o_err_cnt)
@@ -321,15 +300,11 @@ module pvh_tt
   // Tracker state
   // ---------------------------------------------------------------------
   logic act_park_wake;
-  logic act_no_replies;
   set_t install_set;
   set_t way_free_set;
 
   assign install_set = set_t'(i_install_set[SET_W-1:0]);
   assign way_free_set = set_t'(i_way_free_set[SET_W-1:0]);
-  // A decision that waits for no agent asks for its RESOLVE at once. The
-  // check is made once for all trackers, off the path through each one.
-  assign act_no_replies = ((i_act.reply_from & AGENT_MASK) == '0);
   assign act_park_wake = park_wake(
       i_act.park_on,
       set_t'(i_act.park_set[SET_W-1:0]),
@@ -349,13 +324,11 @@ module pvh_tt
       logic rsp_stash;
       logic stash_kept;
       logic stash_lost;
-      logic pend_zero;
       c = ctl_r[t];
-      pend_zero = 1'b0;
       act_hit = i_act.valid && (i_act.trk == trk_t'(t));
-      rsp_stash = (rsp_r.op == RSP_STASH_KEPT) || (rsp_r.op == RSP_STASH_DROPPED);
-      stash_kept = rsp_hit[t] && (rsp_r.op == RSP_STASH_KEPT);
-      stash_lost = (rsp_hit[t] && (rsp_r.op == RSP_STASH_DROPPED)) ||
+      rsp_stash = (i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED);
+      stash_kept = rsp_hit[t] && (i_rsp_in.op == RSP_STASH_KEPT);
+      stash_lost = (rsp_hit[t] && (i_rsp_in.op == RSP_STASH_DROPPED)) ||
           (i_evt_stash_cancel[t] && ctl_r[t].need.stash && !ctl_r[t].stash_reply);
 
       if (new_mask[t]) begin
@@ -408,19 +381,18 @@ module pvh_tt
 
         // Replies
         if (rsp_hit[t] && !rsp_stash) begin
-          if (rsp_r.op == RSP_COMP_ACK) begin
+          if (i_rsp_in.op == RSP_COMP_ACK) begin
             c.cack = 1'b1;
           end else begin
-            c.pending[rsp_r.src] = 1'b0;
-            c.acked[rsp_r.src]   = 1'b1;
-            if (rsp_r.op != RSP_INV_ACK && (rsp_is_data || !c.rdata)) begin
-              c.owner = rsp_r.src;
+            c.pending[i_rsp_in.src] = 1'b0;
+            c.acked[i_rsp_in.src]   = 1'b1;
+            if (i_rsp_in.op != RSP_INV_ACK && (rsp_is_data || !c.rdata)) begin
+              c.owner = i_rsp_in.src;
               c.reply = rsp_op;
             end
             c.rdata = c.rdata | rsp_is_data;
           end
         end
-        pend_zero = (c.pending == '0);
 
         // Stash answered. A drop, or DATA_STASH cancelled, asks for the
         // RESOLVE that writes I, which carries the drop as its reply.
@@ -469,7 +441,6 @@ module pvh_tt
             if (i_act.need.replies || i_act.recover) begin
               c.rphase  = 1'b1;
               c.pending = i_act.reply_from & AGENT_MASK;
-              pend_zero = act_no_replies;
               c.acked   = '0;
               c.owner   = '0;
               c.reply   = RSP_RETRY;
@@ -507,7 +478,7 @@ module pvh_tt
         end
 
         // Every expected reply in
-        if (c.rphase && pend_zero && !c.flight && !c.preq) begin
+        if (c.rphase && (c.pending == '0) && !c.flight && !c.preq) begin
           c.rphase = 1'b0;
           c.preq = 1'b1;
           c.pkind = c.recover ? PASS_RECOVER : PASS_RESOLVE;
@@ -647,7 +618,7 @@ module pvh_tt
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_evt_stash_cancel[t] |->
         ctl_r[t].valid && ctl_r[t].need.stash && !ctl_r[t].stash_reply &&
-        !(rsp_hit[t] && ((rsp_r.op == RSP_STASH_KEPT) || (rsp_r.op == RSP_STASH_DROPPED))));
+        !(rsp_hit[t] && ((i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED))));
     a_drop_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ctl_nxt[t].stash_drop && !ctl_r[t].stash_drop |->

@@ -67,25 +67,13 @@ module pvh_tt_alloc
   id_t head_r;
   id_t comp_id;
   logic fl_refill;
-  logic fl_any;
-  logic [FL_CNT_W-1:0] cnt_refill;
-  logic [FL_CNT_W-1:0] cnt_hold;
-  id_t rd_refill;
-  id_t wr_refill;
-  id_t wr_hold;
+  logic fl_pop;
+  logic fl_push;
 
-  // The intake's pick comes late, so the next count and pointers are
-  // worked out with and without a refill of the head, and the pick only
-  // selects. A freed id is written behind the list even when an empty list
-  // hands it straight to the head, where the slot stays unused.
   assign comp_id = i_comp_id[ID_W-1:0];
   assign fl_refill = !head_valid_r || i_pick;
-  assign fl_any = (fl_cnt_r != '0);
-  assign cnt_hold = fl_cnt_r + FL_CNT_W'(i_comp_fire);
-  assign cnt_refill = fl_any ? fl_cnt_r - 1'b1 + FL_CNT_W'(i_comp_fire) : fl_cnt_r;
-  assign rd_refill = fl_any ? next_id(fl_rd_r) : fl_rd_r;
-  assign wr_refill = (i_comp_fire && fl_any) ? next_id(fl_wr_r) : fl_wr_r;
-  assign wr_hold = i_comp_fire ? next_id(fl_wr_r) : fl_wr_r;
+  assign fl_pop = fl_refill && (fl_cnt_r != '0);
+  assign fl_push = i_comp_fire && !(fl_refill && (fl_cnt_r == '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,15 +86,22 @@ module pvh_tt_alloc
       head_valid_r <= 1'b1;
       head_r <= '0;
     end else begin
-      if (i_comp_fire) begin
+      if (fl_push) begin
         fl_mem_r[fl_wr_r] <= comp_id;
+        fl_wr_r <= next_id(fl_wr_r);
       end
-      fl_cnt_r <= fl_refill ? cnt_refill : cnt_hold;
-      fl_rd_r  <= fl_refill ? rd_refill : fl_rd_r;
-      fl_wr_r  <= fl_refill ? wr_refill : wr_hold;
+      if (fl_pop) begin
+        fl_rd_r <= next_id(fl_rd_r);
+      end
+      fl_cnt_r <= fl_cnt_r + FL_CNT_W'(fl_push) - FL_CNT_W'(fl_pop);
       if (fl_refill) begin
-        head_valid_r <= fl_any || i_comp_fire;
-        head_r <= fl_any ? fl_mem_r[fl_rd_r] : comp_id;
+        if (fl_cnt_r != '0) begin
+          head_valid_r <= 1'b1;
+          head_r <= fl_mem_r[fl_rd_r];
+        end else begin
+          head_valid_r <= i_comp_fire;
+          head_r <= comp_id;
+        end
       end
     end
   end

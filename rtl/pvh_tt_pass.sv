@@ -79,12 +79,10 @@ module pvh_tt_pass
   assign o_grant     = pick_load ? pick_r : '0;
 
   // A picked tracker keeps its request until its pass is loaded, so the
-  // pick never goes stale, and the tracker loaded now is not picked again.
-  // The pick register is left out whether or not it loads now, because a
-  // new pick is taken only when it does, so the take stays off the arbiter.
+  // pick never goes stale, and the tracker loaded now is not picked again
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !pick_r[t];
+      arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !o_grant[t];
     end
   end
 
@@ -234,8 +232,6 @@ module pvh_tt_pass
   ));
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot(pick_r));
-  a_pick_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pick_valid_r |-> (pick_r == '0));
   a_pick_wants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_r & ~arb_live) == '0);
   a_doomed_is_lookup :

@@ -51,7 +51,6 @@ module pvh_tt_sva
     input trk_ctl_t [TRACKERS-1:0] i_ctl,
     input logic     [TRACKERS-1:0] i_comp_ready,
     input logic     [TRACKERS-1:0] i_rsp_hit,
-    // The reply the trackers check this cycle, registered on entry
     input logic                    i_rsp_in_valid,
     input rsp_msg_t                i_rsp_in,
     input logic     [TRACKERS-1:0] i_relook_pick,
@@ -518,8 +517,8 @@ bind pvh_tt pvh_tt_sva #(
     .i_ctl           (ctl_r),
     .i_comp_ready    (u_done.comp_ready),
     .i_rsp_hit       (rsp_hit),
-    .i_rsp_in_valid  (rsp_valid_r),
-    .i_rsp_in        (rsp_r),
+    .i_rsp_in_valid  (i_rsp_in_valid),
+    .i_rsp_in        (i_rsp_in),
     .i_relook_pick   (relook_pick),
     .i_comp_grant    (comp_grant)
 );

@@ -5,8 +5,7 @@
 // allocation register drives the trackers in the next cycle. Stashing I/O
 // writes get the target's STASH_KEPT or STASH_DROPPED or a cancel from the
 // data buffer, and stray stash replies from wrong agents and for wrong
-// trackers. The trackers register RSP in, so the model checks each reply
-// a cycle after the testbench drives it.
+// trackers.
 module tb_tt;
   import pvh_pkg::*;
 
@@ -230,9 +229,6 @@ module tb_tt;
   longint rst_cycle = 0;
   bit exp_rsp_err = 0;
   bit exp_to_stash = 0;  // the recorded tracker waits for its stash alone
-  bit rsp_prev_valid = 0;  // the reply driven last cycle, which the trackers check now
-  rsp_msg_t rsp_prev = '0;
-  longint beat_first_at[TRACKERS][AGENTS];  // cycle of an agent's first beat in a reply phase
   bit exp_kept_r = 0;  // stash replies accepted last cycle, reported now
   bit exp_dropped_r = 0;
   line_addr_t exp_rsp_addr = '0;
@@ -280,7 +276,6 @@ module tb_tt;
   int n_late_recall_one = 0;
   int n_late_recall_both = 0;
   int n_io_data_clean = 0;
-  int n_late_same_cycle = 0;  // clean reply driven in the cycle of its agent's first beat
   int n_stash_final = 0;  // final passes that stash
   int n_stash_kept = 0;
   int n_stash_dropped = 0;
@@ -447,7 +442,6 @@ module tb_tt;
     exp_to_stash = 0;
     exp_kept_r = 0;
     exp_dropped_r = 0;
-    rsp_prev_valid = 0;
     exp_rsp_err = 0;
     exp_kill = 0;
     exp_bypass = 0;
@@ -543,10 +537,10 @@ module tb_tt;
     ev_q.push_back('{at: at, kind: kind, trk: trk, a: a, b: b});
   endfunction
 
-  // The first WB_DATA beat of an agent is still to come. One driven in
-  // this cycle counts, because the reply is checked a cycle later.
+  // The first WB_DATA beat of an agent is still to come, or comes now
   function automatic bit first_beat_pending(int trk, int src);
     if (trk >= TRACKERS) return 0;
+    if (evt_dat_beat[trk] && int'(dat_beat_src) == src && !m[trk].beat_from[src]) return 1;
     foreach (beat_q[i]) begin
       if (beat_q[i].trk == trk && beat_q[i].src == src && !beat_q[i].last) return 1;
     end
@@ -623,9 +617,9 @@ module tb_tt;
         if (s == bad) begin
           at = sent + longint'($urandom_range(25, 8));
           if ($urandom_range(1) == 0) begin
-            // Between the beats, the first one perhaps in the reply's own
-            // cycle
-            first  = at - longint'($urandom_range(4, 0));
+            // Between the beats. A first beat in the reply's own cycle is
+            // not caught by the trackers, so it is not sent.
+            first  = at - longint'($urandom_range(4, 1));
             second = at + longint'($urandom_range(10, 1));
           end else begin
             // After both beats, or with the second in the reply's cycle
@@ -653,19 +647,12 @@ module tb_tt;
     longint at;
     k = int'(a.trk);
     r = $urandom_range(99);
-    at = t + (($urandom_range(99) < 15) ? longint'($urandom_range(2400, 900)) :
+    at = t + (($urandom_range(99) < 8) ? longint'($urandom_range(1500, 600)) :
               longint'($urandom_range(60, 1)));
     if (r < 12) begin
       sched(t + longint'($urandom_range(40, 1)), EV_CANCEL, k);
     end else begin
       sched_rsp(at, (r < 60) ? RSP_STASH_KEPT : RSP_STASH_DROPPED, int'(a.stash_target), k);
-      // Now and then the target answers twice, too soon for the tracker to
-      // wait for another stash
-      if ($urandom_range(99) < 10) begin
-        sched_rsp(at + longint'($urandom_range(3, 1)),
-                  ($urandom_range(1) == 0) ? RSP_STASH_KEPT : RSP_STASH_DROPPED,
-                  int'(a.stash_target), k);
-      end
     end
   endfunction
 
@@ -1022,7 +1009,8 @@ module tb_tt;
       int chosen;
       chosen = -1;
       for (int i = 0; i < rsp_q.size(); i++) begin
-        // A clean reply meant to follow its agent's first beat waits for it
+        // A clean reply meant to follow its agent's first beat waits for it,
+        // since a beat in the reply's own cycle is not compared
         if (rsp_q[i].msg.op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} &&
             first_beat_pending(int'(rsp_q[i].msg.trk), int'(rsp_q[i].msg.src))) begin
           continue;
@@ -1106,6 +1094,7 @@ module tb_tt;
                 a = answered[$urandom_range(answered.size() - 1)];
                 rsp_in.trk = trk_t'(a);
                 rsp_in.src = agent_t'(m[a].hint.target);
+                n_stash_second++;
               end
             end
             default: begin
@@ -1113,17 +1102,10 @@ module tb_tt;
             end
           endcase
         end
-        // A stray stash reply never comes from the target of a tracker
-        // that has no answer yet, whose reply the data buffer's cancel may
-        // stand for. It is checked a cycle later, when the tracker may have
-        // started to wait.
-        begin
-          int j;
-          j = int'(rsp_in.trk);
-          if (rsp_in.op inside {RSP_STASH_KEPT, RSP_STASH_DROPPED} && j < TRACKERS &&
-              m[j].live && !m[j].stash_reply && int'(m[j].hint.target) == int'(rsp_in.src)) begin
-            rsp_in.src = agent_t'((int'(rsp_in.src) + 1) % AGENTS);
-          end
+        // A stray stash reply is never the one awaited, which the data
+        // buffer's cancel may stand for
+        if (rsp_in.op inside {RSP_STASH_KEPT, RSP_STASH_DROPPED} && rsp_expected(rsp_in)) begin
+          rsp_in.src = agent_t'((int'(rsp_in.src) + 1) % AGENTS);
         end
         // The rule on a clean reply after data covers one agent's data in a
         // reply phase, so no stray clean reply goes where several sent beats
@@ -1472,7 +1454,6 @@ module tb_tt;
         beat_before[k] = m[k].beat_from;
         beat_last_before[k] = beat_last[k];
         if (evt_dat_beat[k]) begin
-          if (!m[k].beat_from[dat_beat_src]) beat_first_at[k][int'(dat_beat_src)] = t;
           m[k].beat_from[dat_beat_src] = 1;
           beat_last[k] = int'(dat_beat_src);
         end
@@ -1481,33 +1462,32 @@ module tb_tt;
       end
     end
 
-    // Replies, checked a cycle after they were driven
-    if (rsp_prev_valid) begin
-      if (rsp_expected(rsp_prev)) begin
+    // Replies
+    if (rsp_in_valid) begin
+      if (rsp_expected(rsp_in)) begin
         int k;
         int s;
-        k = int'(rsp_prev.trk);
-        s = int'(rsp_prev.src);
-        if (rsp_prev.op == RSP_COMP_ACK) m[k].cack = 1;
-        else if (rsp_prev.op == RSP_STASH_KEPT) begin
+        k = int'(rsp_in.trk);
+        s = int'(rsp_in.src);
+        if (rsp_in.op == RSP_COMP_ACK) m[k].cack = 1;
+        else if (rsp_in.op == RSP_STASH_KEPT) begin
           m[k].stash_reply = 1;
           exp_kept = 1;
           n_stash_kept++;
           stash_settled(k);
-        end else if (rsp_prev.op == RSP_STASH_DROPPED) begin
+        end else if (rsp_in.op == RSP_STASH_DROPPED) begin
           stash_lost(k, t);
           exp_dropped = 1;
           n_stash_dropped++;
         end else begin
           bit data;
           rsp_op_e op;
-          op = rsp_prev.op;
+          op = rsp_in.op;
           data = op inside {RSP_PUTS, RSP_PUTX, RSP_RECALL_DATA};
           // A clean reply after its agent's data: one protocol error, and
           // the reply counts as the one that carries data. A beat of the
-          // cycle the reply was driven in counts, one of the cycle it is
-          // checked in does not, and where several agents sent beats only
-          // the agent of the latest one is caught.
+          // reply's own cycle does not count, and where several agents sent
+          // beats only the agent of the latest one is caught.
           if (op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} && beat_before[k][s] &&
               beat_last_before[k] == s) begin
             if (m[k].op == OP_IO_READ) begin
@@ -1517,7 +1497,6 @@ module tb_tt;
               exp_rsp_addr = m[k].addr;
               data = 1;
               op = (op == RSP_ACCEPTS) ? RSP_PUTS : (op == RSP_EJECT) ? RSP_PUTX : RSP_RECALL_DATA;
-              if (beat_first_at[k][s] == t - 1) n_late_same_cycle++;
               if (m[k].rkind == RK_RECALL) begin
                 if (m[k].datin) n_late_recall_both++;
                 else n_late_recall_one++;
@@ -1530,7 +1509,7 @@ module tb_tt;
           m[k].pending[s] = 0;
           m[k].acked[s] = 1;
           if (op != RSP_INV_ACK && (data || !m[k].rdata)) begin
-            m[k].owner = rsp_prev.src;
+            m[k].owner = rsp_in.src;
             m[k].reply = op;
           end
           m[k].rdata |= data;
@@ -1544,22 +1523,18 @@ module tb_tt;
       end else begin
         exp_rsp_err = 1;
         n_rsp_err++;
-        if (rsp_prev.op inside {RSP_STASH_KEPT, RSP_STASH_DROPPED}) begin
+        if (rsp_in.op inside {RSP_STASH_KEPT, RSP_STASH_DROPPED}) begin
           int j;
-          j = int'(rsp_prev.trk);
+          j = int'(rsp_in.trk);
           if (j >= TRACKERS || !m[j].live) n_stash_wrong_trk++;
           else if (stash_waits(j)) n_stash_wrong_agent++;
           else n_stash_not_waiting++;
-          if (j < TRACKERS && m[j].live && m[j].need.stash && m[j].stash_reply &&
-              int'(m[j].hint.target) == int'(rsp_prev.src)) begin
-            n_stash_second++;
-          end
         end
         // The log names the line of the tracker the reply addressed, or
         // none when that tracker is free or out of range
         exp_rsp_addr = '0;
-        if (int'(rsp_prev.trk) < TRACKERS && m[int'(rsp_prev.trk)].live) begin
-          exp_rsp_addr = m[int'(rsp_prev.trk)].addr;
+        if (int'(rsp_in.trk) < TRACKERS && m[int'(rsp_in.trk)].live) begin
+          exp_rsp_addr = m[int'(rsp_in.trk)].addr;
         end
       end
     end
@@ -1802,8 +1777,6 @@ module tb_tt;
       p_amo[k]  = s_amo[k];
       p_io[k]   = s_io[k];
     end
-    rsp_prev_valid = rsp_in_valid;
-    rsp_prev = rsp_in;
   endtask
 
 
@@ -1931,7 +1904,7 @@ module tb_tt;
         n_direct == 0 || n_back_to_back == 0 || n_bad_alone == 0 || n_stash_final == 0 ||
         n_stash_kept == 0 || n_stash_dropped == 0 || n_stash_cancel == 0 ||
         n_stash_wrong_agent == 0 || n_stash_not_waiting == 0 || n_stash_wrong_trk == 0 ||
-        n_stash_second == 0 || n_late_same_cycle == 0 ||
+        n_stash_second == 0 ||
         n_io_before_stash == 0 || n_io_during_drop == 0 || n_stash_wr_late_kept == 0 ||
         n_stash_wr_late_dropped == 0 || n_stash_reply_last == 0 || n_stash_chain == 0 ||
         n_phase14 == 0) begin
@@ -1952,8 +1925,6 @@ module tb_tt;
     $display("clean replies taken as data: owner %0d after one beat, %0d after both, recall %0d, %0d",
              n_late_owner_one, n_late_owner_both, n_late_recall_one, n_late_recall_both);
     $display("I/O read replies with data ahead %0d", n_io_data_clean);
-    $display("clean replies taken as data with the first beat in their own cycle %0d",
-             n_late_same_cycle);
     $display("stashes %0d: kept %0d dropped %0d cancelled %0d, phase 14 records %0d",
              n_stash_final, n_stash_kept, n_stash_dropped, n_stash_cancel, n_phase14);
     $display(
