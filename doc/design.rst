@@ -1247,37 +1247,7 @@ loads of the AR and FWD registers keep their one cycle.
        the allocation register, which feeds the trackers and D0. The data
        buffer registers the pick itself for its slot clear.
      - None at zero load, because the register's cycle is the one the
-       tracker write and the compare took before. The flags leave reset
-       showing no room, so an I/O or RAS request waits through the first
-       cycle after reset.
-   * - pvh_req_in
-     - Each source queue keeps the control fields of its head (valid,
-       write-back, atomic, class, granted) decoded in registers. They are
-       loaded from the entry behind the head or from the arriving request,
-       and the pop only selects. Whether each kind of grant is outstanding
-       is kept in a flag beside its counter.
-     - None at the ports.
-   * - pvh_req_in
-     - The pick is worked out in parallel for each of the five ways the
-       cycle's grant can claim room (no grant, a grant that lowers every
-       pool, an atomic-only grant, a class 1 or a class 2 grant that its
-       own reservation covers), and the grant choice only selects one. A
-       RETRY goes only in a cycle without a grant, so it and its wait
-       queue push are taken from that case alone, and whether a retry
-       would be its source's first of its kind is known for every head
-       from registers. The late I/O request is applied last, to the pick
-       and to the pool's counters.
-     - None at the ports. The winners are those of one round robin, as
-       before.
-   * - pvh_req_in
-     - The pool works out its room flags after each of 28 patterns of
-       claims (a grant into class 0, 1 or 2 or none, and a claim that no
-       reservation takes, a new claim into class 1, class 2 or the
-       write-back pool, a granted atomic of class 1 or 2, or none) from
-       the counters and the cycle's free alone. The pick and the grant
-       select one pattern, and an I/O request taken instead of the head
-       selects last.
-     - None at the ports.
+       tracker write and the compare took before.
    * - pvh_req_in
      - The grant choice reads registered flags for each wait queue's head
        (past the age limit) and for each pair of heads (which is older,
@@ -1321,71 +1291,60 @@ Timing at the slow corner
 
 The table gives the worst setup slack of each unit's endpoints after
 full-size synthesis at the slow corner with the 1,739 ps clock, from
-``make synth`` (its ``units.rpt``), over five rounds of pipelining. The
+``make synth`` (its ``units.rpt``), over four rounds of pipelining. The
 first run had to raise the synthesis memory limit to 8,192 bits, because
 the tracker information array was then 4,352 bits of flops; the later runs
-ran at the 4,096-bit limit. The fifth column is the tree as it ships, and
+ran at the 4,096-bit limit. The fourth column is the tree as it ships, and
 the registers column is that run's.
 
 .. list-table::
    :header-rows: 1
-   :widths: 11 8 8 8 8 8 8 41
+   :widths: 12 9 9 9 9 9 43
 
    * - Unit
      - First (ps)
      - Second (ps)
      - Third (ps)
      - Fourth (ps)
-     - Fifth (ps)
      - Registers
-     - Worst path in the fifth run, start to end
+     - Worst path in the fourth run, start to end
    * - pvh_tt
      - -1,033
      - -474
      - -505
      - -242
-     - -213
      - 12,121
-     - the I/O port's operation table, through the intake's I/O pick, to
-       the free list count; next RSP in to the timeout unit's error
-       record (-153) and the candidate valid to the pass arbiter's
-       pointer (-145)
+     - RSP in, through the reply check, to the timeout unit's error
+       record; next the completion readiness register to the tracker
+       control (-232) and RSP in to the tracker control (-202)
    * - pvh_data
      - -1,304
      - -391
      - -407
      - -232
-     - -217
      - 20,120
-     - the reset input to a bank pipeline's old-data register; next a
-       bank's read register to the early memory write pick (-133) and
-       the I/O port's operation table, through the intake's pick, to the
-       slot clear (-132)
+     - a bank pipeline's external read register, through the memory
+       write take, to the early memory write pick; next the intake's queue
+       read to the slot clear (-201)
    * - pvh_req_in
      - -818
      - -639
      - -669
      - -195
-     - -120
-     - 6,971
-     - the I/O port's operation table, through the late I/O request, to
-       the round-robin pointer and the allocation register (-119); the
-       worst path that starts in the intake's own registers runs from a
-       head's class to the head flags (-33)
+     - 6,871
+     - a source queue's read, through the pick, to the pools' room flags
    * - pvh_axim
      - -1,177
      - -206
      - -242
      - -118
-     - -148
      - 14,699
-     - the D3 decision's scrub flag to the reads-in-flight count
+     - the D3 decision's scrub flag to the AR register
    * - pvh_dcache
      - -469
      - -155
      - -195
      - -104
-     - -110
      - 12,931
      - the trackers' candidate valid to the D1 set register
    * - pvh_fwd
@@ -1393,23 +1352,20 @@ the registers column is that run's.
      - -244
      - -266
      - -71
-     - +3
      - 6,901
-     - none failing
+     - the credits taken last cycle to a target's FWD credit count
    * - pvh_dmem
      - -1,075
      - -10
      - -24
      - -8
-     - -52
      - 10,983
-     - the fill output queue's read pointer to the output set register
+     - the fill check's block register to the address split
    * - pvh_ras
      - -973
      - -319
      - -230
      - +61
-     - +167
      - 1,310
      - none failing
    * - pvh_iocoh
@@ -1417,21 +1373,19 @@ the registers column is that run's.
      - -267
      - -361
      - +98
-     - -22
      - 3,968
-     - the operation table's valid flags to its full flag
+     - none failing
    * - pvh_atomic
      - -1,042
      - -255
      - +96
      - +241
-     - +263
      - 2,428
      - none failing
 
 The design had 456,466 cells in the first run, 448,877 in the second,
-451,406 in the third, 458,008 in the fourth (92,296 registers) and
-460,112 in the fifth (92,396 registers). The fourth round brought in the intake's allocation register, which took the
+451,406 in the third and 458,008 in the fourth (92,296 registers). The
+fourth round brought in the intake's allocation register, which took the
 pool counters out of the RETRY, grant and allocation decisions, and then
 registered the wait queues' aged flags and age order, the timeout unit's
 group ages, the I/O read engine's length, the forward sender's pick
@@ -1444,30 +1398,9 @@ endpoints still fail. What is left is spread over the trackers' reply
 and completion logic, the data buffer's pick after the atomic read take,
 and the intake's pick into its room flags.
 
-The fifth round changed the intake alone (see "Registered paths"). The
-control fields of its queue heads and the flags of outstanding grants come
-from registers, the pick is worked out for every way the cycle's grant can
-claim room, and the pool, the wait queues and the late I/O request only
-select among results worked out ahead. On the tree before it, ``make
-synth`` gave -253 ps for the whole design with 2,867 failing endpoints, and
--164 ps for the intake, from a source queue's read pointer through the
-pick and the RETRY into the wait queue storage. This tree gives -217 ps
-with 2,111 failing endpoints, and the layout estimate meets the clock with
-59 ps to spare. The intake's worst endpoint is now reached from the I/O
-port's operation table through the late I/O request (-120 ps), and the
-worst path that starts in the intake's own registers is -33 ps. The same
-I/O request also leads into the trackers' free list (-213 ps) and the data
-buffer's slot clear (-132 ps), because the pick that it decides reaches
-both in its cycle.
-
 The estimate moves by 150 to 250 ps between trees that differ in
 unrelated logic, and a rerun of one tree gives the same figures. The
-intermediate trees of the fifth round differed in the intake alone, and
-their whole-design figures ran from -219 to -371 ps, so the whole-design
-figure says little about one unit's change. Synthesized alone with its
-clock cut to 1,300 ps, the intake's worst path was -417 ps on the fourth
-round's RTL and -205 ps on this one. The third round's
-best figure was -496 ps.
+third round's best figure was -496 ps.
 
 Since the fourth run, pvh_data's memory write take is decided from
 registers and the I/O and atomic read requests instead of behind their

@@ -619,10 +619,7 @@ atomics. A tracker that frees goes first to a write-back waiting at a queue
 head, then to a CRD_GRANT, and only then to a new request. Grants go to the
 oldest waiting source of the highest class that has one, with atomic-only
 grants after the classes, except that a source that has waited more than
-AGE_LIMIT cycles wins over every class. A write to AGE_LIMIT takes effect
-one cycle late. The grant chosen in the first cycle after the write's access
-phase still compares the waiting times with the old limit, and grants from
-the second cycle on use the new one. A grant reserves a tracker for the
+AGE_LIMIT cycles wins over every class. A grant reserves a tracker for the
 resend (and for an atomic-only grant an operand entry too), so a granted
 request is never retried. A resend marked granted for which no grant is
 outstanding is handled as a new request and logged as a protocol error.

@@ -608,23 +608,8 @@ module fv_req_in
            4'(DAT_IN_CREDITS));
     end
 
-    // Decoded head fields follow the queue's head
-    logic head_ok;
-
-    always_comb begin
-      req_entry_t at_head;
-      at_head = u_req_in.u_src.q_mem_r[s][u_req_in.u_src.q_rd_r[s]];
-      head_ok = (u_req_in.u_src.head_valid_r[s] == (dut_q_cnt[s] != '0)) &&
-          ((dut_q_cnt[s] == '0) ||
-           ((u_req_in.u_src.head_wb_r[s] == is_wb(at_head.op)) &&
-            (u_req_in.u_src.head_amo_r[s] == (at_head.op == REQ_ATOMIC)) &&
-            (u_req_in.u_src.head_granted_r[s] == at_head.granted) &&
-            (u_req_in.u_src.head_cls_r[s] == qos_class(at_head.qos))));
-    end
-
     always_comb begin
       if (i_rst_n) begin
-        h_head : assert (head_ok);
         h_queue : assert (q_ok);
         h_retry_head : assert (retry_ok);
         h_credits : assert (credit_ok);
@@ -718,19 +703,9 @@ module fv_req_in
     end
   end
 
-  // Grants outstanding of each kind, as the unit keeps them in flags
-  logic pend_flags_ok;
-
-  always_comb begin
-    pend_flags_ok = (u_req_in.u_pool.pend_amo_nz_r == (dut_pend_amo != '0));
-    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-      pend_flags_ok = pend_flags_ok && (u_req_in.u_pool.pend_nz_r[c] == (dut_pend[c] != '0));
-    end
-  end
-
   always_comb begin
     if (i_rst_n) begin
-      h_room_flags : assert (flags_ok && pend_flags_ok);
+      h_room_flags : assert (flags_ok);
     end
   end
   always_comb begin

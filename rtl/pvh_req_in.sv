@@ -78,15 +78,6 @@ module pvh_req_in
   localparam int unsigned RSP_Q_DEPTH = 2;
   localparam int unsigned RSP_W = $bits(rsp_msg_t);
 
-  // Ways this cycle's grant can claim room: none, from every pool, as an
-  // atomic-only grant, or from the class 1 or class 2 reservation alone
-  localparam int unsigned GRANT_CASES = 5;
-  localparam int unsigned CASE_NONE = 0;
-  localparam int unsigned CASE_ALL = 1;
-  localparam int unsigned CASE_AMO = 2;
-  localparam int unsigned CASE_C1 = 3;
-  localparam int unsigned CASE_C2 = 4;
-
   typedef logic [SRC_W-1:0] src_t;
 
   // Error kinds, also the top nibble of the info field
@@ -142,10 +133,6 @@ module pvh_req_in
   logic [AGENTS-1:0] q_nz;
   logic [AGENTS-1:0] q_pop;
   req_entry_t [AGENTS-1:0] head;
-  logic [AGENTS-1:0] head_wb;
-  logic [AGENTS-1:0] head_amo;
-  logic [AGENTS-1:0] head_granted;
-  logic [1:0] head_cls[AGENTS];
 
   assign req_fire = i_req_valid && o_req_ready;
   assign rsp_fire = i_rsp_in_valid && o_rsp_in_ready;
@@ -155,39 +142,33 @@ module pvh_req_in
       .AGENTS(AGENTS),
       .SRC_W (SRC_W)
   ) u_src (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_en          (en_r),
-      .i_req_fire    (req_fire),
-      .i_req         (i_req),
-      .o_req_ok      (req_ok),
-      .i_rsp_fire    (rsp_fire),
-      .i_rsp_src     (i_rsp_in_src),
-      .o_rsp_ok      (o_rsp_in_ok),
-      .i_dat_fire    (dat_fire),
-      .i_dat_src     (i_dat_in_src),
-      .o_dat_ok      (o_dat_in_ok),
-      .o_req_crd     (o_req_crd),
-      .o_rsp_crd     (o_rsp_in_crd),
-      .o_dat_crd     (o_dat_in_crd),
-      .i_pop         (q_pop),
-      .o_head_valid  (q_nz),
-      .o_head        (head),
-      .o_head_wb     (head_wb),
-      .o_head_amo    (head_amo),
-      .o_head_granted(head_granted),
-      .o_head_cls    (head_cls)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (en_r),
+      .i_req_fire  (req_fire),
+      .i_req       (i_req),
+      .o_req_ok    (req_ok),
+      .i_rsp_fire  (rsp_fire),
+      .i_rsp_src   (i_rsp_in_src),
+      .o_rsp_ok    (o_rsp_in_ok),
+      .i_dat_fire  (dat_fire),
+      .i_dat_src   (i_dat_in_src),
+      .o_dat_ok    (o_dat_in_ok),
+      .o_req_crd   (o_req_crd),
+      .o_rsp_crd   (o_rsp_in_crd),
+      .o_dat_crd   (o_dat_in_crd),
+      .i_pop       (q_pop),
+      .o_head_valid(q_nz),
+      .o_head      (head)
   );
 
   // Tracker room and grant choice, from the instances further down
   logic [POOLS-1:0] can1;
-  logic [POOLS-1:0] can2;
-  logic short_c1;
-  logic short_c2;
+  logic [POOLS-1:0] can_new;
   logic [QOS_CLASSES-1:0] pend_nz;
   logic pend_amo_nz;
   logic amo_room1;
-  logic amo_room2;
+  logic amo_new;
   logic io_cap_ok;
   logic ras_cap_ok;
   logic [WQ_N-1:0] gsel;
@@ -206,10 +187,14 @@ module pvh_req_in
   logic [AGENTS-1:0] hd_amo;
   logic [AGENTS-1:0] hd_grant_ok;
   logic [AGENTS-1:0] hd_grant_bad;
+  logic [AGENTS-1:0] hd_new_ok;
+  logic [AGENTS-1:0] hd_alloc_ok;
+  logic [AGENTS-1:0] hd_retry_ok;
   logic [1:0] hd_cls[AGENTS];
-  logic [WQ_N-1:0] hd_queue[AGENTS];
   logic [AGENTS-1:0] wb_elig;
   logic any_wb;
+  logic io_elig;
+  logic ras_elig;
 
   // Decide only on the queue's registered room, never on RSP-out ready
   assign rsp_free = !rsp_q_full;
@@ -217,15 +202,13 @@ module pvh_req_in
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
       hd_valid[s] = en_r && q_nz[s];
-      hd_wb[s] = head_wb[s];
-      hd_amo[s] = head_amo[s];
-      hd_cls[s] = head_cls[s];
-      // Wait queue of a retry: atomics apart from the classes
-      hd_queue[s] = hd_amo[s] ? WQ_N'(1) << WQ_AMO : WQ_N'(1) << hd_cls[s];
-      hd_grant_ok[s] = head_granted[s] && !hd_wb[s] &&
+      hd_wb[s] = (head[s].op == REQ_PUTX) || (head[s].op == REQ_EJECT);
+      hd_amo[s] = (head[s].op == REQ_ATOMIC);
+      hd_cls[s] = (head[s].qos == 2'd3) ? 2'd2 : head[s].qos;
+      hd_grant_ok[s] = head[s].granted && !hd_wb[s] &&
           (hd_amo[s] ? pend_amo_nz : class_pending(pend_nz, hd_cls[s]));
       // Resend without a grant left: handled as a new request, logged
-      hd_grant_bad[s] = head_granted[s] && !hd_wb[s] && !hd_grant_ok[s];
+      hd_grant_bad[s] = head[s].granted && !hd_wb[s] && !hd_grant_ok[s];
       wb_elig[s] = hd_valid[s] && hd_wb[s] && can1[POOL_WB] && i_alloc_avail;
     end
   end
@@ -235,51 +218,47 @@ module pvh_req_in
   // A write-back that can go takes the tracker ahead of any grant
   assign grant_now = grant_cand && !any_wb && rsp_free && en_r;
 
-  // ---------------------------------------------------------------------
-  // Grant cases. A new request needs room for two claims whenever this
-  // cycle's grant lowers its pool's room. The grant choice comes late, so
-  // the pick below is worked out for every case and the grant only selects.
-  // ---------------------------------------------------------------------
-  logic [POOLS-1:0] case_room[GRANT_CASES];
-  logic [GRANT_CASES-1:0] case_amo_room;
-  logic [GRANT_CASES-1:0] grant_case;
-
-  // A class 1 or 2 grant that its own reservation covers lowers only its
-  // own pool
   always_comb begin
-    case_room[CASE_NONE] = can1;
-    case_room[CASE_ALL] = can2;
-    case_room[CASE_AMO] = can2;
-    case_room[CASE_C1] = can1;
-    case_room[CASE_C1][POOL_C1] = can2[POOL_C1];
-    case_room[CASE_C2] = can1;
-    case_room[CASE_C2][POOL_C2] = can2[POOL_C2];
-    case_amo_room = '0;
-    case_amo_room[CASE_NONE] = amo_room1;
-    case_amo_room[CASE_ALL] = amo_room1;
-    case_amo_room[CASE_AMO] = amo_room2;
-    case_amo_room[CASE_C1] = amo_room1;
-    case_amo_room[CASE_C2] = amo_room1;
-  end
-
-  always_comb begin
-    grant_case = '0;
-    if (!grant_now) begin
-      grant_case[CASE_NONE] = 1'b1;
-    end else if (gsel[WQ_AMO]) begin
-      grant_case[CASE_AMO] = 1'b1;
-    end else if (gsel[1] && short_c1) begin
-      grant_case[CASE_C1] = 1'b1;
-    end else if (gsel[2] && short_c2) begin
-      grant_case[CASE_C2] = 1'b1;
-    end else begin
-      grant_case[CASE_ALL] = 1'b1;
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      hd_new_ok[s] = can_new[class_pool(hd_cls[s])] && (!hd_amo[s] || amo_new);
+      hd_alloc_ok[s] = hd_valid[s] && i_alloc_avail &&
+          (hd_wb[s] ? can1[POOL_WB] : (hd_grant_ok[s] || hd_new_ok[s]));
+      hd_retry_ok[s] = hd_valid[s] && !hd_wb[s] && !hd_grant_ok[s] && !hd_new_ok[s] &&
+          rsp_free && !grant_now;
     end
   end
 
+  assign io_elig  = i_io_valid && i_alloc_avail && can_new[POOL_IO] && io_cap_ok;
+  assign ras_elig = i_ras_valid && i_alloc_avail && can_new[POOL_RAS] && ras_cap_ok;
+
   // ---------------------------------------------------------------------
-  // One head a cycle, picked in every grant case
+  // One head a cycle
   // ---------------------------------------------------------------------
+  logic [ARB_N-1:0] arb_req;
+  logic [ARB_N-1:0] arb_masked;
+  logic [ARB_N-1:0] arb_early;
+  logic [ARB_N-1:0] arb_grant;
+  logic [ARB_N-1:0] arb_mask_r;
+  logic arb_valid;
+  logic io_first;
+  logic io_take;
+  logic [AGENTS-1:0] early_src;
+  logic early_alloc;
+  logic early_granted;
+  logic early_amo;
+  logic [AGENTS-1:0] win_src;
+  logic win_io;
+  logic win_ras;
+  logic win_alloc;
+  logic win_retry;
+  logic win_wb;
+  logic win_amo;
+  logic win_granted;
+  logic win_grant_bad;
+  logic [1:0] win_cls;
+  req_entry_t win_hd;
+  src_t win_id;
+
   // Bit i set when any bit at or below i is set, in log2(ARB_N) levels
   function automatic logic [ARB_N-1:0] prefix_or(logic [ARB_N-1:0] vec);
     logic [ARB_N-1:0] acc;
@@ -294,135 +273,22 @@ module pvh_req_in
     return vec & ~(prefix_or(vec) << 1);
   endfunction
 
-  logic [ARB_N-1:0] arb_mask_r;
-  logic [AGENTS-1:0] case_alloc_ok[GRANT_CASES];
-  logic [AGENTS-1:0] case_retry_ok[GRANT_CASES];
-  logic [ARB_N-1:0] case_req[GRANT_CASES];
-  logic [ARB_N-1:0] case_early[GRANT_CASES];
-  logic [GRANT_CASES-1:0] case_io_ok;
-  logic [GRANT_CASES-1:0] case_alloc;
-  logic [GRANT_CASES-1:0] case_granted;
-  logic [GRANT_CASES-1:0] case_amo;
-  logic [GRANT_CASES-1:0] case_wb;
-  logic [1:0] case_cls[GRANT_CASES];
-  logic [POOLS-1:0] case_hit[GRANT_CASES];
-  src_t case_id[GRANT_CASES];
+  always_comb begin
+    if (any_wb) begin
+      arb_req = {2'b00, wb_elig};
+    end else begin
+      arb_req = {ras_elig, 1'b0, hd_alloc_ok | hd_retry_ok};
+    end
+  end
 
   // Round robin over the heads and RAS, with the I/O request left out. The
   // I/O valid arrives late from pvh_iocoh, so it only decides at the end
   // whether I/O, which sits between the heads and RAS, comes first.
-  always_comb begin
-    for (int unsigned c = 0; c < GRANT_CASES; c++) begin
-      logic [ARB_N-1:0] masked;
-      for (int unsigned s = 0; s < AGENTS; s++) begin
-        logic new_ok;
-        new_ok = case_room[c][class_pool(hd_cls[s])] && (!hd_amo[s] || case_amo_room[c]);
-        case_alloc_ok[c][s] = hd_valid[s] && i_alloc_avail &&
-            (hd_wb[s] ? can1[POOL_WB] : (hd_grant_ok[s] || new_ok));
-        case_retry_ok[c][s] = hd_valid[s] && !hd_wb[s] && !hd_grant_ok[s] && !new_ok &&
-            rsp_free && (c == CASE_NONE);
-      end
-      if (any_wb) begin
-        case_req[c] = {2'b00, wb_elig};
-      end else begin
-        case_req[c] = {
-          i_ras_valid && i_alloc_avail && case_room[c][POOL_RAS] && ras_cap_ok,
-          1'b0,
-          case_alloc_ok[c] | case_retry_ok[c]
-        };
-      end
-      masked = case_req[c] & arb_mask_r;
-      case_early[c] = (masked != '0) ? lowest(masked) : lowest(case_req[c]);
-      // Room and turn for an I/O request
-      case_io_ok[c] = i_alloc_avail && case_room[c][POOL_IO] && io_cap_ok &&
-          (arb_mask_r[ARB_IO] ? (masked[AGENTS-1:0] == '0) :
-           ((masked == '0) && (case_req[c][AGENTS-1:0] == '0)));
-    end
-  end
-
-  // Fields of each case's winner
-  always_comb begin
-    for (int unsigned c = 0; c < GRANT_CASES; c++) begin
-      case_alloc[c] = case_early[c][ARB_RAS];
-      case_granted[c] = 1'b0;
-      case_amo[c] = 1'b0;
-      case_wb[c] = 1'b0;
-      case_cls[c] = '0;
-      case_id[c] = '0;
-      for (int unsigned s = 0; s < AGENTS; s++) begin
-        if (case_early[c][s]) begin
-          case_alloc[c] = case_alloc[c] | case_alloc_ok[c][s];
-          case_granted[c] = case_granted[c] | hd_grant_ok[s];
-          case_amo[c] = case_amo[c] | hd_amo[s];
-          case_wb[c] = case_wb[c] | hd_wb[s];
-          case_cls[c] = case_cls[c] | hd_cls[s];
-          case_id[c] = case_id[c] | src_t'(s);
-        end
-      end
-      // Pool the winner claims
-      case_hit[c] = '0;
-      if (case_early[c][ARB_RAS]) begin
-        case_hit[c][POOL_RAS] = 1'b1;
-      end else if (case_wb[c]) begin
-        case_hit[c][POOL_WB] = 1'b1;
-      end else begin
-        case_hit[c][class_pool(case_cls[c])] = 1'b1;
-      end
-    end
-  end
-
-  // The grant case selects
-  logic [ARB_N-1:0] arb_req;
-  logic [ARB_N-1:0] arb_early;
-  logic [ARB_N-1:0] arb_grant;
-  logic arb_valid;
-  logic io_ok;
-  logic io_take;
-  logic [AGENTS-1:0] early_src;
-  logic early_alloc;
-  logic early_granted;
-  logic early_amo;
-  logic [AGENTS-1:0] win_src;
-  logic win_io;
-  logic win_ras;
-  logic win_alloc;
-  logic win_retry;
-  logic win_wb;
-  logic win_granted;
-  logic win_grant_bad;
-  logic [1:0] win_cls;
-  logic [POOLS-1:0] win_hit;
-  req_entry_t win_hd;
-  src_t win_id;
-
-  always_comb begin
-    arb_req = '0;
-    arb_early = '0;
-    io_ok = 1'b0;
-    early_alloc = 1'b0;
-    early_granted = 1'b0;
-    early_amo = 1'b0;
-    win_wb = 1'b0;
-    win_cls = '0;
-    win_hit = '0;
-    win_id = '0;
-    for (int unsigned c = 0; c < GRANT_CASES; c++) begin
-      if (grant_case[c]) begin
-        arb_req = arb_req | case_req[c];
-        arb_early = arb_early | case_early[c];
-        io_ok = io_ok | case_io_ok[c];
-        early_alloc = early_alloc | case_alloc[c];
-        early_granted = early_granted | case_granted[c];
-        early_amo = early_amo | case_amo[c];
-        win_wb = win_wb | case_wb[c];
-        win_cls = win_cls | case_cls[c];
-        win_hit = win_hit | case_hit[c];
-        win_id = win_id | case_id[c];
-      end
-    end
-  end
-
-  assign io_take   = i_io_valid && io_ok && !any_wb;
+  assign arb_masked = arb_req & arb_mask_r;
+  assign arb_early = (arb_masked != '0) ? lowest(arb_masked) : lowest(arb_req);
+  assign io_first = arb_mask_r[ARB_IO] ? (arb_masked[AGENTS-1:0] == '0) :
+      ((arb_masked == '0) && (arb_req[AGENTS-1:0] == '0));
+  assign io_take = io_elig && !any_wb && io_first;
   assign arb_grant = io_take ? ARB_N'(1) << ARB_IO : arb_early;
   assign arb_valid = (arb_req != '0) || io_take;
 
@@ -437,14 +303,25 @@ module pvh_req_in
 
   assign early_src = arb_early[AGENTS-1:0];
 
-  // Winner's entry, for the allocation register
   always_comb begin
     win_hd = '0;
+    win_wb = 1'b0;
+    early_amo = 1'b0;
+    early_granted = 1'b0;
     win_grant_bad = 1'b0;
+    win_cls = '0;
+    win_id = '0;
+    early_alloc = arb_early[ARB_RAS];
     for (int unsigned s = 0; s < AGENTS; s++) begin
       if (early_src[s]) begin
         win_hd = win_hd | head[s];
+        win_wb = win_wb | hd_wb[s];
+        early_amo = early_amo | hd_amo[s];
+        early_granted = early_granted | hd_grant_ok[s];
         win_grant_bad = win_grant_bad | hd_grant_bad[s];
+        win_cls = win_cls | hd_cls[s];
+        win_id = win_id | src_t'(s);
+        early_alloc = early_alloc | hd_alloc_ok[s];
       end
     end
   end
@@ -453,29 +330,11 @@ module pvh_req_in
   assign win_io = io_take;
   assign win_ras = arb_early[ARB_RAS] && !io_take;
   assign win_src = io_take ? '0 : early_src;
+  assign win_amo = early_amo && !io_take;
   assign win_granted = early_granted && !io_take;
   assign win_alloc = io_take || early_alloc;
+  assign win_retry = (early_src != '0) && !early_alloc && !io_take;
   assign q_pop = win_src;
-
-  // A RETRY goes only when there is no grant, so it is taken from the pick
-  // of that case alone, which waits for no grant choice
-  logic [AGENTS-1:0] retry_hit;
-  logic retry_io_take;
-
-  assign retry_hit = case_early[CASE_NONE][AGENTS-1:0];
-  assign retry_io_take = i_io_valid && case_io_ok[CASE_NONE] && !any_wb;
-  assign win_retry = !grant_now && (retry_hit != '0) && !case_alloc[CASE_NONE] && !retry_io_take;
-
-  txn_t retry_txn;
-
-  always_comb begin
-    retry_txn = '0;
-    for (int unsigned s = 0; s < AGENTS; s++) begin
-      if (retry_hit[s]) begin
-        retry_txn = retry_txn | head[s].txn;
-      end
-    end
-  end
 
   // Picked request
   logic pick_valid;
@@ -546,25 +405,22 @@ module pvh_req_in
       .i_resv_wb      (i_cfg.resv_wb),
       .i_resv_c1      (i_cfg.resv_c1),
       .i_resv_c2      (i_cfg.resv_c2),
-      .i_alloc_valid  (early_alloc),
-      .i_alloc_hit    (win_hit),
-      .i_alloc_granted(early_granted),
-      .i_alloc_amo    (early_amo),
+      .i_alloc_valid  (pick_valid),
+      .i_alloc_pool   (pick_req.pool),
+      .i_alloc_granted(win_granted),
+      .i_alloc_amo    (win_amo),
       .i_alloc_cls    (win_cls),
-      .i_io_take      (io_take),
       .i_grant_now    (grant_now),
       .i_gsel         (gsel),
       .i_free_valid   (i_free_valid),
       .i_free_pool    (i_free_pool),
       .i_free_amo     (i_free_amo),
       .o_can1         (can1),
-      .o_can2         (can2),
-      .o_short_c1     (short_c1),
-      .o_short_c2     (short_c2),
+      .o_can_new      (can_new),
       .o_pend_nz      (pend_nz),
       .o_pend_amo_nz  (pend_amo_nz),
       .o_amo_room1    (amo_room1),
-      .o_amo_room2    (amo_room2),
+      .o_amo_new      (amo_new),
       .o_io_cap_ok    (io_cap_ok),
       .o_ras_cap_ok   (ras_cap_ok)
   );
@@ -579,9 +435,10 @@ module pvh_req_in
       .i_age_limit (i_cfg.age_limit),
       .i_room      ({can1[POOL_C0] && amo_room1, can1[POOL_C2], can1[POOL_C1], can1[POOL_C0]}),
       .i_retry     (win_retry),
-      .i_retry_src (case_id[CASE_NONE]),
-      .i_retry_hit (retry_hit),
-      .i_head_queue(hd_queue),
+      .i_retry_amo (win_amo),
+      .i_retry_src (win_id),
+      .i_retry_hit (win_src),
+      .i_retry_cls (win_cls),
       .o_gsel      (gsel),
       .o_grant_cand(grant_cand),
       .o_grant_src (grant_src),
@@ -603,10 +460,10 @@ module pvh_req_in
       rsp_nxt.amo = gsel[WQ_AMO];
     end else begin
       rsp_nxt.op  = RSP_RETRY;
-      rsp_nxt.dst = agent_t'(case_id[CASE_NONE]);
-      rsp_nxt.txn = retry_txn;
-      rsp_nxt.qos = case_cls[CASE_NONE];
-      rsp_nxt.amo = case_amo[CASE_NONE];
+      rsp_nxt.dst = agent_t'(win_id);
+      rsp_nxt.txn = win_hd.txn;
+      rsp_nxt.qos = win_cls;
+      rsp_nxt.amo = win_amo;
     end
   end
 
@@ -748,9 +605,6 @@ module pvh_req_in
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_alloc_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid |-> (io_take ? POOLS'(1) << POOL_IO : win_hit) == POOLS'(1) << pick_req.pool);
   a_alloc_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> i_alloc_avail);
   // A granted resend always finds a free tracker

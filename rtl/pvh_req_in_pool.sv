@@ -21,27 +21,24 @@ module pvh_req_in_pool
     input logic [3:0] i_resv_c2,
 
     // Claims and frees
-    input logic              i_alloc_valid,
-    input logic  [POOLS-1:0] i_alloc_hit,
-    input logic              i_alloc_granted,
-    input logic              i_alloc_amo,
-    input logic  [      1:0] i_alloc_cls,
-    input logic              i_io_take,
-    input logic              i_grant_now,
-    input logic  [ WQ_N-1:0] i_gsel,
-    input logic              i_free_valid,
-    input pool_e             i_free_pool,
-    input logic              i_free_amo,
+    input logic             i_alloc_valid,
+    input pool_e            i_alloc_pool,
+    input logic             i_alloc_granted,
+    input logic             i_alloc_amo,
+    input logic  [     1:0] i_alloc_cls,
+    input logic             i_grant_now,
+    input logic  [WQ_N-1:0] i_gsel,
+    input logic             i_free_valid,
+    input pool_e            i_free_pool,
+    input logic             i_free_amo,
 
     // Room
     output logic [      POOLS-1:0] o_can1,
-    output logic [      POOLS-1:0] o_can2,
-    output logic                   o_short_c1,
-    output logic                   o_short_c2,
+    output logic [      POOLS-1:0] o_can_new,
     output logic [QOS_CLASSES-1:0] o_pend_nz,
     output logic                   o_pend_amo_nz,
     output logic                   o_amo_room1,
-    output logic                   o_amo_room2,
+    output logic                   o_amo_new,
     output logic                   o_io_cap_ok,
     output logic                   o_ras_cap_ok
 );
@@ -50,24 +47,6 @@ module pvh_req_in_pool
   localparam int unsigned ROOM_W = CNT_W + 3;
   localparam int unsigned AMO_W = $clog2(AMO_CAP + 1);
   localparam int unsigned WQ_AMO = WQ_N - 1;
-
-  // Claim patterns: a grant's claim by pool, and an allocation's claim by
-  // how the reservations take it. A new claim into class 0, I/O or RAS is
-  // taken by no reservation, and a granted atomic claims its class's
-  // reservation without a free tracker.
-  localparam int unsigned GRANT_KINDS = 4;
-  localparam int unsigned GRANT_NONE = 0;
-  localparam int unsigned GRANT_C0 = 1;
-  localparam int unsigned GRANT_C1 = 2;
-  localparam int unsigned GRANT_C2 = 3;
-  localparam int unsigned ALLOC_KINDS = 7;
-  localparam int unsigned ALLOC_NONE = 0;
-  localparam int unsigned ALLOC_PLAIN = 1;
-  localparam int unsigned ALLOC_NEW_C1 = 2;
-  localparam int unsigned ALLOC_NEW_C2 = 3;
-  localparam int unsigned ALLOC_NEW_WB = 4;
-  localparam int unsigned ALLOC_AMO_C1 = 5;
-  localparam int unsigned ALLOC_AMO_C2 = 6;
 
   typedef logic [CNT_W-1:0] cnt_t;
   // Wide enough for the caps at any tracker count
@@ -108,25 +87,6 @@ module pvh_req_in_pool
       return count_down;
     end
     return count;
-  endfunction
-
-  // Whether a count stepped as above is nonzero, from flags of the
-  // register alone
-  function automatic logic nonzero_after(logic was_zero, logic was_one, logic up, logic down);
-    if (up && !down) begin
-      return 1'b1;
-    end else if (down && !up) begin
-      return !was_one;
-    end
-    return !was_zero;
-  endfunction
-
-  // Claims, one or two, that a pool's own shortfall takes
-  function automatic logic [1:0] absorb(logic [1:0] claims, logic [2:1] short_at_least);
-    if (claims == 2'd2) begin
-      return short_at_least[2] ? 2'd2 : {1'b0, short_at_least[1]};
-    end
-    return {1'b0, claims[0] && short_at_least[1]};
   endfunction
 
   // Shortfall left after the claims it absorbs
@@ -170,29 +130,42 @@ module pvh_req_in_pool
   assign short_wb  = shortfall(i_resv_wb, used_r[POOL_WB]);
   assign room_base = room_t'(free_r) - short_c1 - short_c2 - short_wb;
 
-  // Grants outstanding of each kind, registered for the granted resends
-  logic [QOS_CLASSES-1:0] pend_nz_r;
-  logic pend_amo_nz_r;
-
-  assign o_pend_nz     = pend_nz_r;
+  always_comb begin
+    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+      o_pend_nz[c] = (pend_r[c] != '0);
+    end
+  end
 
   assign o_can1        = room1_r;
-  assign o_can2        = room2_r;
-  assign o_short_c1    = short_c1_r;
-  assign o_short_c2    = short_c2_r;
-  assign o_pend_amo_nz = pend_amo_nz_r;
+  assign o_pend_amo_nz = (pend_amo_r != '0);
   assign o_amo_room1   = amo_room1_r;
-  assign o_amo_room2   = amo_room2_r;
   assign o_io_cap_ok   = io_cap_r;
   assign o_ras_cap_ok  = ras_cap_r;
 
-  assign grant_amo     = i_grant_now && i_gsel[WQ_AMO];
+  // Room left for a new request once this cycle's grant has claimed its
+  // tracker. A class 1 or 2 grant takes from its own reservation first,
+  // which leaves the other pools' room as it was.
+  always_comb begin
+    for (int unsigned p = 0; p < POOLS; p++) begin
+      logic dec;
+      dec = i_grant_now;
+      if ((i_gsel[1] && (pool_e'(p) != POOL_C1) && short_c1_r) ||
+          (i_gsel[2] && (pool_e'(p) != POOL_C2) && short_c2_r)) begin
+        dec = 1'b0;
+      end
+      o_can_new[p] = dec ? room2_r[p] : room1_r[p];
+    end
+  end
+
+  assign grant_amo = i_grant_now && i_gsel[WQ_AMO];
+  assign o_amo_new = grant_amo ? amo_room2_r : amo_room1_r;
 
   // ---------------------------------------------------------------------
   // Next room. The free of this cycle is known early, so the room after it
-  // is worked out in full and compared with 1 to 4. A claim into a pool
-  // short of its reservation takes from that reservation, which leaves
-  // every other pool's room as it was.
+  // is worked out in full and compared with 1 to 4. The grant and the new
+  // claim of the pick come late and only select among those comparisons.
+  // A claim into a pool short of its reservation takes from that
+  // reservation, which leaves every other pool's room as it was.
   // ---------------------------------------------------------------------
   cnt_t used_free[POOLS];
   room_t free_short_c1;
@@ -208,6 +181,8 @@ module pvh_req_in_pool
   logic [POOLS-1:0] claim_alloc;
   logic [1:0] claims[POOLS];
   logic [1:0] absorbed[POOLS];
+  logic [1:0] claim_total;
+  logic [2:0] dec_nxt[POOLS];
   logic [POOLS-1:0] room1_nxt;
   logic [POOLS-1:0] room2_nxt;
 
@@ -256,157 +231,63 @@ module pvh_req_in_pool
   // tracker. An atomic grant is held apart from the classes, so the granted
   // atomic's allocation claims its class's reservation without taking a
   // free tracker, while other granted resends leave every pool as it was.
-  // The I/O request comes last and takes the place of the head or RAS
-  // picked, so it only selects between the two
-  logic alloc_valid;
-  logic [POOLS-1:0] alloc_hit;
-  logic alloc_granted;
-  logic alloc_amo;
-
-  assign alloc_valid = i_io_take || i_alloc_valid;
-  assign alloc_hit = i_io_take ? POOLS'(1) << POOL_IO : i_alloc_hit;
-  assign alloc_granted = i_alloc_granted && !i_io_take;
-  assign alloc_amo = i_alloc_amo && !i_io_take;
-  assign alloc_new_claim = alloc_valid && !alloc_granted;
+  assign alloc_new_claim = i_alloc_valid && !i_alloc_granted;
 
   always_comb begin
     for (int unsigned p = 0; p < POOLS; p++) begin
-      claim_alloc[p] = alloc_valid && (!alloc_granted || alloc_amo) && alloc_hit[p];
+      claim_alloc[p] = i_alloc_valid && (!i_alloc_granted || i_alloc_amo) &&
+          (i_alloc_pool == pool_e'(p));
       claim_grant[p] = 1'b0;
     end
     claim_grant[POOL_C0] = i_grant_now && (i_gsel[0] || i_gsel[WQ_AMO]);
     claim_grant[POOL_C1] = i_grant_now && i_gsel[1];
     claim_grant[POOL_C2] = i_grant_now && i_gsel[2];
+    claim_total = 2'(alloc_new_claim) + 2'(i_grant_now);
     for (int unsigned p = 0; p < POOLS; p++) begin
-      claims[p]   = 2'(claim_grant[p]) + 2'(claim_alloc[p]);
-      absorbed[p] = absorb(claims[p], short_ge[p][2:1]);
+      claims[p] = 2'(claim_grant[p]) + 2'(claim_alloc[p]);
+      // Claims that the pool's own shortfall takes
+      if (claims[p] == 2'd2) begin
+        absorbed[p] = short_ge[p][2] ? 2'd2 : {1'b0, short_ge[p][1]};
+      end else begin
+        absorbed[p] = {1'b0, claims[p][0] && short_ge[p][1]};
+      end
     end
   end
 
-  // Room after every pattern of claims, from -1 to 2 taken from each pool.
-  // The patterns are fixed, so each is worked out from the free of this
-  // cycle alone, and the late grant and pick only select one. A granted
-  // atomic that its class's shortfall absorbs gives the other pools one
-  // more.
-  logic [POOLS-1:0] pattern_room1[GRANT_KINDS][ALLOC_KINDS];
-  logic [POOLS-1:0] pattern_room2[GRANT_KINDS][ALLOC_KINDS];
-  logic [GRANT_KINDS-1:0] grant_kind;
-  logic [ALLOC_KINDS-1:0] alloc_kind;
-
+  // Room taken from each pool, from -1 to 2. A granted atomic that its
+  // class's shortfall absorbs gives the other pools one more.
   always_comb begin
-    for (int unsigned g = 0; g < GRANT_KINDS; g++) begin
-      for (int unsigned k = 0; k < ALLOC_KINDS; k++) begin
-        logic [1:0] total;
-        logic [1:0] taken_c1;
-        logic [1:0] taken_c2;
-        logic [1:0] taken_wb;
-        total = 2'(g != GRANT_NONE) + 2'((k == ALLOC_PLAIN) || (k == ALLOC_NEW_C1) ||
-                                         (k == ALLOC_NEW_C2) || (k == ALLOC_NEW_WB));
-        taken_c1 = absorb(2'(g == GRANT_C1) + 2'((k == ALLOC_NEW_C1) || (k == ALLOC_AMO_C1)),
-                          short_ge[POOL_C1][2:1]);
-        taken_c2 = absorb(2'(g == GRANT_C2) + 2'((k == ALLOC_NEW_C2) || (k == ALLOC_AMO_C2)),
-                          short_ge[POOL_C2][2:1]);
-        taken_wb = absorb(2'(k == ALLOC_NEW_WB), short_ge[POOL_WB][2:1]);
-        for (int unsigned q = 0; q < POOLS; q++) begin
-          logic [2:0] dec;
-          dec = 3'(total);
-          if (pool_e'(q) != POOL_C1) begin
-            dec = dec - 3'(taken_c1);
-          end
-          if (pool_e'(q) != POOL_C2) begin
-            dec = dec - 3'(taken_c2);
-          end
-          if (pool_e'(q) != POOL_WB) begin
-            dec = dec - 3'(taken_wb);
-          end
-          case (dec)
-            3'd0: begin
-              pattern_room1[g][k][q] = free_room_ge[q][1];
-              pattern_room2[g][k][q] = free_room_ge[q][2];
-            end
-            3'd1: begin
-              pattern_room1[g][k][q] = free_room_ge[q][2];
-              pattern_room2[g][k][q] = free_room_ge[q][3];
-            end
-            3'd2: begin
-              pattern_room1[g][k][q] = free_room_ge[q][3];
-              pattern_room2[g][k][q] = free_room_ge[q][4];
-            end
-            default: begin
-              pattern_room1[g][k][q] = free_room_ge[q][0];
-              pattern_room2[g][k][q] = free_room_ge[q][1];
-            end
-          endcase
+    for (int unsigned q = 0; q < POOLS; q++) begin
+      dec_nxt[q] = 3'(claim_total);
+      for (int unsigned p = 0; p < POOLS; p++) begin
+        if (p != q) begin
+          dec_nxt[q] = dec_nxt[q] - 3'(absorbed[p]);
         end
       end
-    end
-  end
-
-  // This cycle's pattern. The pick of a head or RAS selects among the
-  // patterns, and an I/O request taken instead selects a plain claim.
-  logic pick_new;
-  logic [POOLS-1:0] pick_claim;
-  logic [POOLS-1:0] room1_pick;
-  logic [POOLS-1:0] room2_pick;
-  logic [POOLS-1:0] room1_io;
-  logic [POOLS-1:0] room2_io;
-
-  assign pick_new = i_alloc_valid && !i_alloc_granted;
-
-  always_comb begin
-    grant_kind = '0;
-    grant_kind[GRANT_NONE] = !i_grant_now;
-    grant_kind[GRANT_C0] = i_grant_now && (i_gsel[0] || i_gsel[WQ_AMO]);
-    grant_kind[GRANT_C1] = i_grant_now && i_gsel[1];
-    grant_kind[GRANT_C2] = i_grant_now && i_gsel[2];
-    for (int unsigned p = 0; p < POOLS; p++) begin
-      pick_claim[p] = i_alloc_valid && (!i_alloc_granted || i_alloc_amo) && i_alloc_hit[p];
-    end
-    alloc_kind = '0;
-    alloc_kind[ALLOC_PLAIN] = pick_new && (pick_claim[POOL_C0] || pick_claim[POOL_IO] ||
-                                           pick_claim[POOL_RAS]);
-    alloc_kind[ALLOC_NEW_C1] = pick_new && pick_claim[POOL_C1];
-    alloc_kind[ALLOC_NEW_C2] = pick_new && pick_claim[POOL_C2];
-    alloc_kind[ALLOC_NEW_WB] = pick_new && pick_claim[POOL_WB];
-    alloc_kind[ALLOC_AMO_C1] = !pick_new && pick_claim[POOL_C1];
-    alloc_kind[ALLOC_AMO_C2] = !pick_new && pick_claim[POOL_C2];
-    alloc_kind[ALLOC_NONE] = (alloc_kind == '0);
-  end
-
-  always_comb begin
-    room1_pick = '0;
-    room2_pick = '0;
-    room1_io   = '0;
-    room2_io   = '0;
-    for (int unsigned g = 0; g < GRANT_KINDS; g++) begin
-      for (int unsigned k = 0; k < ALLOC_KINDS; k++) begin
-        if (grant_kind[g] && alloc_kind[k]) begin
-          room1_pick = room1_pick | pattern_room1[g][k];
-          room2_pick = room2_pick | pattern_room2[g][k];
+      case (dec_nxt[q])
+        3'd0: begin
+          room1_nxt[q] = free_room_ge[q][1];
+          room2_nxt[q] = free_room_ge[q][2];
         end
-      end
-      if (grant_kind[g]) begin
-        room1_io = room1_io | pattern_room1[g][ALLOC_PLAIN];
-        room2_io = room2_io | pattern_room2[g][ALLOC_PLAIN];
-      end
+        3'd1: begin
+          room1_nxt[q] = free_room_ge[q][2];
+          room2_nxt[q] = free_room_ge[q][3];
+        end
+        3'd2: begin
+          room1_nxt[q] = free_room_ge[q][3];
+          room2_nxt[q] = free_room_ge[q][4];
+        end
+        default: begin
+          room1_nxt[q] = free_room_ge[q][0];
+          room2_nxt[q] = free_room_ge[q][1];
+        end
+      endcase
     end
   end
 
-  assign room1_nxt = i_io_take ? room1_io : room1_pick;
-  assign room2_nxt = i_io_take ? room2_io : room2_pick;
-
-  // Accounting updates. A granted resend uses up its kind's grant.
-  logic [WQ_N-1:0] pend_use;
-
+  // Accounting updates
   assign free_claims = {alloc_new_claim, i_grant_now};
   assign grant_q = i_grant_now ? i_gsel : '0;
-
-  always_comb begin
-    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-      pend_use[c] = alloc_valid && alloc_granted && !alloc_amo && (i_alloc_cls == 2'(c));
-    end
-    pend_use[WQ_AMO] = alloc_valid && alloc_granted && alloc_amo;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,10 +296,8 @@ module pvh_req_in_pool
       end
       for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
         pend_r[c] <= '0;
-        pend_nz_r[c] <= 1'b0;
       end
       pend_amo_r <= '0;
-      pend_amo_nz_r <= 1'b0;
       amo_used_r <= '0;
       free_r <= cnt_t'(TRACKERS);
       room1_r <= '0;
@@ -431,20 +310,23 @@ module pvh_req_in_pool
       ras_cap_r <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < POOLS; p++) begin
-        used_r[p] <= step_cnt(used_r[p], alloc_valid && alloc_hit[p],
-                              i_free_valid && (i_free_pool == pool_e'(p)));
-      end
-      for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-        pend_r[c] <= step_cnt(pend_r[c], grant_q[c], pend_use[c]);
-        pend_nz_r[c] <= nonzero_after(
-            pend_r[c] == '0, pend_r[c] == cnt_t'(1), grant_q[c], pend_use[c]
+        used_r[p] <= step_cnt(
+            used_r[p],
+            i_alloc_valid && (i_alloc_pool == pool_e'(p)),
+            i_free_valid && (i_free_pool == pool_e'(p))
         );
       end
-      pend_amo_r <= step_amo(pend_amo_r, grant_q[WQ_AMO], pend_use[WQ_AMO]);
-      pend_amo_nz_r <= nonzero_after(
-          pend_amo_r == '0, pend_amo_r == AMO_W'(1), grant_q[WQ_AMO], pend_use[WQ_AMO]
+      for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+        pend_r[c] <= step_cnt(
+            pend_r[c],
+            grant_q[c],
+            i_alloc_valid && i_alloc_granted && !i_alloc_amo && (i_alloc_cls == 2'(c))
+        );
+      end
+      pend_amo_r <= step_amo(
+          pend_amo_r, grant_q[WQ_AMO], i_alloc_valid && i_alloc_granted && i_alloc_amo
       );
-      amo_used_r <= step_amo(amo_used_r, alloc_valid && alloc_amo, i_free_valid && i_free_amo);
+      amo_used_r <= step_amo(amo_used_r, i_alloc_valid && i_alloc_amo, i_free_valid && i_free_amo);
       case (free_claims)
         2'b00:   free_r <= free_base;
         2'b11:   free_r <= free_base - cnt_t'(2);
@@ -454,9 +336,7 @@ module pvh_req_in_pool
       room2_r <= room2_nxt;
       short_c1_r <= short_left(short_ge[POOL_C1], absorbed[POOL_C1]);
       short_c2_r <= short_left(short_ge[POOL_C2], absorbed[POOL_C2]);
-      case ({
-        grant_amo, alloc_new_claim && alloc_amo
-      })
+      case ({grant_amo, alloc_new_claim && i_alloc_amo})
         2'b00: begin
           amo_room1_r <= amo_below[0];
           amo_room2_r <= amo_below[1];
@@ -494,8 +374,6 @@ module pvh_req_in_pool
     end
   end
 
-  a_alloc_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_valid |-> $onehot(alloc_hit));
   a_tracker_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed_sum == (CNT_W + 4)'(TRACKERS));
   a_reservations_kept :
@@ -538,33 +416,18 @@ module pvh_req_in_pool
 
   for (genvar p = 0; p < POOLS; p++) begin : g_flag_asserts
     a_room_flags :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) && $stable(
-        i_resv_wb
-    ) && $stable(
-        i_resv_c1
-    ) && $stable(
-        i_resv_c2
-    ) |-> (room1_r[p] == (room_now[p] >= room_t'(1))) &&
-        (room2_r[p] == (room_now[p] >= room_t'(2))));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $past(i_rst_n) && $stable(i_resv_wb) && $stable(i_resv_c1) && $stable(i_resv_c2) |->
+        (room1_r[p] == (room_now[p] >= room_t'(1))) && (room2_r[p] == (room_now[p] >= room_t'(2))));
   end
   a_short_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) && $stable(
-      i_resv_c1
-  ) && $stable(
-      i_resv_c2
-  ) |-> (short_c1_r == (short_c1 > 0)) && (short_c2_r == (short_c2 > 0)));
-  a_pend_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pend_amo_nz_r == (pend_amo_r != '0)) && (pend_nz_r[0] == (pend_r[0] != '0)) &&
-      (pend_nz_r[1] == (pend_r[1] != '0)) && (pend_nz_r[2] == (pend_r[2] != '0)));
+      $past(i_rst_n) && $stable(i_resv_c1) && $stable(i_resv_c2) |->
+      (short_c1_r == (short_c1 > 0)) && (short_c2_r == (short_c2 > 0)));
   a_cap_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> (amo_room1_r == (({1'b0, amo_used_r} + {1'b0, pend_amo_r}) < (AMO_W + 1)'(AMO_CAP))) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |->
+      (amo_room1_r == (({1'b0, amo_used_r} + {1'b0, pend_amo_r}) < (AMO_W + 1)'(AMO_CAP))) &&
       (amo_room2_r == (({1'b0, amo_used_r} + {1'b0, pend_amo_r}) < (AMO_W + 1)'(AMO_CAP - 1))) &&
       (io_cap_r == (cap_t'(used_r[POOL_IO]) < cap_t'(IO_TRK_CAP))) &&
       (ras_cap_r == (cap_t'(used_r[POOL_RAS]) < cap_t'(RAS_TRK_CAP))));

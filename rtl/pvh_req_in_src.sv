@@ -2,9 +2,7 @@
 // credits for REQ, RSP in and DATA in, returned one pulse a cycle a source,
 // and its requests wait in a queue of REQ_CREDITS entries until the intake
 // takes the head. A transfer from a source with no credit is refused here
-// and reported to the parent as an error. The control fields of each head
-// are kept decoded in registers, so the intake's pick starts from flops
-// rather than from the queue read.
+// and reported to the parent as an error.
 module pvh_req_in_src
   import pvh_pkg::*;
 #(
@@ -31,14 +29,10 @@ module pvh_req_in_src
     output logic [AGENTS-1:0] o_rsp_crd,
     output logic [AGENTS-1:0] o_dat_crd,
 
-    // Queue heads, with their decoded control fields
+    // Queue heads
     input  logic       [AGENTS-1:0] i_pop,
     output logic       [AGENTS-1:0] o_head_valid,
-    output req_entry_t [AGENTS-1:0] o_head,
-    output logic       [AGENTS-1:0] o_head_wb,
-    output logic       [AGENTS-1:0] o_head_amo,
-    output logic       [AGENTS-1:0] o_head_granted,
-    output logic       [       1:0] o_head_cls    [AGENTS]
+    output req_entry_t [AGENTS-1:0] o_head
 );
 
   localparam int unsigned Q_DEPTH = REQ_CREDITS;
@@ -122,15 +116,11 @@ module pvh_req_in_src
         req_held_r[s] <= req_held_r[s] + CRD_W'(req_crd_r[s]) - CRD_W'(req_take[s]);
         rsp_held_r[s] <= rsp_held_r[s] + CRD_W'(rsp_crd_r[s]) - CRD_W'(rsp_take[s]);
         dat_held_r[s] <= dat_held_r[s] + CRD_W'(dat_crd_r[s]) - CRD_W'(dat_take[s]);
-        req_crd_r[s]  <= i_en && ((req_owed_r[s] != '0) || req_ret[s]);
-        rsp_crd_r[s]  <= i_en && ((rsp_owed_r[s] != '0) || rsp_take[s]);
-        dat_crd_r[s]  <= i_en && ((dat_owed_r[s] != '0) || dat_take[s]);
-        // The return comes late with the pick, so it only selects
-        if (req_ret[s]) begin
-          req_owed_r[s] <= i_en ? req_owed_r[s] : req_owed_r[s] + 1'b1;
-        end else begin
-          req_owed_r[s] <= req_owed_r[s] - CRD_W'(i_en && (req_owed_r[s] != '0));
-        end
+        req_crd_r[s] <= i_en && ((req_owed_r[s] != '0) || req_ret[s]);
+        rsp_crd_r[s] <= i_en && ((rsp_owed_r[s] != '0) || rsp_take[s]);
+        dat_crd_r[s] <= i_en && ((dat_owed_r[s] != '0) || dat_take[s]);
+        req_owed_r[s] <= req_owed_r[s] + CRD_W'(req_ret[s])
+            - CRD_W'(i_en && ((req_owed_r[s] != '0) || req_ret[s]));
         rsp_owed_r[s] <= rsp_owed_r[s] + CRD_W'(rsp_take[s])
             - CRD_W'(i_en && ((rsp_owed_r[s] != '0) || rsp_take[s]));
         dat_owed_r[s] <= dat_owed_r[s] + CRD_W'(dat_take[s])
@@ -165,6 +155,7 @@ module pvh_req_in_src
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
       o_head[s] = q_mem_r[s][q_rd_r[s]];
+      o_head_valid[s] = (q_cnt_r[s] != '0);
     end
   end
 
@@ -183,8 +174,7 @@ module pvh_req_in_src
         if (i_pop[s]) begin
           q_rd_r[s] <= q_rd_r[s] + 1'b1;
         end
-        q_cnt_r[s] <= i_pop[s] ? q_cnt_r[s] + QCNT_W'(req_take[s]) - 1'b1 :
-            q_cnt_r[s] + QCNT_W'(req_take[s]);
+        q_cnt_r[s] <= q_cnt_r[s] + QCNT_W'(req_take[s]) - QCNT_W'(i_pop[s]);
       end
     end
   end
@@ -198,70 +188,6 @@ module pvh_req_in_src
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Decoded head fields, registered from the next head. The pop comes late
-  // from the pick, so the entry behind the head and the incoming request
-  // are decoded ahead and the pop only selects.
-  // ---------------------------------------------------------------------
-  logic [AGENTS-1:0] head_valid_r;
-  logic [AGENTS-1:0] head_wb_r;
-  logic [AGENTS-1:0] head_amo_r;
-  logic [AGENTS-1:0] head_granted_r;
-  logic [1:0] head_cls_r[AGENTS];
-  req_entry_t second[AGENTS];
-  req_entry_t stay_entry[AGENTS];
-  req_entry_t pop_entry[AGENTS];
-  req_entry_t next_entry[AGENTS];
-  logic [AGENTS-1:0] stay_valid;
-  logic [AGENTS-1:0] pop_valid;
-  logic [AGENTS-1:0] next_valid;
-
-  function automatic logic op_wb(req_op_e op);
-    return (op == REQ_PUTX) || (op == REQ_EJECT);
-  endfunction
-
-  function automatic logic [1:0] qos_cls(qos_t qos);
-    return (qos == 2'd3) ? 2'd2 : qos;
-  endfunction
-
-  always_comb begin
-    for (int unsigned s = 0; s < AGENTS; s++) begin
-      second[s] = q_mem_r[s][QPTR_W'(q_rd_r[s]+1'b1)];
-      stay_valid[s] = (q_cnt_r[s] != '0) || req_take[s];
-      pop_valid[s] = (q_cnt_r[s] > QCNT_W'(1)) || req_take[s];
-      stay_entry[s] = (q_cnt_r[s] == '0) ? q_in : o_head[s];
-      pop_entry[s] = (q_cnt_r[s] > QCNT_W'(1)) ? second[s] : q_in;
-      next_valid[s] = i_pop[s] ? pop_valid[s] : stay_valid[s];
-      next_entry[s] = i_pop[s] ? pop_entry[s] : stay_entry[s];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_valid_r <= '0;
-      head_wb_r <= '0;
-      head_amo_r <= '0;
-      head_granted_r <= '0;
-      for (int unsigned s = 0; s < AGENTS; s++) begin
-        head_cls_r[s] <= '0;
-      end
-    end else begin
-      head_valid_r <= next_valid;
-      for (int unsigned s = 0; s < AGENTS; s++) begin
-        head_wb_r[s] <= op_wb(next_entry[s].op);
-        head_amo_r[s] <= (next_entry[s].op == REQ_ATOMIC);
-        head_granted_r[s] <= next_entry[s].granted;
-        head_cls_r[s] <= qos_cls(next_entry[s].qos);
-      end
-    end
-  end
-
-  assign o_head_valid = head_valid_r;
-  assign o_head_wb = head_wb_r;
-  assign o_head_amo = head_amo_r;
-  assign o_head_granted = head_granted_r;
-  assign o_head_cls = head_cls_r;
-
   // A REQ credit comes back when its request leaves the queue
   assign req_ret = i_pop;
 
@@ -269,18 +195,6 @@ module pvh_req_in_src
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The registered head fields follow the queue
-  logic [AGENTS-1:0] head_ok;
-
-  always_comb begin
-    for (int unsigned s = 0; s < AGENTS; s++) begin
-      head_ok[s] = (head_valid_r[s] == (q_cnt_r[s] != '0)) &&
-          (!head_valid_r[s] || ((head_wb_r[s] == op_wb(o_head[s].op)) &&
-          (head_amo_r[s] == (o_head[s].op == REQ_ATOMIC)) &&
-          (head_granted_r[s] == o_head[s].granted) && (head_cls_r[s] == qos_cls(o_head[s].qos))));
-    end
-  end
-
   for (genvar s = 0; s < AGENTS; s++) begin : g_src_asserts
     a_req_credit_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -294,8 +208,6 @@ module pvh_req_in_src
         4'(dat_held_r[s]) + 4'(dat_owed_r[s]) + 4'(dat_crd_r[s]) == 4'(DAT_IN_CREDITS));
     a_pop_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[s] |-> q_cnt_r[s] != '0);
-    a_head_fields :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_ok[s]);
   end
 `endif
 

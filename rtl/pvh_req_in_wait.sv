@@ -18,12 +18,12 @@ module pvh_req_in_wait
     // Room of each queue's pool
     input logic [WQ_N-1:0] i_room,
 
-    // RETRY sent this cycle, the source also as a one-hot vector, and the
-    // queue each source's head would wait in
+    // RETRY sent this cycle, the source also as a one-hot vector
     input logic              i_retry,
+    input logic              i_retry_amo,
     input logic [ SRC_W-1:0] i_retry_src,
     input logic [AGENTS-1:0] i_retry_hit,
-    input logic [  WQ_N-1:0] i_head_queue[AGENTS],
+    input logic [       1:0] i_retry_cls,
 
     // Grant choice, and the grant taken
     output logic [ WQ_N-1:0] o_gsel,
@@ -267,33 +267,23 @@ module pvh_req_in_wait
 
   // ---------------------------------------------------------------------
   // Retry counts, and the wait-queue pushes they cause. One RSP leaves a
-  // cycle, so at most one queue is pushed a cycle. Whether a retry of each
-  // head would be its source's first of that kind is known from registers,
-  // so the retried head only selects.
+  // cycle, so at most one queue is pushed a cycle.
   // ---------------------------------------------------------------------
-  logic [WQ_N-1:0] retry_push;
-
-  always_comb begin
-    retry_push = '0;
-    for (int unsigned s = 0; s < AGENTS; s++) begin
-      logic [WQ_N-1:0] first;
-      for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-        first[c] = (retry_r[s][c] == '0);
-      end
-      first[WQ_AMO] = (amo_retry_r[s] == '0);
-      if (i_retry_hit[s]) begin
-        retry_push = retry_push | (i_head_queue[s] & first);
-      end
-    end
-  end
-
   always_comb begin
     wq_push = '0;
     wq_pop = grant_q;
     wq_push_src = '0;
     if (i_retry) begin
       wq_push_src = i_retry_src;
-      wq_push = retry_push;
+      if (i_retry_amo) begin
+        wq_push[WQ_AMO] = (amo_retry_r[i_retry_src] == '0);
+      end else begin
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          if (i_retry_cls == 2'(c)) begin
+            wq_push[c] = (retry_r[i_retry_src][c] == '0);
+          end
+        end
+      end
     end else if (i_grant_now) begin
       wq_push_src = grant_src;
       if (gsel[WQ_AMO]) begin
@@ -321,13 +311,13 @@ module pvh_req_in_wait
         for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
           retry_r[s][c] <= step(
               retry_r[s][c],
-              i_retry && i_retry_hit[s] && i_head_queue[s][c],
+              i_retry && !i_retry_amo && i_retry_hit[s] && (i_retry_cls == 2'(c)),
               grant_q[c] && (grant_src == src_t'(s))
           );
         end
         amo_retry_r[s] <= step(
             amo_retry_r[s],
-            i_retry && i_retry_hit[s] && i_head_queue[s][WQ_AMO],
+            i_retry && i_retry_amo && i_retry_hit[s],
             grant_q[WQ_AMO] && (grant_src == src_t'(s))
         );
       end
@@ -391,10 +381,6 @@ module pvh_req_in_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry |-> $onehot(
       i_retry_hit
   ) && i_retry_hit[i_retry_src]);
-  a_retry_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry |-> $onehot(
-      i_head_queue[i_retry_src]
-  ));
   a_grant_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_now |-> o_grant_cand);
 

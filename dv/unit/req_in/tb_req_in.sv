@@ -130,8 +130,6 @@ module tb_req_in;
     logic [3:0] resv_c1;
     logic [3:0] resv_c2;
     logic [15:0] age_limit;
-    // The limit a grant choice of this cycle uses, the one of the cycle before
-    logic [15:0] age_limit_used;
     bit req_valid;
     req_msg_t req;
     bit req_ready;
@@ -197,7 +195,6 @@ module tb_req_in;
   int m_owed[3][AGENTS];
   int m_owed_age[3][AGENTS];
   bit m_en = 0;
-  bit m_out_of_reset = 0;
   int exp_err = 0;
   int obs_err = 0;
   int obs_err_cnt = 0;
@@ -208,7 +205,6 @@ module tb_req_in;
   int n_retry_amo = 0;
   int n_grant[4];
   int n_grant_aged = 0;
-  int n_age_late = 0;
   int n_wb_wait = 0;
   int n_wb_over_grant = 0;
   int n_io = 0;
@@ -312,35 +308,6 @@ module tb_req_in;
     end
   endfunction
 
-  // Grant choice among the candidate queues: past the age limit the
-  // oldest wins, classes break ties, else the highest class, atomics last
-  function automatic int grant_choice(bit cand[4], longint t, logic [15:0] limit, output bit aged);
-    int gsel;
-    longint best_age;
-    gsel = -1;
-    best_age = -1;
-    foreach (cand[q]) begin
-      int qq;
-      qq = (q == 0) ? 2 : (q == 1) ? 1 : (q == 2) ? 0 : 3;
-      if (cand[qq]) begin
-        longint age;
-        age = t - m_wait[qq][0].start;
-        if (age >= longint'(limit) && age > best_age) begin
-          best_age = age;
-          gsel = qq;
-        end
-      end
-    end
-    aged = (gsel >= 0);
-    if (gsel < 0) begin
-      if (cand[2]) gsel = 2;
-      else if (cand[1]) gsel = 1;
-      else if (cand[0]) gsel = 0;
-      else if (cand[3]) gsel = 3;
-    end
-    return gsel;
-  endfunction
-
   // One cycle of the model, on what the ports show in cycle t. Which of the
   // eligible heads goes is free, so for a RETRY we take the source from the
   // unit's arbiter, and the message itself must then leave the response
@@ -372,8 +339,6 @@ module tb_req_in;
     int amo_claims;
     bit en;
     bit aged;
-    bit limit_late;
-    bit first;
 
     if (r.err.valid) begin
       obs_err++;
@@ -392,15 +357,10 @@ module tb_req_in;
       end
       model_reset();
       m_en = 0;
-      m_out_of_reset = 1;
       return;
     end
     en   = m_en;
     m_en = r.enable;
-    // The room flags hold their reset value, no room, in the first cycle
-    // after reset, so the internal sources wait one cycle more
-    first = m_out_of_reset;
-    m_out_of_reset = 0;
 
     if (r.req_ready != en || r.rsp_in_ready != en || r.dat_in_ready != en) begin
       fail($sformatf("inbound ready %0d, enable %0d", r.req_ready, en));
@@ -442,13 +402,30 @@ module tb_req_in;
     cand[2] = (m_wait[2].size() > 0) && room[POOL_C2] >= 1;
     cand[3] = (m_wait[3].size() > 0) && room[POOL_C0] >= 1 && amo_claims < AMO_CAP;
     any_cand = cand[0] || cand[1] || cand[2] || cand[3];
-    // A new age limit applies from the cycle after its write, so the
-    // choice compares with the limit of the cycle before
-    gsel = grant_choice(cand, t, r.age_limit_used, aged);
-    limit_late = 0;
-    if (any_cand && r.age_limit != r.age_limit_used) begin
-      bit aged_new;
-      limit_late = (grant_choice(cand, t, r.age_limit, aged_new) != gsel);
+    gsel = -1;
+    begin
+      longint best_age;
+      best_age = -1;
+      // Past the age limit the oldest wins, classes break ties
+      foreach (cand[q]) begin
+        int qq;
+        qq = (q == 0) ? 2 : (q == 1) ? 1 : (q == 2) ? 0 : 3;
+        if (cand[qq]) begin
+          longint age;
+          age = t - m_wait[qq][0].start;
+          if (age >= longint'(r.age_limit) && age > best_age) begin
+            best_age = age;
+            gsel = qq;
+          end
+        end
+      end
+      aged = (gsel >= 0);
+      if (gsel < 0) begin
+        if (cand[2]) gsel = 2;
+        else if (cand[1]) gsel = 1;
+        else if (cand[0]) gsel = 0;
+        else if (cand[3]) gsel = 3;
+      end
     end
 
     any_wb = 0;
@@ -475,10 +452,6 @@ module tb_req_in;
       any_wb |= wb_elig[s];
     end
     grant_exp = any_cand && !any_wb && rsp_free && en;
-    // The cycle after a new limit, where it would choose another queue
-    if (grant_exp && limit_late) begin
-      n_age_late++;
-    end
     if (any_cand && any_wb && rsp_free && en) begin
       n_wb_over_grant++;
     end
@@ -507,10 +480,9 @@ module tb_req_in;
           rsp_free && !grant_exp;
       any_elig |= any_wb ? wb_elig[s] : (hd_alloc_ok[s] || hd_retry_ok[s]);
     end
-    io_ok = r.io_valid && r.alloc_avail && room_after[POOL_IO] >= 1 &&
-        m_used[POOL_IO] < IO_TRK_CAP && !first;
+    io_ok = r.io_valid && r.alloc_avail && room_after[POOL_IO] >= 1 && m_used[POOL_IO] < IO_TRK_CAP;
     ras_ok = r.ras_valid && r.alloc_avail && room_after[POOL_RAS] >= 1 &&
-        m_used[POOL_RAS] < RAS_TRK_CAP && !first;
+        m_used[POOL_RAS] < RAS_TRK_CAP;
     if (!any_wb) begin
       any_elig |= io_ok || ras_ok;
     end
@@ -778,11 +750,6 @@ module tb_req_in;
   int_req_t ras_hold;
   int free_pick = -1;
   int err_phase = 0;
-  logic [15:0] age_limit_want = '0;
-  // The age limit alternates between two values while traffic runs
-  logic [15:0] age_limit_base = '0;
-  logic [15:0] age_limit_alt = '0;
-  int age_limit_hold = 0;
 
   function automatic void agents_reset();
     for (int s = 0; s < AGENTS; s++) begin
@@ -1085,8 +1052,6 @@ module tb_req_in;
     end
   endfunction
 
-  logic [15:0] age_limit_last = '0;
-
   function automatic rec_t sample ();
     rec_t r;
     r.rst_n = rst_n;
@@ -1095,8 +1060,6 @@ module tb_req_in;
     r.resv_c1 = cfg.resv_c1;
     r.resv_c2 = cfg.resv_c2;
     r.age_limit = cfg.age_limit;
-    r.age_limit_used = age_limit_last;
-    age_limit_last = cfg.age_limit;
     r.req_valid = req_valid;
     r.req = req;
     r.req_ready = req_ready;
@@ -1193,7 +1156,6 @@ module tb_req_in;
     since_enable = (enable_want && !cfg.enable) ? 0 : since_enable + 1;
     rst_n = rst_n_want;
     cfg.enable = enable_want;
-    cfg.age_limit = age_limit_want;
     drive();
     #1;
     cur = sample ();
@@ -1239,13 +1201,9 @@ module tb_req_in;
       cfg.resv_c1 = 4'($urandom_range(3));
       cfg.resv_c2 = 4'($urandom_range(3));
     end
-    age_limit_base = 16'($urandom_range(20, 300));
-    age_limit_alt = 16'($urandom_range(2, 12));
-    age_limit_want = age_limit_base;
-    cfg.age_limit = age_limit_want;
-    $display("config: agents %0d trackers %0d resv wb %0d c1 %0d c2 %0d age limits %0d and %0d",
-             AGENTS, TRACKERS, cfg.resv_wb, cfg.resv_c1, cfg.resv_c2, age_limit_base,
-             age_limit_alt);
+    cfg.age_limit = 16'($urandom_range(20, 300));
+    $display("config: agents %0d trackers %0d resv wb %0d c1 %0d c2 %0d age limit %0d", AGENTS,
+             TRACKERS, cfg.resv_wb, cfg.resv_c1, cfg.resv_c2, cfg.age_limit);
     for (int s = 0; s < AGENTS; s++) a_next_txn[s] = 0;
     agents_reset();
     model_reset();
@@ -1295,12 +1253,6 @@ module tb_req_in;
         end
         load_pct   = $urandom_range(30, 100);
         err_phase  = (c == 0 || $urandom_range(99) < 40) ? 1 : 0;
-      end
-      if (age_limit_hold == 0) begin
-        age_limit_want = (age_limit_want == age_limit_base) ? age_limit_alt : age_limit_base;
-        age_limit_hold = $urandom_range(1, 10);
-      end else begin
-        age_limit_hold--;
       end
       if (c == cycles / 2) begin
         // Reset under traffic; the first cycle of reset already closes the ports
@@ -1352,8 +1304,7 @@ module tb_req_in;
         n_grant[3] == 0 || n_grant_aged == 0 || n_wb_wait == 0 || n_io == 0 || n_ras == 0 ||
         n_amo_cap == 0 || n_nocrd[0] == 0 || n_nocrd[1] == 0 || n_nocrd[2] == 0 ||
         n_free_retry == 0 || n_free_grant == 0 || n_free_pick == 0 || n_free_grant_pick == 0 ||
-        n_free_b2b_full == 0 || n_grant_pick == 0 || n_io_hint == 0 || n_ras_hint == 0 ||
-        n_age_late == 0) begin
+        n_free_b2b_full == 0 || n_grant_pick == 0 || n_io_hint == 0 || n_ras_hint == 0) begin
       fail("coverage goal missed");
     end
     $display("allocs %0d retries %0d (atomic %0d, at cap %0d) grants c0 %0d c1 %0d c2 %0d amo %0d",
@@ -1361,8 +1312,6 @@ module tb_req_in;
              n_grant[3]);
     $display("aged grants %0d, write-back waits %0d, write-back ahead of grant %0d", n_grant_aged,
              n_wb_wait, n_wb_over_grant);
-    $display("grant choices that a new age limit would change in its first cycle %0d",
-             n_age_late);
     $display("granted allocations %0d, io %0d, ras %0d, protocol errors %0d", n_granted_alloc,
              n_io, n_ras, obs_err);
     $display("I/O allocations with STASH set %0d, RAS requests with a stray hint %0d", n_io_hint,
