@@ -1532,21 +1532,21 @@ carve-out must be swept again.
 Stashing
 --------
 
-The RTL of this release does not implement stashing yet. This section is
-the design that its RTL will follow, and the interface specification gives
-what is seen at the ports. The messages model checks the rows below.
+The interface specification gives what is seen at the ports, and the
+messages model checks the rows below.
 
 pvh_iocoh carries the hint (STASH and TARGET) from AW into the line
 operation, which keeps its operation code (I/O full-line or partial write).
 pvh_proto has the rows below. pvh_data sends DATA_STASH from the slot with
 the target's DATA out credits, pvh_tt waits for the reply and requests the
 pass after a drop, and pvh_ras holds STASH_CTRL, STASH_MASK and the two
-counters. The package will name the encodings DAT_DATA_STASH (3'd6),
+counters. The package names the encodings DAT_DATA_STASH (3'd6),
 RSP_STASH_KEPT (4'd14) and RSP_STASH_DROPPED (4'd15), which fill rsp_op_e,
 the timeout phase 14 and the registers REG_STASH_CTRL (12'h0A0),
 REG_STASH_MASK (12'h0A4), REG_STASH_KEPT (12'h0B0) and REG_STASH_DROPPED
-(12'h0B4). It will also get an AW hint structure with the stash bit first
-and the 6-bit target below it.
+(12'h0B4). Its hint structure, stash_hint_t, has the stash bit first and
+the 6-bit target below it, and travels in the internal request, the
+allocation and every pass of the tracker.
 
 pvh_iocoh keeps the hint with the rest of AW in the op table and puts it
 into the write's request. A read carries a clear hint, and a rejected

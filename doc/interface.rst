@@ -957,12 +957,6 @@ below its start does nothing.
 Stashing
 --------
 
-The RTL of this release does not implement stashing yet. It has no AWUSER
-input, the opcodes, registers and timeout phase below are still free in the
-package, and a write is handled as if its hint were clear. This section
-specifies the feature for the RTL that follows, and the messages model
-already checks it.
-
 A stashing write is an I/O write that also names an agent whose L2 should
 receive the line. Both full-line and partial writes may stash. The hint is
 advisory, so memory is written exactly as for the same write without the

@@ -384,8 +384,8 @@ files that the passing runs of ``make test`` leave, one a run, and
 The stashing points read the ports alone. A stashing write counts as open
 from its AW to the next answer from its target, so with several open to
 one agent the last two points may be credited to another of its writes.
-Until the stashing RTL is in, only ``cg_stash_hint`` can be hit, and
-``make coverage`` fails on the rest.
+With the stashing RTL in, the passing stashing tests hit every one of
+these points.
 
 Two cases happen inside the agents: a requester that collects its INV_ACKs
 before its data, and a CRD_GRANT that overtakes its RETRY on the way to the
@@ -696,9 +696,13 @@ and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
 and every top-level test in ``make test-sim`` (the simulator), except those
 listed with their reason in ``dv/known_failures.txt``.
-The stashing tests other than test_stash_bench are not part of that
-statement. They are in the test lists, but they fail until the stashing
-RTL is in, as the stashing tests section below explains. test_resolve_error first failed, because the home
+Of the stashing tests, test_stash (both sizes), test_random_stash on
+seeds 2 and 3 and in the reduced build, and test_stash_recovery fail on
+the design and are listed there with what each shows. test_stash_recovery
+found a fault that is older than stashing: an I/O write whose look-up
+finds an uncorrectable entry never completes, because the look-up after
+the recovery clears the write's slot. It is not fixed in this tree.
+test_resolve_error first failed, because the home
 dropped owner data that came before a clean reply and logged no error for
 it; the trackers now take such a reply as the one that carries data.
 
