@@ -1673,7 +1673,9 @@ of it. A DATA_STASH job that finds a poisoned beat is cancelled, and
 pvh_data reports the cancel to the tracker, which then takes the same
 RESOLVE as after STASH_DROPPED. The RESOLVE of a drop carries
 RSP_STASH_DROPPED as its reply in the pass, which tells it from the final
-RESOLVE. While the tracker waits for nothing but DATA_STASH or its reply,
+RESOLVE, and carries no data, so the tracker clears its flag of a reply
+with data when it takes the drop. The owner's beats of a recall are in by
+then, because DATA_STASH leaves only once the line is in the slot. While the tracker waits for nothing but DATA_STASH or its reply,
 its timeout reports phase 14.
 
 A STASH_KEPT or STASH_DROPPED is checked like any reply, against the

@@ -395,11 +395,13 @@ module tb_tt;
     if (m[k].need.mem_wr && !m[k].wr) m[k].stash_wr_late = 1;
   endfunction
 
-  // STASH_DROPPED or a cancel asks for the RESOLVE that writes I
+  // STASH_DROPPED or a cancel asks for the RESOLVE that writes I, which
+  // carries no data
   function automatic void stash_lost(int k, longint t);
     m[k].stash_reply = 1;
     m[k].stash_drop = 1;
     m[k].reply = RSP_STASH_DROPPED;
+    m[k].rdata = 0;
     set_due(k, PASS_RESOLVE, t + 1);
   endfunction
 
