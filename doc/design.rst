@@ -324,6 +324,17 @@ look-up the tracker empties its slot and forgets the recalled data and its
 memory write, so an ATOMIC gets its one DBID from the second look-up and its
 ALU waits for the line that this look-up reads.
 
+An I/O write cannot give up its slot in the same way, because the I/O port
+copies the write's data into the slot once, at allocation. Its slot is cut
+back to the bytes that the write brought, and only the recalled bytes
+merged below them are dropped. The second look-up then finds the line in I
+and writes memory with the write's own strobes, as any write from I does.
+For example, take a partial write of bytes 0 to 3 to a line that agent 2
+holds in M. The recovery writes agent 2's line back with the new bytes 0 to
+3 already over it, because both sit in one slot, and the write then writes
+bytes 0 to 3 again with only those strobes. Nothing can read the line in
+between, since every other request for it waits behind the write.
+
 Trackers and serialization
 --------------------------
 
@@ -342,7 +353,8 @@ pvh_data registers on entry, so the clear lands in the same cycle as the
 tracker write. An I/O write sends its first beat to the slot in that cycle,
 and the beat must find the slot cleared already. A look-up after a
 recovery empties its slot through the same port, so it waits for a cycle
-without a pick.
+without a pick. An I/O write's slot is cut back on a port of its own, and
+its look-up waits for such a cycle too, so that one rule covers both.
 
 The compare and the check end in registers, so their results reach D1
 with the kill of the pass taken one cycle earlier. A match kills the pass
@@ -636,8 +648,10 @@ Data buffer
 
 pvh_data keeps one line slot per tracker. Each beat of a slot sits in its
 own bank, a 1R1W RAM of four SECDED-coded 64-bit words per row, and a
-byte-valid mask and a poison bit per beat are kept in flops. The unit is
-split into the modules below.
+byte-valid mask and a poison bit per beat are kept in flops. A second byte
+mask per slot records the bytes that the I/O write claimed, so that the
+look-up after a recovery can drop the recalled bytes and keep the write's.
+The unit is split into the modules below.
 
 .. list-table::
    :header-rows: 1
@@ -646,9 +660,9 @@ split into the modules below.
    * - Module
      - Role
    * - pvh_data
-     - Slot state (valid bytes, poison, generation, I/O and atomic
-       outcome, stash copy flags), the I/O and atomic read ports, events,
-       and the two banks
+     - Slot state (valid bytes, I/O bytes, poison, generation, I/O and
+       atomic outcome, stash copy flags), the I/O and atomic read ports,
+       events, and the two banks
    * - pvh_data_in
      - Write queues: memory and DATA in per bank, combined I/O beats, atomic
        results

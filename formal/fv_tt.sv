@@ -185,6 +185,7 @@ module fv_tt
       .o_stash_kept      (stash_kept),
       .o_stash_dropped   (stash_dropped),
       .o_clear_valid     (),
+      .o_keep_valid      (),
       .o_clear_trk       (),
       .o_err             (),
       .o_err_cnt         ()

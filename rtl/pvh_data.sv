@@ -21,6 +21,11 @@ module pvh_data
     input logic i_alloc_valid,
     input trk_t i_alloc_trk,
 
+    // Slot cut back to the I/O write's own bytes before the look-up that
+    // follows a recovery
+    input logic i_keep_valid,
+    input trk_t i_keep_trk,
+
     // D3 decision: send and write jobs. Each unit reads only its own fields
     // of the broadcast decision.
     // verilator lint_off UNUSEDSIGNAL
@@ -110,6 +115,7 @@ module pvh_data
   // Slot state
   // ---------------------------------------------------------------------
   mask_t      [TRACKERS-1:0]               valid_r;
+  mask_t      [TRACKERS-1:0]               io_mask_r;  // bytes the I/O write claimed
   logic       [TRACKERS-1:0][   BEATS-1:0] poison_r;
   logic       [TRACKERS-1:0]               io_loaded_r;
   alu_e       [TRACKERS-1:0]               alu_r;
@@ -162,6 +168,25 @@ module pvh_data
 
   always_ff @(posedge i_clk) begin
     clear_slot_r <= i_alloc_trk[SLOT_W-1:0];
+  end
+
+  // A look-up after a recovery keeps an I/O write's bytes, which the I/O
+  // port sends only once. The recalled bytes merged below them are dropped,
+  // so the write goes out with its own strobes, as from I. The write's
+  // beats are all in by then and nothing else writes the slot.
+  logic  keep_valid_r;
+  slot_t keep_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_valid_r <= 1'b0;
+    end else begin
+      keep_valid_r <= i_keep_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    keep_slot_r <= i_keep_trk[SLOT_W-1:0];
   end
 
   logic [TRACKERS-1:0] clear_onehot;
@@ -244,6 +269,7 @@ module pvh_data
   logic       [BEATS-1:0]               x_merge_take;
   logic       [BEATS-1:0]               x_stale;
   logic       [BEATS-1:0]               x_from_memory;
+  logic       [BEATS-1:0]               x_from_io;
   logic       [BEATS-1:0]               x_copy;
   slot_t      [BEATS-1:0]               x_slot;
   logic       [BEATS-1:0][TRACKERS-1:0] x_onehot;
@@ -344,6 +370,7 @@ module pvh_data
         .o_x_merge_take (x_merge_take[bank]),
         .o_x_stale      (x_stale[bank]),
         .o_x_from_memory(x_from_memory[bank]),
+        .o_x_from_io    (x_from_io[bank]),
         .o_x_copy       (x_copy[bank]),
         .o_x_slot       (x_slot[bank]),
         .o_x_onehot     (x_onehot[bank]),
@@ -625,6 +652,9 @@ module pvh_data
         alu_nxt[x_slot[bank]] = x_en[bank] ? ALU_WRITTEN : ALU_POISONED;
       end
       bank_full_nxt[bank] = bank_full_nxt[bank] & ~clear_onehot;
+      if (keep_valid_r) begin
+        bank_full_nxt[bank][keep_slot_r] = (io_mask_r[keep_slot_r][bank*STRB_W+:STRB_W] == '1);
+      end
     end
     io_loaded_nxt = io_loaded_nxt & ~clear_onehot;
     if (clear_valid_r) begin
@@ -655,6 +685,13 @@ module pvh_data
       if (clear_valid_r) begin
         stash_rd_r[clear_slot_r]    <= 1'b0;
         copy_poison_r[clear_slot_r] <= 1'b0;
+      end
+      if (keep_valid_r) begin
+        stash_rd_r[keep_slot_r] <= 1'b0;
+        copy_poison_r[keep_slot_r] <= 1'b0;
+        for (int unsigned bank = 0; bank < BEATS; bank++) begin
+          copy_r[bank][keep_slot_r] <= 1'b0;
+        end
       end
       if (i_act.valid && i_act.mem_rd && i_act.stash_read) begin
         stash_rd_r[act_slot] <= 1'b1;
@@ -706,6 +743,26 @@ module pvh_data
         full_seen_r[clear_slot_r] <= 1'b0;
         gen_r[clear_slot_r]       <= !gen_r[clear_slot_r];
       end
+
+      // The generation stays, because the write's beats are still good
+      if (keep_valid_r) begin
+        valid_r[keep_slot_r]     <= io_mask_r[keep_slot_r];
+        poison_r[keep_slot_r]    <= '0;
+        full_seen_r[keep_slot_r] <= 1'b0;
+      end
+    end
+  end
+
+  // I/O bytes, cleared at allocation like the valid bytes
+  always_ff @(posedge i_clk) begin
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      if (x_claim[bank] && x_from_io[bank]) begin
+        io_mask_r[x_slot[bank]][bank*STRB_W+:STRB_W] <=
+            io_mask_r[x_slot[bank]][bank*STRB_W+:STRB_W] | x_eff[bank];
+      end
+    end
+    if (clear_valid_r) begin
+      io_mask_r[clear_slot_r] <= '0;
     end
   end
 
@@ -809,10 +866,26 @@ module pvh_data
   a_alloc_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear_valid_r |-> !inflight[clear_slot_r]);
+  // A slot is cut back only once its I/O beats are in and nothing else
+  // writes it
+  logic keep_claim;
+
+  always_comb begin
+    keep_claim = 1'b0;
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      keep_claim = keep_claim || (x_claim[bank] && (x_slot[bank] == keep_slot_r));
+    end
+  end
+
+  a_keep_idle_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      keep_valid_r |-> !inflight[keep_slot_r] && io_loaded_r[keep_slot_r] && !keep_claim &&
+      !(clear_valid_r && (clear_slot_r == keep_slot_r)));
   a_trk_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_lr_valid |-> 32'(i_lr.idx) < TRACKERS) and
       (i_alloc_valid |-> 32'(i_alloc_trk) < TRACKERS) and
+      (i_keep_valid |-> 32'(i_keep_trk) < TRACKERS) and
       (i_io_wr_valid |-> 32'(i_io_wr_trk) < TRACKERS) and
       (i_io_rd_valid |-> 32'(i_io_rd_trk) < TRACKERS) and
       (i_amo_rd_valid |-> 32'(i_amo_rd_trk) < TRACKERS) and

@@ -60,6 +60,7 @@ module pvh_data_pipe
     output logic                         o_x_merge_take,
     output logic                         o_x_stale,
     output logic                         o_x_from_memory,
+    output logic                         o_x_from_io,
     output logic                         o_x_copy,
     output logic  [$clog2(TRACKERS)-1:0] o_x_slot,
     output logic  [        TRACKERS-1:0] o_x_onehot,
@@ -100,6 +101,7 @@ module pvh_data_pipe
   localparam int unsigned SLOT_W = $clog2(TRACKERS);
   localparam int unsigned SRCS = 4;
   localparam int unsigned SRC_LR = 0;
+  localparam int unsigned SRC_IO = 2;
   localparam int unsigned WORD_W = 64;
   localparam int unsigned WORDS = BEAT_W / WORD_W;
   localparam int unsigned WORD_BYTES = WORD_W / 8;
@@ -137,6 +139,7 @@ module pvh_data_pipe
 
   logic                    x_valid_r;
   logic                    x_from_memory_r;
+  logic                    x_from_io_r;
   wr_t                     x_r;
   strb_t                   sel_old;
   logic                    sel_copy;
@@ -255,6 +258,7 @@ module pvh_data_pipe
       x_copy_old_r    <= sel_copy_old;
       x_onehot_r      <= TRACKERS'(1'b1) << sel_wr.slot;
       x_from_memory_r <= (32'(sel_index) == SRC_LR);
+      x_from_io_r     <= (32'(sel_index) == SRC_IO);
     end
   end
 
@@ -310,6 +314,7 @@ module pvh_data_pipe
   assign o_x_merge_take = x_go && x_merge;
   assign o_x_stale = x_stale;
   assign o_x_from_memory = x_from_memory_r;
+  assign o_x_from_io = x_from_io_r;
   assign o_x_copy = x_copy_r;
   assign o_x_slot = x_r.slot;
   assign o_x_onehot = x_onehot_r;

@@ -210,6 +210,7 @@ module pvh_top
   trk_t io_done_trk;
   logic io_done_err;
   logic clear_valid;
+  logic keep_valid;
   trk_t clear_trk;
 
   // Directory memory side
@@ -412,6 +413,7 @@ module pvh_top
       .o_stash_kept      (stash_kept),
       .o_stash_dropped   (stash_dropped),
       .o_clear_valid     (clear_valid),
+      .o_keep_valid      (keep_valid),
       .o_clear_trk       (clear_trk),
       .o_err             (err[ERR_SRC_TT]),
       .o_err_cnt         (err_cnt[ERR_SRC_TT])
@@ -612,6 +614,8 @@ module pvh_top
       .i_rst_n            (i_rst_n),
       .i_alloc_valid      (pick || clear_valid),
       .i_alloc_trk        (pick ? alloc_trk : clear_trk),
+      .i_keep_valid       (keep_valid),
+      .i_keep_trk         (clear_trk),
       .i_act              (act),
       .i_lr_valid         (lr_valid),
       .i_lr               (lr),

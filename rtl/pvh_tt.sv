@@ -90,8 +90,10 @@ module pvh_tt
     output logic o_stash_kept,
     output logic o_stash_dropped,
 
-    // Slot emptied before a look-up that follows a recovery
+    // Slot emptied before a look-up that follows a recovery, or cut back
+    // to an I/O write's own bytes
     output logic o_clear_valid,
+    output logic o_keep_valid,
     output trk_t o_clear_trk,
 
     output err_evt_t o_err,
@@ -252,6 +254,7 @@ module pvh_tt
       .o_stash_dropped(o_stash_dropped),
       .o_relook_pick  (relook_pick),
       .o_clear_valid  (o_clear_valid),
+      .o_keep_valid   (o_keep_valid),
       .o_clear_trk    (o_clear_trk),
       .o_comp_grant   (comp_grant),
       .o_comp_fire    (comp_fire),
@@ -486,8 +489,9 @@ module pvh_tt
         end
 
         // Recovery finished, look up the original operation again. The slot
-        // is emptied in this cycle, so the recalled data and its memory
-        // write no longer count, and an atomic waits for its own read.
+        // is emptied in this cycle, or cut back to an I/O write's own bytes,
+        // so the recalled data and its memory write no longer count, and an
+        // atomic waits for its own read.
         if (relook_pick[t]) begin
           c.relook = 1'b0;
           c.preq = 1'b1;

@@ -31,9 +31,11 @@ module pvh_tt_done
     output logic                      o_stash_kept,
     output logic                      o_stash_dropped,
 
-    // Look-up after a recovery
+    // Look-up after a recovery: the slot is emptied, or an I/O write's
+    // slot is cut back to its own bytes
     output logic [TRACKERS-1:0] o_relook_pick,
     output logic                o_clear_valid,
+    output logic                o_keep_valid,
     output trk_t                o_clear_trk,
 
     // Grants
@@ -177,17 +179,22 @@ module pvh_tt_done
   // a cycle, and never beside an allocation, which clears a slot too.
   // ---------------------------------------------------------------------
   tvec_t relook_ready;
+  tvec_t slot_kept;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       relook_ready[t] = i_ctl[t].valid && i_ctl[t].relook && !i_ctl[t].flight &&
           !i_ctl[t].preq && !i_cand_hold[t] && !i_ctl[t].rphase && !i_ctl[t].parked && met[t] &&
           !i_alloc_valid;
+      // The I/O port sends a write's data once, at allocation, so the slot
+      // keeps the write's own bytes and drops only the recalled ones
+      slot_kept[t] = (i_info[t].op == OP_IO_WR_FULL) || (i_info[t].op == OP_IO_WR_PART);
     end
   end
 
   assign o_relook_pick = TRACKERS'(lowest_onehot(PICK_W'(relook_ready)));
-  assign o_clear_valid = (relook_ready != '0);
+  assign o_clear_valid = ((o_relook_pick & ~slot_kept) != '0);
+  assign o_keep_valid  = ((o_relook_pick & slot_kept) != '0);
   assign o_clear_trk   = trk_t'(lowest_index(PICK_W'(relook_ready)));
 
   // ---------------------------------------------------------------------
@@ -309,6 +316,12 @@ module pvh_tt_done
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_io_grant & ~io_ready) == '0);
   a_comp_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_comp_grant & ~valid_v) == '0);
+
+  // A look-up after a recovery either empties its slot or keeps the I/O
+  // write's bytes
+  a_relook_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_relook_pick != '0) == (o_clear_valid ^ o_keep_valid));
 `endif
 
 endmodule

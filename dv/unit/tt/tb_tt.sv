@@ -71,6 +71,7 @@ module tb_tt;
   trk_t io_done_trk;
   logic io_done_err;
   logic clear_valid;
+  logic keep_valid;
   trk_t clear_trk;
   err_evt_t err;
   err_cnt_t err_cnt;
@@ -127,6 +128,7 @@ module tb_tt;
     .o_stash_kept    (stash_kept),
     .o_stash_dropped (stash_dropped),
     .o_clear_valid   (clear_valid),
+    .o_keep_valid    (keep_valid),
     .o_clear_trk     (clear_trk),
     .o_err           (err),
     .o_err_cnt       (err_cnt)
@@ -270,6 +272,7 @@ module tb_tt;
   int n_timeout_count = 0;
   int n_timeout_multi = 0;
   int n_relook = 0;
+  int n_relook_kept = 0;  // of an I/O write, whose slot keeps its bytes
   int n_bad = 0;
   int n_late_owner_one = 0;   // clean reply taken as data, by forward and beats in
   int n_late_owner_both = 0;
@@ -1706,6 +1709,14 @@ module tb_tt;
           !m[k].parked && !(act.valid && int'(act.trk) == k) && !pick && !relooked) begin
         relooked = 1;
         m[k].relook = 0;
+        // An I/O write keeps its own bytes, every other slot is emptied
+        if (!(clear_valid || keep_valid) || int'(clear_trk) != k ||
+            keep_valid != (m[k].op inside {OP_IO_WR_FULL, OP_IO_WR_PART}) ||
+            (clear_valid && keep_valid)) begin
+          fail($sformatf("look-up after recovery of tracker %0d (op %0d): clear %0d keep %0d trk %0d",
+                         k, m[k].op, clear_valid, keep_valid, clear_trk));
+        end
+        if (keep_valid) n_relook_kept++;
         set_due(k, PASS_LOOKUP, t + 1);
         m[k].need.mem_wr = 0;
         m[k].wr = 0;
@@ -1724,6 +1735,7 @@ module tb_tt;
         drop_beats(k);
       end
     end
+    if (!relooked && (clear_valid || keep_valid)) fail("slot emptied with no look-up after recovery");
 
     // Allocation register, and the pick of the next one
     if (pick && !alloc_avail) fail("pick while no tracker is free");
@@ -1917,8 +1929,8 @@ module tb_tt;
         n_alloc, n_free, n_chain, n_kill, n_doomed, n_same_cycle, n_bypass);
     $display("parks %0d (woken at once %0d) replays %0d recoveries %0d resolves %0d", n_park,
              n_park_same, n_replay, n_recover, n_resolve);
-    $display("atomics %0d io %0d reply errors %0d bad addresses %0d relooks %0d", n_amo, n_io,
-             n_rsp_err, n_bad, n_relook);
+    $display("atomics %0d io %0d reply errors %0d bad addresses %0d relooks %0d (I/O writes %0d)",
+             n_amo, n_io, n_rsp_err, n_bad, n_relook, n_relook_kept);
     $display("lookups offered from the allocation register %0d, same line back to back %0d",
              n_direct, n_back_to_back);
     $display("bad lines checked beside a live tracker of the same line %0d", n_bad_alone);
