@@ -91,6 +91,15 @@ Tests
      - an ATOMIC whose entry is uncorrectable, from the owner and from
        another agent, gets one DBID and sends one operand, with the old
        value and the result checked
+   * - test_io_recovery
+     - a full and a partial I/O write whose entry is uncorrectable, to a
+       line held clean by one agent and a partial one to a line shared by
+       two: one UNCORR event each, the holders recalled, memory holding the
+       written bytes, and a GETS from memory afterwards
+   * - test_io_recovery_dirty
+     - the same with the line held in M, the owner answering the recall at
+       once or 300 cycles late: the dirty line written back, then the
+       write with its own strobes over it
    * - test_err_count
      - uncorrectable errors in a tag copy, an entry word, the data buffer
        and a directory block from memory at once, counted once each, with

@@ -37,8 +37,8 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   eject_then_remote_write:1 eject_then_remote_write:2 park_on_installed_fill:1 \
   park_on_installed_fill:2 posted_write_stall:1 posted_write_stall:2 saturation:1 saturation:2 \
   fill_behind_writeback:1 fill_behind_writeback:2 read_bw_evict_clean:1 read_bw_evict_dirty:1 \
-  atomic_recovery:1 err_count:1 maint_hash:1 timeout_phase:1 resolve_error:1 \
-  cover_io:1 cover_split:1 cover_recovery:1 cover_reset:1 cover_saturation:1 \
+  atomic_recovery:1 io_recovery:1 io_recovery_dirty:1 err_count:1 maint_hash:1 timeout_phase:1 \
+  resolve_error:1 cover_io:1 cover_split:1 cover_recovery:1 cover_reset:1 cover_saturation:1 \
   clean_between_beats:1 recall_ack_after_data:1 bad_addr_chain:1 clean_with_first_beat:1 \
   stash:1 stash_target_pending:1 stash_sharer_target:1 stash_chained_request:1 \
   stash_dropped_then_read:1 stash_wstall:1 stash_wstall:2 stash_partial_bad_read:1 \

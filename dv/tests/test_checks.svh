@@ -1,18 +1,25 @@
-// Atomics through recovery, error counting, maintenance with a hashed slice
-// and owner replies that break the agent rules
+// Atomics and I/O writes through recovery, error counting, maintenance with
+// a hashed slice and owner replies that break the agent rules
 class hn_test_checks extends hn_test_errors;
   localparam int WAIT_BOUND = 500;
   localparam int COUNT_ROUNDS = 8;
   localparam int SKEW_MAX = 2;
   localparam int FIRST_ROUND_GAP = 16;
   localparam logic [APB_ADDR_W-1:0] ERR_LOST_ADDR = 'h058;
+  typedef int int_q_t[$];
+
+  // An I/O write through recovery ends well within this
+  localparam int IO_RECOVERY_BOUND = 20000;
+  // Partial write strobes: some bytes of each beat
+  localparam line_strb_t IO_PART_STRB = {32'hF00F_0FF0, 32'h0F0F_F00F};
 
   function new(hn_cfg c, hn_env e, virtual hn_tb_if v, string name, longint unsigned s);
     super.new(c, e, v, name, s);
   endfunction
 
   function bit knows(string name);
-    return name inside {"atomic_recovery", "err_count", "maint_hash", "resolve_error"};
+    return name inside {"atomic_recovery", "io_recovery", "io_recovery_dirty", "err_count",
+                        "maint_hash", "resolve_error"};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -80,6 +87,124 @@ class hn_test_checks extends hn_test_errors;
     hn_model_set_option(HN_OPT_RECOVERY, 1);
     atomic_round(r, 62, ag(1), ag(2), "atomic from another agent through recovery");
     atomic_round(r, 60, ag(0), ag(0), "atomic from the owner through recovery");
+    finish_test();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // An I/O write whose entry is uncorrectable. The holders are recalled,
+  // dirty data is written back, and the write is then served from I with
+  // the data it brought at allocation.
+  // ---------------------------------------------------------------------
+  function hn_io_op io_line_write(line_addr_t x, int id, bit full, logic [63:0] seed_value);
+    hn_io_op op;
+    op = new();
+    op.write = 1;
+    op.id = id;
+    op.addr = {x, 6'd0};
+    op.beats = 2;
+    for (int k = 0; k < 8; k++) op.wdata[k*64+:64] = mix64(seed_value + 64'(k));
+    op.wstrb = full ? '1 : IO_PART_STRB;
+    return op;
+  endfunction
+
+  // holders: agents that read the line first, the first of them storing
+  // to it when dirty is set. delay: cycles added to the first holder's
+  // answers, so its recall data reaches the home late in the recovery.
+  task io_recovery_round(hn_rng r, longint blk, int holders[$], bit dirty, bit full, int delay,
+                         int id, string what);
+    hn_op op;
+    hn_io_op io;
+    line_addr_t x;
+    line_data_t m;
+    longint t0;
+    int bank;
+    int row;
+    int base;
+    int b0;
+    int b1;
+    bit ok;
+    x = bl(blk, 0);
+    foreach (holders[i]) begin
+      if (i == 0 && dirty) store(holders[i], x, op);
+      else if (holders.size() > 1) ifetch(holders[i], x, op);
+      else load(holders[i], x, op);
+    end
+    wait_idle();
+    locate_entry(mk(AOP_LOAD, ag(5), bl(blk, 1)), bank, row, ok);
+    if (!ok) return;
+    clear_log();
+    mark_counts();
+    base = slot_of(0) * ENTRY_CW_W;
+    b0   = int'(r.below(ENTRY_CW_W));
+    b1   = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
+    inj.flip_now(KIND_DCD, bank, row, base + b0);
+    inj.flip_now(KIND_DCD, bank, row, base + b1);
+
+    cfg.out_delay[holders[0]] = delay;
+    io = io_line_write(x, id, full, r.next());
+    env.io.push(io);
+    t0 = env.now;
+    while (!io.done && env.now - t0 < IO_RECOVERY_BOUND) @(posedge vif.clk);
+    expect_that(io.done && io.resp == AXI_RESP_OKAY, $sformatf(
+                "%s: I/O write done %0d response %0d after %0d cycles", what, io.done, io.resp,
+                env.now - t0));
+    if (!io.done) return;
+    wait_idle();
+    cfg.out_delay[holders[0]] = 0;
+
+    foreach (holders[i]) expect_state(holders[i], x, CS_I, $sformatf("%s: recalled", what));
+    expect_that(hn_model_dir_state(longint'(x)) == int'(DIR_I), $sformatf(
+                "%s: the model's entry is in state %0d, want I", what,
+                hn_model_dir_state(longint'(x))));
+    expect_count(ERR_UNCORR, 1, 1, what);
+    expect_first(ERR_UNCORR, x, 1, what);
+    m = env.mem.read_line(line_byte_addr(x));
+    expect_that(m == env.chk.get(line_index(x)), $sformatf(
+                "%s: memory of line %h\n  got  %h\n  want %h", what, x, m,
+                env.chk.get(line_index(x))));
+
+    load(ag(6), x, op);
+    expect_op(op, "DATA_E", CS_E, $sformatf("%s: GETS after the write", what));
+  endtask
+
+  function int_q_t agents_of(int a, int b = -1);
+    int_q_t q;
+    q.push_back(a);
+    if (b >= 0) q.push_back(b);
+    return q;
+  endfunction
+
+  task test_io_recovery();
+    hn_rng r;
+    r = new(seed * 67 + 41);
+    cfg.place_carveout(4096);
+    bring_up();
+    start_inject();
+    hn_model_set_option(HN_OPT_RECOVERY, 1);
+    io_recovery_round(r, 64, agents_of(ag(1)), 0, 1, 0, 1,
+                      "full I/O write, clean owner, entry uncorrectable");
+    io_recovery_round(r, 66, agents_of(ag(2)), 0, 0, 0, 2,
+                      "partial I/O write, clean owner, entry uncorrectable");
+    io_recovery_round(r, 68, agents_of(ag(1), ag(3)), 0, 0, 0, 3,
+                      "partial I/O write, two sharers, entry uncorrectable");
+    finish_test();
+  endtask
+
+  task test_io_recovery_dirty();
+    hn_rng r;
+    r = new(seed * 71 + 37);
+    cfg.place_carveout(4096);
+    bring_up();
+    start_inject();
+    hn_model_set_option(HN_OPT_RECOVERY, 1);
+    io_recovery_round(r, 70, agents_of(ag(1)), 1, 1, 0, 1,
+                      "full I/O write, dirty owner, entry uncorrectable");
+    io_recovery_round(r, 72, agents_of(ag(2)), 1, 0, 0, 2,
+                      "partial I/O write, dirty owner, entry uncorrectable");
+    io_recovery_round(r, 74, agents_of(ag(3)), 1, 0, 300, 3,
+                      "partial I/O write, dirty owner answering late, entry uncorrectable");
+    io_recovery_round(r, 76, agents_of(ag(0)), 1, 1, 300, 4,
+                      "full I/O write, dirty owner answering late, entry uncorrectable");
     finish_test();
   endtask
 
@@ -504,6 +629,8 @@ class hn_test_checks extends hn_test_errors;
   task run_named(string name);
     case (name)
       "atomic_recovery": test_atomic_recovery();
+      "io_recovery": test_io_recovery();
+      "io_recovery_dirty": test_io_recovery_dirty();
       "err_count": test_err_count();
       "maint_hash": test_maint_hash();
       "resolve_error": test_resolve_error();
