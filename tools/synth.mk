@@ -30,16 +30,16 @@ CELL_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef \
   $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call run_synth,DIR,PARAMS,FILELIST): one synthesis into DIR
+# $(call run_synth,DIR,PARAMS,FILELIST[,TOP]): one synthesis into DIR
 define run_synth
-rm -rf $(1)/stages $(1)/*.rpt $(1)/*.log $(1)/$(TOP).v && mkdir -p $(1)
-$(GATESYN) tools/synth.tcl top $(TOP) filelist $(3) params "$(2)" \
+rm -rf $(1)/stages $(1)/*.rpt $(1)/*.log $(1)/$(or $(4),$(TOP)).v && mkdir -p $(1)
+$(GATESYN) tools/synth.tcl top $(or $(4),$(TOP)) filelist $(3) params "$(2)" \
   libs "$(CELL_LIBS) $(MACRO_LIBS)" lefs "$(CELL_LEFS)" rc $(ASAP7)/setRC.tcl \
   sdc $(SYNTH_SDC) out $(1) threads $(NUM_CORES) dont_use "$(DONT_USE)" \
   tie_hi "TIEHIx1_ASAP7_75t_R H" tie_lo "TIELOx1_ASAP7_75t_R L" \
   buffer "BUFx2_ASAP7_75t_R A Y" mem_max_bits $(SYNTH_MEMORY_MAX_BITS) \
   > $(1)/synth.log 2>&1 || { tail -n 30 $(1)/synth.log; \
-  echo "synthesis failed, see $(1)/synth.log"; rm -f $(1)/$(TOP).v; exit 1; }
+  echo "synthesis failed, see $(1)/synth.log"; rm -f $(1)/$(or $(4),$(TOP)).v; exit 1; }
 endef
 
 # $(call inputs_stamp,FILE,TEXT): FILE holds TEXT and is touched only when
@@ -53,14 +53,14 @@ SYNTH_INPUTS = $(RTL_SRCS) $(CELL_LIBS) $(MACRO_LIBS) $(DONT_USE) $(SYNTH_MEMORY
 .PHONY: FORCE
 FORCE:
 
-# $(call synth_summary,DIR)
+# $(call synth_summary,DIR[,TOP])
 define synth_summary
 awk '$$1 == "cells" { print "cells:", $$2 } \
   $$1 == "registers" { print "registers:", $$2 } \
   $$1 == "area" { print "area (um2, macros included):", $$2 }' $(1)/results.rpt
 awk '/^Endpoint/ { sub(/,.*/, "", $$2); print "worst setup slack (ps):", $$NF, "at", $$2; exit }' $(1)/timing.rpt
 sed -n 's/.*\[FLOW-040\] /layout estimate: /p' $(1)/synth.log
-python3 tools/synth_units.py $(1) $(TOP) > $(1)/units.rpt && echo "per unit: $(1)/units.rpt"
+python3 tools/synth_units.py $(1) $(or $(2),$(TOP)) > $(1)/units.rpt && echo "per unit: $(1)/units.rpt"
 endef
 
 # Full-size synthesis at the slow corner
@@ -77,6 +77,19 @@ $(SYNTH_NET): $(SYNTH_DIR)/inputs.txt $(RTL_SRCS) $(RTL_F) $(SYNTH_SDC) tools/sy
 synth: $(SYNTH_NET)
 	@echo "synthesis of $(TOP), full size ($(SYNTH_DIR))"
 	@$(call synth_summary,$(SYNTH_DIR))
+
+# One unit at full size as its own top, into $(BUILD)/synth_<unit>, for a
+# quick look at that unit's paths. Its ports take the constraints' port
+# delays, which a unit's ports do not see inside the design, so paths that
+# start or end at a port read differently from the full synthesis.
+UNIT ?= pvh_tt
+UNIT_SYNTH_DIR := $(BUILD)/synth_$(UNIT)
+
+.PHONY: synth-unit
+synth-unit:
+	$(call run_synth,$(UNIT_SYNTH_DIR),,$(RTL_F),$(UNIT))
+	@echo "synthesis of $(UNIT), full size ($(UNIT_SYNTH_DIR))"
+	@$(call synth_summary,$(UNIT_SYNTH_DIR),$(UNIT))
 
 # Reduced build: synthesis, layout, reports and equivalence
 
