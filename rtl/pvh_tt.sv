@@ -220,8 +220,9 @@ module pvh_tt
   // Replies, completion, atomic start and I/O release
   // ---------------------------------------------------------------------
   tvec_t rsp_hit;
-  rsp_op_e rsp_op;
-  logic rsp_is_data;
+  tvec_t rsp_as_data;
+  rsp_op_e rsp_data_op;
+  logic rsp_data_op_in;
   logic rsp_err;
   line_addr_t rsp_line;
   tvec_t relook_pick;
@@ -244,8 +245,8 @@ module pvh_tt
       .i_rsp_in_valid (i_rsp_in_valid),
       .i_rsp_in       (i_rsp_in),
       .o_rsp_hit      (rsp_hit),
-      .o_rsp_op       (rsp_op),
-      .o_rsp_is_data  (rsp_is_data),
+      .o_rsp_as_data  (rsp_as_data),
+      .o_rsp_data_op  (rsp_data_op),
       .o_rsp_err      (rsp_err),
       .o_rsp_line     (rsp_line),
       .o_stash_kept   (o_stash_kept),
@@ -305,6 +306,8 @@ module pvh_tt
 
   assign install_set = set_t'(i_install_set[SET_W-1:0]);
   assign way_free_set = set_t'(i_way_free_set[SET_W-1:0]);
+  assign rsp_data_op_in = (i_rsp_in.op == RSP_PUTS) || (i_rsp_in.op == RSP_PUTX) ||
+      (i_rsp_in.op == RSP_RECALL_DATA);
   assign act_park_wake = park_wake(
       i_act.park_on,
       set_t'(i_act.park_set[SET_W-1:0]),
@@ -324,7 +327,9 @@ module pvh_tt
       logic rsp_stash;
       logic stash_kept;
       logic stash_lost;
+      logic rsp_is_data;
       c = ctl_r[t];
+      rsp_is_data = rsp_as_data[t] || rsp_data_op_in;
       act_hit = i_act.valid && (i_act.trk == trk_t'(t));
       rsp_stash = (i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED);
       stash_kept = rsp_hit[t] && (i_rsp_in.op == RSP_STASH_KEPT);
@@ -388,7 +393,7 @@ module pvh_tt
             c.acked[i_rsp_in.src]   = 1'b1;
             if (i_rsp_in.op != RSP_INV_ACK && (rsp_is_data || !c.rdata)) begin
               c.owner = i_rsp_in.src;
-              c.reply = rsp_op;
+              c.reply = rsp_as_data[t] ? rsp_data_op : i_rsp_in.op;
             end
             c.rdata = c.rdata | rsp_is_data;
           end

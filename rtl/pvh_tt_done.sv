@@ -24,8 +24,8 @@ module pvh_tt_done
     input  logic                      i_rsp_in_valid,
     input  rsp_msg_t                  i_rsp_in,
     output logic       [TRACKERS-1:0] o_rsp_hit,
-    output rsp_op_e                   o_rsp_op,
-    output logic                      o_rsp_is_data,
+    output logic       [TRACKERS-1:0] o_rsp_as_data,
+    output rsp_op_e                   o_rsp_data_op,
     output logic                      o_rsp_err,
     output line_addr_t                o_rsp_line,
     output logic                      o_stash_kept,
@@ -61,14 +61,18 @@ module pvh_tt_done
   typedef logic [TRACKERS-1:0] tvec_t;
 
   // ---------------------------------------------------------------------
-  // Replies on RSP in
+  // Replies on RSP in. Every tracker checks the reply against its own state
+  // and the tracker id only selects, because a select of the state by the
+  // id ahead of the check missed the clock.
   // ---------------------------------------------------------------------
-  id_t  rsp_id;
-  logic rsp_trk_ok;
-  logic rsp_expected;
-  logic rsp_clean;
-  logic rsp_data_in;
-  logic rsp_as_data;
+  id_t   rsp_id;
+  logic  rsp_trk_ok;
+  tvec_t rsp_sel;
+  tvec_t rsp_expected_v;
+  tvec_t rsp_as_data_v;
+  logic  rsp_expected;
+  logic  rsp_clean;
+  logic  rsp_as_data;
 
   assign rsp_id = i_rsp_in.trk[ID_W-1:0];
 
@@ -78,27 +82,6 @@ module pvh_tt_done
     assign rsp_trk_ok = 1'b1;
   end
 
-  always_comb begin
-    logic from_pending;
-    from_pending = i_ctl[rsp_id].rphase && i_ctl[rsp_id].pending[i_rsp_in.src];
-    case (i_rsp_in.op)
-      RSP_COMP_ACK:
-      rsp_expected = i_ctl[rsp_id].need.comp_ack && !i_ctl[rsp_id].cack &&
-          (i_rsp_in.src == i_info[rsp_id].src);
-      RSP_ACCEPTS, RSP_PUTS, RSP_EJECT, RSP_PUTX:
-      rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_OWNER);
-      RSP_INV_ACK: rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_INV);
-      RSP_RECALL_ACK, RSP_RECALL_DATA:
-      rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_RECALL);
-      RSP_STASH_KEPT, RSP_STASH_DROPPED:
-      rsp_expected = i_ctl[rsp_id].need.stash && !i_ctl[rsp_id].stash_reply &&
-          (i_info[rsp_id].hint.target == STASH_TGT_W'(i_rsp_in.src));
-      RSP_RETRY, RSP_CRD_GRANT, RSP_DBID, RSP_WB_ACK, RSP_UPG_ACK, RSP_ERROR: rsp_expected = 1'b0;
-      default: rsp_expected = 1'b0;
-    endcase
-    rsp_expected = rsp_expected && rsp_trk_ok && i_ctl[rsp_id].valid;
-  end
-
   // A clean reply from an agent whose WB_DATA is already in broke the agent
   // rules. We take it as the reply that carries data, so the data is used
   // and not lost, and log it. The forward of an I/O read brings data with
@@ -106,21 +89,42 @@ module pvh_tt_done
   // out, because its source compare from the ports misses the clock.
   assign rsp_clean = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_EJECT) ||
       (i_rsp_in.op == RSP_RECALL_ACK);
-  assign rsp_data_in = i_ctl[rsp_id].beat_in && (i_ctl[rsp_id].beat_src == i_rsp_in.src);
-  assign rsp_as_data = rsp_clean && rsp_data_in && (i_info[rsp_id].op != OP_IO_READ);
-
-  assign o_rsp_op = !rsp_as_data ? i_rsp_in.op : (i_rsp_in.op == RSP_ACCEPTS) ? RSP_PUTS :
-      (i_rsp_in.op == RSP_EJECT) ? RSP_PUTX : RSP_RECALL_DATA;
-
-  assign o_rsp_is_data = rsp_as_data || (i_rsp_in.op == RSP_PUTS) || (i_rsp_in.op == RSP_PUTX) ||
-      (i_rsp_in.op == RSP_RECALL_DATA);
-  assign o_rsp_err = i_rsp_in_valid && (!rsp_expected || rsp_as_data);
-  assign o_rsp_line = (rsp_trk_ok && i_ctl[rsp_id].valid) ? i_line[rsp_id] : '0;
 
   always_comb begin
-    o_rsp_hit = '0;
-    o_rsp_hit[rsp_id] = i_rsp_in_valid && rsp_expected;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      logic from_pending;
+      logic expected;
+      rsp_sel[t] = rsp_trk_ok && (rsp_id == id_t'(t));
+      from_pending = i_ctl[t].rphase && i_ctl[t].pending[i_rsp_in.src];
+      case (i_rsp_in.op)
+        RSP_COMP_ACK:
+        expected = i_ctl[t].need.comp_ack && !i_ctl[t].cack && (i_rsp_in.src == i_info[t].src);
+        RSP_ACCEPTS, RSP_PUTS, RSP_EJECT, RSP_PUTX:
+        expected = from_pending && (i_ctl[t].rkind == RK_OWNER);
+        RSP_INV_ACK: expected = from_pending && (i_ctl[t].rkind == RK_INV);
+        RSP_RECALL_ACK, RSP_RECALL_DATA:
+        expected = from_pending && (i_ctl[t].rkind == RK_RECALL);
+        RSP_STASH_KEPT, RSP_STASH_DROPPED:
+        expected = i_ctl[t].need.stash && !i_ctl[t].stash_reply &&
+            (i_info[t].hint.target == STASH_TGT_W'(i_rsp_in.src));
+        RSP_RETRY, RSP_CRD_GRANT, RSP_DBID, RSP_WB_ACK, RSP_UPG_ACK, RSP_ERROR: expected = 1'b0;
+        default: expected = 1'b0;
+      endcase
+      rsp_expected_v[t] = expected && i_ctl[t].valid;
+      rsp_as_data_v[t] = rsp_clean && i_ctl[t].beat_in &&
+          (i_ctl[t].beat_src == i_rsp_in.src) && (i_info[t].op != OP_IO_READ);
+    end
   end
+
+  assign rsp_expected = ((rsp_sel & rsp_expected_v) != '0);
+  assign rsp_as_data = ((rsp_sel & rsp_as_data_v) != '0);
+
+  assign o_rsp_hit = i_rsp_in_valid ? (rsp_sel & rsp_expected_v) : '0;
+  assign o_rsp_as_data = rsp_as_data_v;
+  assign o_rsp_data_op = (i_rsp_in.op == RSP_ACCEPTS) ? RSP_PUTS :
+      (i_rsp_in.op == RSP_EJECT) ? RSP_PUTX : RSP_RECALL_DATA;
+  assign o_rsp_err = i_rsp_in_valid && (!rsp_expected || rsp_as_data);
+  assign o_rsp_line = (rsp_trk_ok && i_ctl[rsp_id].valid) ? i_line[rsp_id] : '0;
 
   // Accepted stash replies for the counters, registered so that the reply
   // check reaches no counter
