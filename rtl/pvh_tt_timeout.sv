@@ -238,6 +238,30 @@ module pvh_tt_timeout
     end
   end
 
+  // Reply error. Its details are registered before the record, a cycle
+  // after its count, because the reply check left no room for the record's
+  // select in the cycle of RSP in.
+  logic       rsp_err_r;
+  rsp_op_e    rsp_op_r;
+  agent_t     rsp_src_r;
+  trk_t       rsp_trk_r;
+  line_addr_t rsp_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_err_r <= 1'b0;
+    end else begin
+      rsp_err_r <= i_rsp_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rsp_op_r   <= i_rsp_op;
+    rsp_src_r  <= i_rsp_src;
+    rsp_trk_r  <= i_rsp_trk;
+    rsp_line_r <= i_rsp_line;
+  end
+
   // A reply error takes the record, and a tracker that completed since its
   // expiry has no record. Both are still counted.
   err_evt_t err_r;
@@ -245,12 +269,12 @@ module pvh_tt_timeout
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r <= '0;
-    end else if (i_rsp_err) begin
+    end else if (rsp_err_r) begin
       err_r <= '{
           valid: 1'b1,
           kind: ERR_PROTOCOL,
-          addr: i_rsp_line,
-          info: {i_rsp_op, i_rsp_src, 2'b00, i_rsp_trk}
+          addr: rsp_line_r,
+          info: {rsp_op_r, rsp_src_r, 2'b00, rsp_trk_r}
       };
     end else if (rec_valid_r && rec.valid) begin
       err_r <= '{

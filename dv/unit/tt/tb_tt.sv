@@ -232,6 +232,9 @@ module tb_tt;
   bit exp_kept_r = 0;  // stash replies accepted last cycle, reported now
   bit exp_dropped_r = 0;
   line_addr_t exp_rsp_addr = '0;
+  // A reply error's record follows its count by a cycle
+  bit exp_rsp_rec = 0;
+  line_addr_t exp_rsp_rec_addr = '0;
   bit exp_kill = 0;
   // Timeouts: one group of trackers read a cycle and checked in the next,
   // counted a cycle later, the lowest of them recorded a cycle after that
@@ -445,6 +448,7 @@ module tb_tt;
     exp_kept_r = 0;
     exp_dropped_r = 0;
     exp_rsp_err = 0;
+    exp_rsp_rec = 0;
     exp_kill = 0;
     exp_bypass = 0;
     exp_pass_bad = 0;
@@ -1180,8 +1184,8 @@ module tb_tt;
     // A. Registered reports of decisions taken last cycle
     if (err.valid) begin
       if (err.kind == ERR_PROTOCOL) begin
-        if (!exp_rsp_err) fail("protocol error not expected");
-        else if (err.addr != exp_rsp_addr) fail("protocol error address");
+        if (!exp_rsp_rec) fail("protocol error not expected");
+        else if (err.addr != exp_rsp_rec_addr) fail("protocol error address");
       end else if (err.kind == ERR_TIMEOUT) begin
         int k;
         k = int'(err.info[5:0]);
@@ -1202,7 +1206,7 @@ module tb_tt;
         fail("unexpected error kind");
       end
     end
-    if (exp_rsp_err && !(err.valid && err.kind == ERR_PROTOCOL)) fail("protocol error missing");
+    if (exp_rsp_rec && !(err.valid && err.kind == ERR_PROTOCOL)) fail("protocol error missing");
     if (exp_to_rec >= 0 && !(err.valid && err.kind == ERR_TIMEOUT)) begin
       fail($sformatf("timeout record of tracker %0d missing", exp_to_rec));
     end
@@ -1221,6 +1225,8 @@ module tb_tt;
     n_timeout_count += exp_to_count;
     if (exp_to_count > 1) n_timeout_multi++;
     exp_to_count = 0;
+    exp_rsp_rec = exp_rsp_err;
+    exp_rsp_rec_addr = exp_rsp_addr;
     exp_rsp_err = 0;
 
     if (amo_go_valid) begin
@@ -1561,7 +1567,7 @@ module tb_tt;
     exp_dropped_r = exp_dropped;
 
     // A reply error takes the error record from a timeout
-    if (exp_rsp_err) exp_to_rec = -1;
+    if (exp_rsp_rec) exp_to_rec = -1;
 
     // Pass taken into D0
     direct_take = -1;
