@@ -722,9 +722,14 @@ module fv_tt
       // Chain links name a tracker of the build, and the new-tracker mask
       // matches the new tracker
       h_shape : assert (h_shape_ok);
-      // Registered readiness is still current
+      // The registered completion grant and readiness are still current,
+      // and the grant register holds one grant and its index
       h_ready :
-      assert (((u_tt.u_done.comp_ready_r & ~u_tt.u_done.comp_ready) == '0) &&
+      assert (((u_tt.u_done.comp_grant_r & ~u_tt.u_done.comp_ready) == '0) &&
+              ((u_tt.u_done.comp_grant_r & (u_tt.u_done.comp_grant_r - 1'b1)) == '0) &&
+              (u_tt.u_done.comp_fire_r == (u_tt.u_done.comp_grant_r != '0)) &&
+              (!u_tt.u_done.comp_fire_r ||
+               u_tt.u_done.comp_grant_r[u_tt.u_done.comp_index_r]) &&
               ((u_tt.u_done.amo_ready_r & ~u_tt.u_done.amo_ready) == '0) &&
               ((u_tt.u_done.io_ready_r & ~u_tt.u_done.io_ready) == '0));
       // An atomic executes only after it started, a slot is released only

@@ -1,9 +1,10 @@
 // Tracker replies and completion. A reply on RSP in is checked against the
 // source and kind its tracker waits for. Trackers whose needs are all met
 // complete, start their atomic or release their I/O operation, one of each
-// a cycle. An I/O operation is released without waiting for its stash. The readiness vectors are registered before the arbiters; a
-// tracker that is ready stays ready until it is granted, so the grant is
-// never stale.
+// a cycle. An I/O operation is released without waiting for its stash. The
+// completion grant is registered after its arbiter, and the atomic and I/O
+// readiness before theirs; a tracker that is ready stays ready until its
+// grant takes effect, so the grant is never stale.
 module pvh_tt_done
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -196,13 +197,22 @@ module pvh_tt_done
 
   // ---------------------------------------------------------------------
   // Completion, atomic start and I/O release, one of each a cycle. Nothing
-  // but its own grant takes a ready tracker out of these states, so the
-  // arbiters work on last cycle's readiness less the grants since.
+  // but its own grant takes a ready tracker out of these states. The
+  // completion arbiter picks from this cycle's readiness less the grant in
+  // its register, and the registered grant clears the tracker, wakes its
+  // successor and frees its id, so the arbiter stays off the paths into the
+  // tracker state. The grants come in the same cycles as with the readiness
+  // registered ahead of the arbiter. The atomic and I/O arbiters work on
+  // last cycle's readiness less the grants since.
   // ---------------------------------------------------------------------
-  tvec_t comp_ready_r;
+  tvec_t comp_pick;
+  logic  comp_pick_valid;
+  id_t   comp_pick_index;
+  tvec_t comp_grant_r;
+  logic  comp_fire_r;
+  id_t   comp_index_r;
   tvec_t amo_ready_r;
   tvec_t io_ready_r;
-  id_t   comp_index;
   logic  amo_valid;
   id_t   amo_index;
   logic  io_valid;
@@ -210,11 +220,15 @@ module pvh_tt_done
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      comp_ready_r <= '0;
+      comp_grant_r <= '0;
+      comp_fire_r  <= 1'b0;
+      comp_index_r <= '0;
       amo_ready_r  <= '0;
       io_ready_r   <= '0;
     end else begin
-      comp_ready_r <= comp_ready & ~o_comp_grant;
+      comp_grant_r <= comp_pick;
+      comp_fire_r  <= comp_pick_valid;
+      comp_index_r <= comp_pick_index;
       amo_ready_r  <= amo_ready & ~o_amo_grant & ~o_comp_grant;
       io_ready_r   <= io_ready & ~o_io_grant & ~o_comp_grant;
     end
@@ -225,14 +239,16 @@ module pvh_tt_done
   ) u_comp_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (comp_ready_r),
+      .i_req    (comp_ready & ~comp_grant_r),
       .i_advance(1'b1),
-      .o_grant  (o_comp_grant),
-      .o_index  (comp_index),
-      .o_valid  (o_comp_fire)
+      .o_grant  (comp_pick),
+      .o_index  (comp_pick_index),
+      .o_valid  (comp_pick_valid)
   );
 
-  assign o_comp_id = trk_t'(comp_index);
+  assign o_comp_grant = comp_grant_r;
+  assign o_comp_fire = comp_fire_r;
+  assign o_comp_id = trk_t'(comp_index_r);
 
   pvh_arb_rr #(
       .N(TRACKERS)
@@ -270,10 +286,10 @@ module pvh_tt_done
       o_io_done_trk <= '0;
       o_io_done_err <= 1'b0;
     end else begin
-      o_free_valid <= o_comp_fire;
-      o_free_trk <= trk_t'(comp_index);
-      o_free_pool <= i_info[comp_index].pool;
-      o_free_amo <= (i_info[comp_index].op == OP_ATOMIC);
+      o_free_valid <= comp_fire_r;
+      o_free_trk <= trk_t'(comp_index_r);
+      o_free_pool <= i_info[comp_index_r].pool;
+      o_free_amo <= (i_info[comp_index_r].op == OP_ATOMIC);
       o_amo_go_valid <= amo_valid;
       o_amo_go <= '{
           trk: trk_t'(amo_index),
@@ -304,7 +320,11 @@ module pvh_tt_done
     end
   end
 
-  // A registered readiness is still true when it is granted
+  // A registered grant or readiness is still current when it takes effect
+  a_comp_grant_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      comp_grant_r
+  ) && (comp_fire_r == (comp_grant_r != '0)) && (!comp_fire_r || comp_grant_r[comp_index_r]));
   a_comp_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_comp_grant & ~comp_ready) == '0);
   a_amo_current :
