@@ -449,9 +449,17 @@ registers as well, in an array of their own below the synthesis memory
 limit.
 
 A tracker that is ready to complete, to start its atomic or to release its
-I/O operation stays ready until it is granted, so these readiness vectors
-are registered before their round-robin arbiters. Completion then takes one
-cycle more than the needs alone would, which is off the latency path.
+I/O operation stays ready until it is granted. The atomic and I/O readiness
+vectors are therefore registered before their round-robin arbiters. The
+completion arbiter picks from the current readiness, less the tracker whose
+grant is in its register, and it is the registered grant that clears the
+tracker, wakes its successor and frees its id. In both cases a grant takes
+effect one cycle after the tracker became ready, one cycle more than the
+needs alone would take, which is off the latency path.
+
+Every tracker checks a reply on RSP in against its own state, and the
+reply's tracker id only selects the result. Selecting the tracker's state
+by the id first put a 64-to-1 select between RSP in and the check.
 
 In the same way a tracker keeps its pass request until its pass is loaded
 into the candidate. The pass arbiter therefore writes a registered pick,
@@ -470,7 +478,9 @@ so a tracker allocated in between is never compared with the age of the
 one before. Every
 tracker of the group that has expired is counted in the cycle of the
 compare, and the lowest of them is recorded in the next, unless a reply
-error takes the record or the tracker has completed. The error counts
+error takes the record or the tracker has completed. A reply error is
+counted in the cycle after RSP in and recorded a cycle after its count,
+because its details are registered before the record. The error counts
 therefore hold every event, and the record may miss some.
 
 Home pipeline
@@ -1270,6 +1280,18 @@ loads of the AR and FWD registers keep their one cycle.
        registered pointer alone tells whether I/O would come first, and
        the request only selects at the end.
      - None. The winners are those of the full round robin.
+   * - pvh_tt
+     - A reply error, with its opcode, source, tracker and line, is
+       registered before the error record, so the record's select is off
+       the reply check.
+     - The PROTOCOL record of a reply error reaches the log a cycle after
+       its count, and ERR_LOST counts the event until then. A reply error
+       takes the record from a timeout of that later cycle.
+   * - pvh_tt
+     - The completion grant is registered after its arbiter, which picks
+       from the current readiness less the registered grant.
+     - None. A tracker is granted in the same cycle as when its readiness
+       was registered ahead of the arbiter.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
        the oldest write still owed W data, which WREADY follows. The read
@@ -1405,6 +1427,57 @@ third round's best figure was -496 ps.
 Since the fourth run, pvh_data's memory write take is decided from
 registers and the I/O and atomic read requests instead of behind their
 takes, which removes the unit's worst path above.
+
+A unit can also be synthesized alone at full size with ``make synth-unit
+UNIT=<unit>``, which writes ``build/synth_<unit>`` and its ``units.rpt``.
+Its ports take the constraints' port delays, so a path that starts at a
+port which a register drives inside the design (the allocation register
+on i_alloc, for example) looks up to 500 ps worse than it is. Paths from
+RSP in see the same delay as in the design. These figures are not
+comparable with the table above, because the full synthesis optimizes
+every unit together.
+
+The table gives pvh_tt alone before and after the trackers' reply check,
+the reply error register and the completion grant register (see
+"Registered paths"), as the worst setup slack of the endpoints each path
+ends at.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+     - Change
+   * - RSP in to the tracker control
+     - -170
+     - +156
+     - reply check
+   * - RSP in to the error record
+     - 0
+     - +144
+     - reply error register
+   * - Completion readiness to the tracker control
+     - -73
+     - none left
+     - grant register
+   * - Worst of the unit (i_alloc to the tracker control)
+     - -170
+     - -6
+     -
+   * - Failing endpoints
+     - 157
+     - 3
+     -
+
+After the changes the error record's worst path starts at the timeout
+record's tracker register, and the registered completion grant's worst
+input path starts at i_alloc_tracker (+171). pvh_req_in alone meets the
+clock with 26 ps to spare at its room flags, from the free input, and with
+57 ps from a source queue's read pointer, so the unit run does not show the
+intake's path of the full synthesis, and the intake was left unchanged.
+The full synthesis of this tree has not been run.
 
 RAMs
 ----
