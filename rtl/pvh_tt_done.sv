@@ -1,9 +1,10 @@
 // Tracker replies and completion. A reply on RSP in is checked against the
 // source and kind its tracker waits for. Trackers whose needs are all met
 // complete, start their atomic or release their I/O operation, one of each
-// a cycle. An I/O operation is released without waiting for its stash. The readiness vectors are registered before the arbiters; a
-// tracker that is ready stays ready until it is granted, so the grant is
-// never stale.
+// a cycle. An I/O operation is released without waiting for its stash. The
+// completion grant is registered after its arbiter, and the atomic and I/O
+// readiness before theirs; a tracker that is ready stays ready until its
+// grant takes effect, so the grant is never stale.
 module pvh_tt_done
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -24,8 +25,8 @@ module pvh_tt_done
     input  logic                      i_rsp_in_valid,
     input  rsp_msg_t                  i_rsp_in,
     output logic       [TRACKERS-1:0] o_rsp_hit,
-    output rsp_op_e                   o_rsp_op,
-    output logic                      o_rsp_is_data,
+    output logic       [TRACKERS-1:0] o_rsp_as_data,
+    output rsp_op_e                   o_rsp_data_op,
     output logic                      o_rsp_err,
     output line_addr_t                o_rsp_line,
     output logic                      o_stash_kept,
@@ -63,14 +64,18 @@ module pvh_tt_done
   typedef logic [TRACKERS-1:0] tvec_t;
 
   // ---------------------------------------------------------------------
-  // Replies on RSP in
+  // Replies on RSP in. Every tracker checks the reply against its own state
+  // and the tracker id only selects, because a select of the state by the
+  // id ahead of the check missed the clock.
   // ---------------------------------------------------------------------
-  id_t  rsp_id;
-  logic rsp_trk_ok;
-  logic rsp_expected;
-  logic rsp_clean;
-  logic rsp_data_in;
-  logic rsp_as_data;
+  id_t   rsp_id;
+  logic  rsp_trk_ok;
+  tvec_t rsp_sel;
+  tvec_t rsp_expected_v;
+  tvec_t rsp_as_data_v;
+  logic  rsp_expected;
+  logic  rsp_clean;
+  logic  rsp_as_data;
 
   assign rsp_id = i_rsp_in.trk[ID_W-1:0];
 
@@ -80,27 +85,6 @@ module pvh_tt_done
     assign rsp_trk_ok = 1'b1;
   end
 
-  always_comb begin
-    logic from_pending;
-    from_pending = i_ctl[rsp_id].rphase && i_ctl[rsp_id].pending[i_rsp_in.src];
-    case (i_rsp_in.op)
-      RSP_COMP_ACK:
-      rsp_expected = i_ctl[rsp_id].need.comp_ack && !i_ctl[rsp_id].cack &&
-          (i_rsp_in.src == i_info[rsp_id].src);
-      RSP_ACCEPTS, RSP_PUTS, RSP_EJECT, RSP_PUTX:
-      rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_OWNER);
-      RSP_INV_ACK: rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_INV);
-      RSP_RECALL_ACK, RSP_RECALL_DATA:
-      rsp_expected = from_pending && (i_ctl[rsp_id].rkind == RK_RECALL);
-      RSP_STASH_KEPT, RSP_STASH_DROPPED:
-      rsp_expected = i_ctl[rsp_id].need.stash && !i_ctl[rsp_id].stash_reply &&
-          (i_info[rsp_id].hint.target == STASH_TGT_W'(i_rsp_in.src));
-      RSP_RETRY, RSP_CRD_GRANT, RSP_DBID, RSP_WB_ACK, RSP_UPG_ACK, RSP_ERROR: rsp_expected = 1'b0;
-      default: rsp_expected = 1'b0;
-    endcase
-    rsp_expected = rsp_expected && rsp_trk_ok && i_ctl[rsp_id].valid;
-  end
-
   // A clean reply from an agent whose WB_DATA is already in broke the agent
   // rules. We take it as the reply that carries data, so the data is used
   // and not lost, and log it. The forward of an I/O read brings data with
@@ -108,21 +92,42 @@ module pvh_tt_done
   // out, because its source compare from the ports misses the clock.
   assign rsp_clean = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_EJECT) ||
       (i_rsp_in.op == RSP_RECALL_ACK);
-  assign rsp_data_in = i_ctl[rsp_id].beat_in && (i_ctl[rsp_id].beat_src == i_rsp_in.src);
-  assign rsp_as_data = rsp_clean && rsp_data_in && (i_info[rsp_id].op != OP_IO_READ);
-
-  assign o_rsp_op = !rsp_as_data ? i_rsp_in.op : (i_rsp_in.op == RSP_ACCEPTS) ? RSP_PUTS :
-      (i_rsp_in.op == RSP_EJECT) ? RSP_PUTX : RSP_RECALL_DATA;
-
-  assign o_rsp_is_data = rsp_as_data || (i_rsp_in.op == RSP_PUTS) || (i_rsp_in.op == RSP_PUTX) ||
-      (i_rsp_in.op == RSP_RECALL_DATA);
-  assign o_rsp_err = i_rsp_in_valid && (!rsp_expected || rsp_as_data);
-  assign o_rsp_line = (rsp_trk_ok && i_ctl[rsp_id].valid) ? i_line[rsp_id] : '0;
 
   always_comb begin
-    o_rsp_hit = '0;
-    o_rsp_hit[rsp_id] = i_rsp_in_valid && rsp_expected;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      logic from_pending;
+      logic expected;
+      rsp_sel[t] = rsp_trk_ok && (rsp_id == id_t'(t));
+      from_pending = i_ctl[t].rphase && i_ctl[t].pending[i_rsp_in.src];
+      case (i_rsp_in.op)
+        RSP_COMP_ACK:
+        expected = i_ctl[t].need.comp_ack && !i_ctl[t].cack && (i_rsp_in.src == i_info[t].src);
+        RSP_ACCEPTS, RSP_PUTS, RSP_EJECT, RSP_PUTX:
+        expected = from_pending && (i_ctl[t].rkind == RK_OWNER);
+        RSP_INV_ACK: expected = from_pending && (i_ctl[t].rkind == RK_INV);
+        RSP_RECALL_ACK, RSP_RECALL_DATA:
+        expected = from_pending && (i_ctl[t].rkind == RK_RECALL);
+        RSP_STASH_KEPT, RSP_STASH_DROPPED:
+        expected = i_ctl[t].need.stash && !i_ctl[t].stash_reply &&
+            (i_info[t].hint.target == STASH_TGT_W'(i_rsp_in.src));
+        RSP_RETRY, RSP_CRD_GRANT, RSP_DBID, RSP_WB_ACK, RSP_UPG_ACK, RSP_ERROR: expected = 1'b0;
+        default: expected = 1'b0;
+      endcase
+      rsp_expected_v[t] = expected && i_ctl[t].valid;
+      rsp_as_data_v[t] = rsp_clean && i_ctl[t].beat_in &&
+          (i_ctl[t].beat_src == i_rsp_in.src) && (i_info[t].op != OP_IO_READ);
+    end
   end
+
+  assign rsp_expected = ((rsp_sel & rsp_expected_v) != '0);
+  assign rsp_as_data = ((rsp_sel & rsp_as_data_v) != '0);
+
+  assign o_rsp_hit = i_rsp_in_valid ? (rsp_sel & rsp_expected_v) : '0;
+  assign o_rsp_as_data = rsp_as_data_v;
+  assign o_rsp_data_op = (i_rsp_in.op == RSP_ACCEPTS) ? RSP_PUTS :
+      (i_rsp_in.op == RSP_EJECT) ? RSP_PUTX : RSP_RECALL_DATA;
+  assign o_rsp_err = i_rsp_in_valid && (!rsp_expected || rsp_as_data);
+  assign o_rsp_line = (rsp_trk_ok && i_ctl[rsp_id].valid) ? i_line[rsp_id] : '0;
 
   // Accepted stash replies for the counters, registered so that the reply
   // check reaches no counter
@@ -199,13 +204,22 @@ module pvh_tt_done
 
   // ---------------------------------------------------------------------
   // Completion, atomic start and I/O release, one of each a cycle. Nothing
-  // but its own grant takes a ready tracker out of these states, so the
-  // arbiters work on last cycle's readiness less the grants since.
+  // but its own grant takes a ready tracker out of these states. The
+  // completion arbiter picks from this cycle's readiness less the grant in
+  // its register, and the registered grant clears the tracker, wakes its
+  // successor and frees its id, so the arbiter stays off the paths into the
+  // tracker state. The grants come in the same cycles as with the readiness
+  // registered ahead of the arbiter. The atomic and I/O arbiters work on
+  // last cycle's readiness less the grants since.
   // ---------------------------------------------------------------------
-  tvec_t comp_ready_r;
+  tvec_t comp_pick;
+  logic  comp_pick_valid;
+  id_t   comp_pick_index;
+  tvec_t comp_grant_r;
+  logic  comp_fire_r;
+  id_t   comp_index_r;
   tvec_t amo_ready_r;
   tvec_t io_ready_r;
-  id_t   comp_index;
   logic  amo_valid;
   id_t   amo_index;
   logic  io_valid;
@@ -213,11 +227,15 @@ module pvh_tt_done
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      comp_ready_r <= '0;
+      comp_grant_r <= '0;
+      comp_fire_r  <= 1'b0;
+      comp_index_r <= '0;
       amo_ready_r  <= '0;
       io_ready_r   <= '0;
     end else begin
-      comp_ready_r <= comp_ready & ~o_comp_grant;
+      comp_grant_r <= comp_pick;
+      comp_fire_r  <= comp_pick_valid;
+      comp_index_r <= comp_pick_index;
       amo_ready_r  <= amo_ready & ~o_amo_grant & ~o_comp_grant;
       io_ready_r   <= io_ready & ~o_io_grant & ~o_comp_grant;
     end
@@ -228,14 +246,16 @@ module pvh_tt_done
   ) u_comp_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (comp_ready_r),
+      .i_req    (comp_ready & ~comp_grant_r),
       .i_advance(1'b1),
-      .o_grant  (o_comp_grant),
-      .o_index  (comp_index),
-      .o_valid  (o_comp_fire)
+      .o_grant  (comp_pick),
+      .o_index  (comp_pick_index),
+      .o_valid  (comp_pick_valid)
   );
 
-  assign o_comp_id = trk_t'(comp_index);
+  assign o_comp_grant = comp_grant_r;
+  assign o_comp_fire = comp_fire_r;
+  assign o_comp_id = trk_t'(comp_index_r);
 
   pvh_arb_rr #(
       .N(TRACKERS)
@@ -273,10 +293,10 @@ module pvh_tt_done
       o_io_done_trk <= '0;
       o_io_done_err <= 1'b0;
     end else begin
-      o_free_valid <= o_comp_fire;
-      o_free_trk <= trk_t'(comp_index);
-      o_free_pool <= i_info[comp_index].pool;
-      o_free_amo <= (i_info[comp_index].op == OP_ATOMIC);
+      o_free_valid <= comp_fire_r;
+      o_free_trk <= trk_t'(comp_index_r);
+      o_free_pool <= i_info[comp_index_r].pool;
+      o_free_amo <= (i_info[comp_index_r].op == OP_ATOMIC);
       o_amo_go_valid <= amo_valid;
       o_amo_go <= '{
           trk: trk_t'(amo_index),
@@ -307,7 +327,11 @@ module pvh_tt_done
     end
   end
 
-  // A registered readiness is still true when it is granted
+  // A registered grant or readiness is still current when it takes effect
+  a_comp_grant_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      comp_grant_r
+  ) && (comp_fire_r == (comp_grant_r != '0)) && (!comp_fire_r || comp_grant_r[comp_index_r]));
   a_comp_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_comp_grant & ~comp_ready) == '0);
   a_amo_current :
