@@ -282,9 +282,17 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
   }
   check_line_addr("memory write", a);
 
+  /* The write belongs to the request on its own tracker. The line's list
+   * is in arrival order, and a request and an I/O write that arrive close
+   * together may be allocated and served in either order, so two of them
+   * can owe a write at once. Only a request whose tracker is not yet known
+   * can take a write by its place in the list. */
   ln = hn_line(lidx, 1);
   for (txn_t *y = ln->head; y && !x; y = y->lnext)
-    if (y->phase == PH_BOUND && y->wr_left) x = y;
+    if (y->phase == PH_BOUND && y->wr_left && y->trk == (id & (TRK_MAX - 1)))
+      x = y;
+  for (txn_t *y = ln->head; y && !x; y = y->lnext)
+    if (y->phase == PH_BOUND && y->wr_left && y->trk < 0) x = y;
   if (!x) {
     ev_t e = {EV_AW, 0, 0, 0, 0, 0, id & (TRK_MAX - 1)};
     for (txn_t *c = ln->head; c && !x; c = c->lnext) {
@@ -292,6 +300,9 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
       if (hn_bind(ln, c, &e, 0, NULL)) x = c;
     }
   }
+  /* otherwise the tracker check below reports the mismatch */
+  for (txn_t *y = ln->head; y && !x; y = y->lnext)
+    if (y->phase == PH_BOUND && y->wr_left) x = y;
   if (x && x->kind == OP_ATOMIC) {
     txn_t *w = hn_io_write_waiting(ln);
     if (w && hn_rebind(x, w)) x = w;
