@@ -532,6 +532,7 @@ module pvh_data
       .i_clear_slot   (clear_slot_r),
       .i_full         (full_now),
       .i_stash_full   (stash_full),
+      .i_addr         (addr_r),
       .i_x_go         (x_go),
       .i_x_from_memory(x_from_memory),
       .i_x_slot       (x_slot),

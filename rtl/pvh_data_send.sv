@@ -27,6 +27,9 @@ module pvh_data_send
     input logic [TRACKERS-1:0] i_full,
     input logic [TRACKERS-1:0] i_stash_full,
 
+    // Line of each slot's tracker, for DATA_STASH
+    input line_addr_t [TRACKERS-1:0] i_addr,
+
     // Bank write stages, for cut-through
     input logic  [BEATS-1:0]                       i_x_go,
     input logic  [BEATS-1:0]                       i_x_from_memory,
@@ -182,6 +185,7 @@ module pvh_data_send
   logic                     hold_next_r;
   slot_t                    hold_slot_r;
   agent_t                   hold_dst_r;
+  line_addr_t               hold_addr_r;
   beat_t    [    BEATS-1:0] hold_data_r;
   logic                     hold_go;
   logic                     send_ret_r;
@@ -476,6 +480,7 @@ module pvh_data_send
       hold_dst_r  <= cand_dst_r;
     end
     if (stash_ret_r) begin
+      hold_addr_r <= i_addr[hold_slot_r];
       hold_data_r <= i_rd_data;
       hold_bad_r  <= (i_rd_poison != '0) || (i_rd_copy_bad != '0);
     end
@@ -522,7 +527,8 @@ module pvh_data_send
   end
 
   // Job fields hold no control state. DATA_STASH goes to the target with
-  // txn and acks zero.
+  // txn and acks zero, and its line is read from the slot's address when
+  // the hold is loaded.
   always_ff @(posedge i_clk) begin
     if (i_act.valid && i_act.send_valid) begin
       send_r[act_slot] <= '{
@@ -561,6 +567,7 @@ module pvh_data_send
       out_msg.op   = DAT_DATA_STASH;
       out_msg.dst  = hold_dst_r;
       out_msg.trk  = trk_t'(hold_slot_r);
+      out_msg.addr = hold_addr_r;
       out_msg.beat = hold_next_r;
       out_msg.data = hold_data_r[hold_next_r];
     end else begin
@@ -625,6 +632,13 @@ module pvh_data_send
   a_stash_slot_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hold_busy |-> !(i_clear_valid && (i_clear_slot == hold_slot_r)));
+  // The line is the stash's own and leaves only on DATA_STASH
+  a_stash_addr_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_valid_r |-> (i_addr[hold_slot_r] == hold_addr_r));
+  a_addr_stash_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dat_out_valid && (o_dat_out.op != DAT_DATA_STASH) |-> (o_dat_out.addr == '0));
   a_stash_never_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (cut_go != '0) |-> !stash_job_r[cut_slot]);

@@ -207,16 +207,17 @@ package pvh_pkg;
   } dat_op_e;
 
   typedef struct packed {
-    dat_op_e  op;
-    agent_t   src;
-    agent_t   dst;
-    txn_t     txn;
-    trk_t     trk;
-    ack_cnt_t acks;
-    logic     dirty;   // owner data that the requester must hold in M
-    logic     beat;
-    logic     poison;
-    beat_t    data;
+    dat_op_e    op;
+    agent_t     src;
+    agent_t     dst;
+    txn_t       txn;
+    trk_t       trk;
+    line_addr_t addr;   // DATA_STASH: the stashed line, zero otherwise
+    ack_cnt_t   acks;
+    logic       dirty;  // owner data that the requester must hold in M
+    logic       beat;
+    logic       poison;
+    beat_t      data;
   } dat_msg_t;
 
   // Inbound credits the home grants each source after enable
