@@ -321,6 +321,9 @@ void hn_model_dat_stash(long long cycle, int src, int dst, int txn, int trk,
     early_stash(dst, trk, beat, line);
     return;
   }
+  if (x->line != (uint64_t)line)
+    hn_err(x, x->lidx, "DATA_STASH beat %d names line 0x%llx, the write's is 0x%llx",
+           beat, (unsigned long long)line, (unsigned long long)x->line);
   if (x->stash_st == SS_MAYBE) take_maybe(x);
   hn_note_trk(x, trk);
   if (x->stash_st != SS_SEND || !((x->stash_left >> beat) & 1)) {

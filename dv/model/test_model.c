@@ -1233,6 +1233,22 @@ static void test_stash_on_i_full(void) {
   hn_model_dat_stash(cyc, HOME, 3, 9, 7, 0, 0, 0, 0, LN(0x204));
   CHECK(hn_model_errors() == 1, "DATA_STASH with txn 9: %d errors",
         hn_model_errors());
+
+  /* DATA_STASH on the write's tracker naming another line, then a line of
+   * another slice with the same index */
+  stash_setup(1, 0xffff);
+  io_write(1, 0x205, 1, STASH(3));
+  mem_write(7, 0x205, ALL_STRB, ALL_STRB);
+  io_b(1);
+  stash_beats(3, 7, 0x206);
+  CHECK(hn_model_errors() >= 1, "DATA_STASH naming another line not flagged");
+  stash_setup(1, 0xffff);
+  io_write(1, 0x207, 1, STASH(3));
+  mem_write(7, 0x207, ALL_STRB, ALL_STRB);
+  io_b(1);
+  hn_model_dat_stash(cyc, HOME, 3, 0, 7, 0, 0, 0, 0, LN(0x207) | 1);
+  CHECK(hn_model_errors() == 1, "DATA_STASH naming line 0x%llx: %d errors",
+        LN(0x207) | 1, hn_model_errors());
 }
 
 /* I, partial: the memory read for the copy comes before DATA_STASH, and the

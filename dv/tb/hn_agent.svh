@@ -743,6 +743,7 @@ class hn_agent;
     bit ok;
     bit first;
     if (int'(m.dst) != id) chk.error($sformatf("%s got data addressed to %0d", name(), m.dst));
+    if (m.addr != '0) chk.error($sformatf("%s: %s names line %h", name(), m.op.name(), m.addr));
     r = find_txn(int'(m.txn), m.op.name());
     if (r == null) return;
     if (m.op == DAT_ATOMIC_RESULT) begin

@@ -137,27 +137,6 @@ class hn_checker;
     return 0;
   endfunction
 
-  // One beat of a value the line holds, held lately, or will hold once the
-  // pending I/O writes are in
-  function bit could_hold(lidx_t l, int beat, beat_t d);
-    line_data_t v;
-    v = get(l);
-    if (v[beat*BEAT_W+:BEAT_W] == d) return 1;
-    if (hist_val.exists(l)) begin
-      foreach (hist_val[l][i]) begin
-        v = hist_val[l][i];
-        if (v[beat*BEAT_W+:BEAT_W] == d) return 1;
-      end
-    end
-    if (io_pend.exists(l)) begin
-      for (int i = 1; i <= io_pend[l].size(); i++) begin
-        v = with_io(l, i);
-        if (v[beat*BEAT_W+:BEAT_W] == d) return 1;
-      end
-    end
-    return 0;
-  endfunction
-
   function line_data_t strb_bits(line_strb_t s);
     line_data_t m;
     for (int i = 0; i < BEATS * STRB_W; i++) m[i*8+:8] = s[i] ? 8'hFF : 8'h00;

@@ -119,13 +119,10 @@ class hn_env;
   longint lat_fwd_t;
 
   // Stashing: every DATA_STASH, the one whose first beat is out on each
-  // tracker, those whose answer the home has not taken yet by line, and the
-  // match of the beat in the cycle just ended
+  // tracker, and those whose answer the home has not taken yet by line
   hn_stash_out stashes[$];
   hn_stash_out stash_beats[int];
   hn_stash_out stash_unanswered[line_addr_t];
-  longint stash_id_cycle = -1;
-  hn_stash_out stash_id;
   localparam int STASH_RECORD_KEEP = 100000;
   // RSP in and DATA in handshakes, kept for tests that check their cycles
   bit log_inbound;
@@ -163,7 +160,6 @@ class hn_env;
     mem.reset();
     stash_beats.delete();
     stash_unanswered.delete();
-    stash_id_cycle = -1;
     req_sel = -1;
     rsp_sel = -1;
     dat_sel = -1;
@@ -444,65 +440,57 @@ class hn_env;
   // Stashing
   // ---------------------------------------------------------------------
 
-  // The line of a DATA_STASH beat, which the message does not carry: the
-  // line of its first beat, else the oldest stashing write naming the
-  // target whose line held or will hold the beat's data, else the oldest
-  // naming the target. -1 when no write names it. Called once from the
-  // model's hook and again from the step, in the same cycle.
-  function longint stash_line_of(dat_msg_t m, longint t);
+  // The stashing write a DATA_STASH beat is for: the record of its first
+  // beat, else the oldest write not yet matched that names the target and
+  // the line the beat carries. The record is not known when no write does.
+  function hn_stash_out stash_match(dat_msg_t m, longint t);
     hn_stash_out x;
-    int pick;
-    int first;
-    if (t == stash_id_cycle) return stash_id.known ? longint'(stash_id.line) : -1;
-    stash_id_cycle = t;
     if (stash_beats.exists(int'(m.trk)) && !stash_beats[int'(m.trk)].beats[m.beat]) begin
-      stash_id = stash_beats[int'(m.trk)];
-      return stash_id.known ? longint'(stash_id.line) : -1;
+      x = stash_beats[int'(m.trk)];
+      if (m.addr != x.line) begin
+        chk.error($sformatf(
+                  "DATA_STASH beat %0d on tracker %0d names line %h, its other beat %h",
+                  m.beat,
+                  m.trk,
+                  m.addr,
+                  x.line
+                  ));
+      end
+      return x;
     end
     x = new();
     x.target = int'(m.dst);
     x.trk = int'(m.trk);
+    x.line = m.addr;
     x.t_first = t;
-    pick = -1;
-    first = -1;
-    for (int i = 0; i < io.stash_wr.size(); i++) begin
+    foreach (io.stash_wr[i]) begin
       hn_io_op w;
-      lidx_t l;
       w = io.stash_wr[i];
       if (w.stash_matched || int'(w.hint.target) != x.target) continue;
-      l = lidx_t'(w.addr >> 9);
-      if (first < 0) first = i;
-      if (chk.poisoned.exists(l) || chk.could_hold(l, int'(m.beat), m.data)) begin
-        pick = i;
-        break;
-      end
-    end
-    if (pick < 0) pick = first;
-    if (pick >= 0) begin
-      io.stash_wr[pick].stash_matched = 1;
-      x.line = io.stash_wr[pick].addr[AXI_ADDR_W-1:6];
+      if (line_addr_t'(w.addr >> 6) != m.addr) continue;
+      w.stash_matched = 1;
       x.known = 1;
+      break;
     end
-    stash_id = x;
     stash_beats[x.trk] = x;
     // writes answered long ago are matched or were refused
     while (io.stash_wr.size() > 0 &&
            (io.stash_wr[0].stash_matched ||
             (io.stash_wr[0].done && t - io.stash_wr[0].t_done > STASH_RECORD_KEEP)))
       void'(io.stash_wr.pop_front());
-    return x.known ? longint'(x.line) : -1;
+    return x;
   endfunction
 
   function void stash_beat(dat_msg_t m, longint t);
     hn_stash_out x;
-    void'(stash_line_of(m, t));
-    x = stash_id;
+    x = stash_match(m, t);
     if (!x.known) begin
       chk.error($sformatf(
-                "DATA_STASH beat %0d to agent %0d on tracker %0d: no stashing write names that agent",
+                "DATA_STASH beat %0d to agent %0d on tracker %0d: no stashing write names that agent and line %h",
                 m.beat,
                 m.dst,
-                m.trk
+                m.trk,
+                m.addr
                 ));
     end
     if (x.beats[m.beat]) chk.error($sformatf("DATA_STASH beat %0d twice on tracker %0d", m.beat, m.trk));

@@ -241,12 +241,10 @@ module tb_top
                        int'(s.rsp_out.txn), int'(s.rsp_out.trk), int'(s.rsp_out.qos),
                        int'(s.rsp_out.amo), int'(s.rsp_out.acks));
     end
-    // DATA_STASH names no line, so the testbench says which write it took it for
     if (s.dat_out_valid && dat_out_ready && s.dat_out.op == DAT_DATA_STASH) begin
       hn_model_dat_stash(cycle, int'(s.dat_out.src), int'(s.dat_out.dst), int'(s.dat_out.txn),
                          int'(s.dat_out.trk), int'(s.dat_out.acks), int'(s.dat_out.dirty),
-                         int'(s.dat_out.beat), int'(s.dat_out.poison),
-                         longint'(env.stash_line_of(s.dat_out, cycle)));
+                         int'(s.dat_out.beat), int'(s.dat_out.poison), longint'(s.dat_out.addr));
     end else if (s.dat_out_valid && dat_out_ready) begin
       hn_model_dat_out(cycle, int'(s.dat_out.op), int'(s.dat_out.src), int'(s.dat_out.dst),
                        int'(s.dat_out.txn), int'(s.dat_out.trk), int'(s.dat_out.acks),

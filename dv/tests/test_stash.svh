@@ -1239,6 +1239,7 @@ class hn_test_stash extends hn_test_directed;
     m.op = DAT_DATA_STASH;
     m.dst = agent_t'(target);
     m.trk = trk_t'(trk);
+    m.addr = line;
     m.beat = beat[0];
     m.data = d[beat*BEAT_W+:BEAT_W];
     @(negedge vif.clk);
@@ -1297,7 +1298,7 @@ class hn_test_stash extends hn_test_directed;
     env.ag[t].set_st(x, CS_I);
 
     // two lines for one target, beats of both interleaved and the later
-    // write's first: each is matched by its data
+    // write's first: each is matched by its line
     t = ag(2);
     x = ln(5101);
     y = ln(5102);

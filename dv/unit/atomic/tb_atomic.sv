@@ -353,7 +353,7 @@ module tb_atomic;
       if (job[t].phase != A_WRITTEN) fail($sformatf("result of trk %0d before its write", t));
       else begin
         if (res.op != DAT_ATOMIC_RESULT || res.dst != job[t].src || res.txn != job[t].txn ||
-            res.beat != 1'b0 || res.acks != '0 || res.dirty != 1'b0)
+            res.beat != 1'b0 || res.acks != '0 || res.dirty != 1'b0 || res.addr != '0)
           fail($sformatf("result of trk %0d: header wrong", t));
         if (res.poison != job[t].poison) fail($sformatf("result of trk %0d: poison wrong", t));
         if (res.data != beat_t'(job[t].old)) fail($sformatf("result of trk %0d: data wrong", t));

@@ -866,7 +866,7 @@ module tb_data;
     lr_valid = 0;
     lr = rd_beat_t'({rng.beat(), rng.next()});
     dat_in_valid = 0;
-    dat_in = dat_msg_t'({rng.beat(), rng.next()});
+    dat_in = dat_msg_t'({rng.beat(), rng.next(), rng.next()});
     io_wr_valid = 0;
     io_wr_trk = trk_t'(rng.next());
     io_wr_beat = rng.chance(50);
@@ -1237,6 +1237,8 @@ module tb_data;
         if (out.op != DAT_DATA_STASH || out.dst != tgt[s] || out.txn != '0 || out.acks != '0 ||
             out.src != '0 || out.dirty != 0 || out.poison != 0)
           fail($sformatf("slot %0d: DATA_STASH header wrong", s));
+        if (out.addr != addr[s])
+          fail($sformatf("slot %0d: DATA_STASH names line %h, want %h", s, out.addr, addr[s]));
         if (!stash_line_ready(s))
           fail($sformatf("slot %0d: DATA_STASH beat %0d before the line was whole", s, beat));
         if (stash_poisoned(s)) fail($sformatf("slot %0d: poisoned line stashed", s));
@@ -1250,7 +1252,7 @@ module tb_data;
         int beat = out.beat;
         if (beat != send_next[s]) fail($sformatf("slot %0d beat %0d out of order", s, beat));
         if (out.op != send_op[s] || out.dst != send_dst[s] || out.txn != txn[s] ||
-            out.acks != send_acks[s] || out.src != '0 || out.dirty != 0)
+            out.acks != send_acks[s] || out.src != '0 || out.dirty != 0 || out.addr != '0)
           fail($sformatf("slot %0d: DATA out header wrong", s));
         if (!beat_full(s, beat))
           fail($sformatf("slot %0d beat %0d sent before it was whole", s, beat));
