@@ -745,8 +745,12 @@ hold, and the next cycle judges both beats together. A poison bit of the
 slot, the copy's poison flag or an uncorrectable word in either beat
 cancels the job, and pvh_data pulses o_evt_stash_cancel for the tracker one
 cycle later. Otherwise the hold sends beat 0 and then beat 1, each when the
-target has a credit, ahead of every other DATA out message. The hold costs
-512 flops of beat data. We chose it because a beat judged clean is then
+target has a credit, ahead of every other DATA out message. The hold also
+copies the slot's line address into addr of both beats. It reads the
+address register that the tracker's decisions fill, selected by the
+hold's own slot register, in the cycle the beats come back from the banks,
+so no new path reaches DATA out. The hold costs 512 flops of beat data and
+42 of address. We chose it because a beat judged clean is then
 sent from a register that no later bit flip reaches, and the cancel comes
 from a register and not from the bank's decoder. While the hold is busy a
 second DATA_STASH waits, so a stash whose second beat waits for its

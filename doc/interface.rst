@@ -363,7 +363,7 @@ DATA messages (dat_msg_t)
    * - op
      - 3
      - dat_op_e: DATA_S, DATA_E, ATOMIC_RESULT, WB_DATA, OPERAND,
-       OWNER_DATA
+       OWNER_DATA, DATA_STASH
    * - src, dst
      - 4, 4
      - sender and receiver, zero for the home
@@ -373,6 +373,10 @@ DATA messages (dat_msg_t)
    * - trk
      - 6
      - home tracker
+   * - addr
+     - 42
+     - DATA_STASH: line address PA[47:6] of the stashed line, zero
+       otherwise
    * - acks
      - 5
      - DATA_E: invalidation acks to collect, zero otherwise
@@ -395,6 +399,13 @@ new value, or the min or max operand) and bits [127:64] the CAS compare
 value. ATOMIC_RESULT is one beat (beat 0) with the old 64-bit value in bits
 [63:0]. OWNER_DATA and an INV_ACK to the requester go from agent to agent
 and never pass the home's ports.
+
+The home fills addr on both beats of DATA_STASH only, because a stash is
+the one DATA message that no request of the target's names. A requester
+finds the line of its DATA_S, DATA_E or ATOMIC_RESULT through txn, so the
+home sends addr zero on those. Agents send zero on WB_DATA, OPERAND and
+OWNER_DATA. The home ignores addr on DATA in, and a non-zero value there
+is neither an error nor counted.
 
 Addresses
 ---------
@@ -1108,11 +1119,13 @@ Messages
      - rsp_op_e 15
      - answer to DATA_STASH, the target did not take the line
 
-DATA_STASH has src 0, dst the target, txn 0, trk the home tracker, acks 0,
-dirty 0 and poison 0 on both beats. The reply has src the target, dst 0,
-txn 0 and the trk of the DATA_STASH. A STASH_KEPT or STASH_DROPPED that
-names a tracker which does not wait for a stash reply from that agent is
-dropped and logged as one PROTOCOL error, like any unexpected reply.
+DATA_STASH has src 0, dst the target, txn 0, trk the home tracker, addr
+the written line, acks 0, dirty 0 and poison 0 on both beats. The target
+takes the line from addr and pairs the two beats by trk. The reply has src
+the target, dst 0, txn 0 and the trk of the DATA_STASH. A STASH_KEPT or
+STASH_DROPPED that names a tracker which does not wait for a stash reply
+from that agent is dropped and logged as one PROTOCOL error, like any
+unexpected reply.
 
 Every agent that can receive DATA_STASH follows one more rule beside those
 in Agent rules:

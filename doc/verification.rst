@@ -845,13 +845,15 @@ agent drops a stash while it has a request or an eviction out for the
 line, retried requests included, and reports a DATA_STASH for a line it
 still holds in S, E or M as an error.
 
-DATA_STASH names no line address. The testbench matches each one to the
-oldest stashing write that names its target and whose line held, holds or
-will hold the beat's data, gives that line to the target and to the model,
-and checks the copy against the line's last value. The model then checks
-the tracker, that the beats follow every acknowledgement and leave only
-once the copy is whole and clean, and fails a DATA_STASH that no write
-owes. The testbench also fails
+The testbench matches each DATA_STASH to the oldest stashing write that
+names its target and the line in its addr, fails one that no write of
+the I/O master's matches or whose two beats name different lines, and
+checks the copy against that line's last value. The model takes the line
+from addr too. It fails a line other than that of the write its tracker
+owes a stash, checks that the beats follow every acknowledgement and
+leave only once the copy is whole and clean, and fails a DATA_STASH that
+no write owes. Every other DATA message from the home must carry addr
+zero, which the agents check. The testbench also fails
 a forward of the line that reaches the target before the home has taken
 the target's answer, and the cases compare STASH_KEPT and STASH_DROPPED
 with the model's counts once the traffic has drained.
@@ -938,6 +940,6 @@ test_stash_bench
    answers are taken back before they leave. A kept line must be held in E
    with the beats' data, the beats of two lines for one target, interleaved
    and the later write's first, must each be matched to their own line by
-   their data, a target with its own GETS held in its queue must drop
+   addr, a target with its own GETS held in its queue must drop
    although it is told to keep, and a held answer must stay in the agent
    for its cycles.
