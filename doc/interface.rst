@@ -785,7 +785,10 @@ bits [9:0].
      - AGE_LIMIT
      - RW
      - 256
-     - [15:0] cycles a waiting source waits before it wins over every class
+     - [15:0] cycles a waiting source waits before it wins over every
+       class. A write takes effect one cycle late. The grant chosen in the
+       first cycle after the write still uses the old limit, and grants from
+       the second cycle on use the new one.
    * - 0x020
      - TIMEOUT
      - RW
