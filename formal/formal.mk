@@ -45,3 +45,10 @@ $(FORMAL_PROOFS:%=formal-%): formal-%:
 	  echo "FAIL $* ($$what, $$secs s: $${status:-no status}$${first:+, $$first}," \
 	    "see $(FORMAL_BUILD)/$*.log)" > $(FORMAL_BUILD)/$*.result; \
 	fi
+
+# Planted faults of formal/faults.tsv, each in a copy of rtl/ and formal/
+# under the build folder, two at a time. Not part of `make formal` or
+# `make check`, because the rows together take far longer than the proofs.
+.PHONY: formal-faults
+formal-faults:
+	python3 formal/faults.py --build $(BUILD)
