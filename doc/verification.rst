@@ -609,6 +609,95 @@ sim-dv-smoke-s1, sim-dv-random-s1 and sim-dv-table_p-s1 in the simulator.
 Since then the whole test list has run with them, in ``make test`` and
 ``make test-sim``, and passed.
 
+What the runs read
+~~~~~~~~~~~~~~~~~~
+
+The formal front end (``read_slang``) defines ``SYNTHESIS`` unless it is
+given ``--no-synthesis-define``, and every assertion block of the RTL sits
+under ``ifndef SYNTHESIS``. Before this tree no run read an assertion of
+the RTL, which is how a wrong implication written in the trackers' RTL
+could pass the trackers' proof. Without the define the front end stops
+with an error on every RTL file that holds a concurrent assertion, because
+it takes no implication (``|->``, ``|=>``) and neither ``$stable`` nor
+``$onehot0`` in a property. The concurrent assertions therefore cannot join
+a proof as they are written. pvh_proto has immediate assertions only, so
+proto and proto_cover now read it without the define. Of its 13, 12 are
+proved. ``a_reply_data`` fails at once under the harness's free pass,
+because it checks a rule of the trackers (the reply data flag of a RESOLVE
+pass) that the harness does not model, so the two runs remove it. It is
+checked in simulation only, as are pvh_axim_first's two immediate
+assertions, which share a read with the concurrent ones of pvh_axim.
+
+The counts are the assertion and cover cells left after each run's
+``prep`` and ``chformal``, listed with Yosys. pvh_proto is placed twice in
+its harness (with and without the stash hint), so each of its assertions
+counts twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 46 34
+
+   * - Run
+     - What it reads
+     - What it proves
+   * - fifo
+     - 14 harness assertions
+     - all, unbounded
+   * - axim_order
+     - 4 harness assertions (``a_raw``, ``a_waw``, ``a_war``, ``a_aw_order``)
+     - all, to depth 15
+   * - axim_flow
+     - the other 15 harness assertions
+     - all, to depth 13
+   * - req_in
+     - 65 harness assertions, ``h_*`` invariants included
+     - all, unbounded
+   * - tt
+     - 40 harness assertions (without ``a_head_offered`` and ``a_done_*``)
+     - all, unbounded
+   * - tt_offer, tt_done
+     - 4 (``a_head_offered``) and 8 (``a_done_*``) harness assertions
+     - all, to depth 22
+   * - proto
+     - 18 harness assertions and 24 of pvh_proto (12 in each instance)
+     - all, unbounded
+   * - dcache_park
+     - 36 harness assertions
+     - all, unbounded
+   * - dcache_decide
+     - 17 harness assertions
+     - all, unbounded
+   * - cover runs
+     - the assertions of their proof run's harness (19 for axim_cover,
+       65 for req_in_cover, 52 for tt_cover and tt_stash_cover, 42 for
+       proto_cover, 36 and 17 for the dcache covers) and their covers
+     - that each cover is reached
+
+No run reads an RTL concurrent assertion. They are checked in simulation
+only, in ``make test`` and ``make test-sim``.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``formal/faults.tsv`` lists one-line faults, at least one for each
+property the proof runs check (96 rows), and ``formal/faults.py`` plants
+each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
+the named proof once, two at a time (``make formal-faults``, or the script
+with row ids or run names). A fault passes the check when its proof fails,
+or for a k-induction proof ends undecided at an invariant. A fault whose
+proof passes, errors or times out fails the script. The rows together take
+far longer than ``make formal``, so the script is not part of ``make
+check``.
+
+One run of the script was started on this tree on a machine at a load
+average of 80 to 100, and it was stopped after the first nine proto rows.
+P01 to P04, P08 and P09 failed their proof at the property they name (for
+P01, P03 and P04 also at pvh_proto's own ``a_p_clean``, ``a_s_clean`` and
+``a_i_clean``). P05 to P07 ran into the 300-second limit of the proto run
+before Yosys had finished reading the design, so they show nothing. The
+other 87 rows have not been run on this tree, so for those properties it is
+not yet shown that a planted violation is caught.
+
 Gate level
 ----------
 
