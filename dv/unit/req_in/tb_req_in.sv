@@ -130,6 +130,9 @@ module tb_req_in;
     logic [3:0] resv_c1;
     logic [3:0] resv_c2;
     logic [15:0] age_limit;
+    // The limits at the port one and two cycles before
+    logic [15:0] age_limit_prev;
+    logic [15:0] age_limit_prev2;
     bit req_valid;
     req_msg_t req;
     bit req_ready;
@@ -205,6 +208,8 @@ module tb_req_in;
   int n_retry_amo = 0;
   int n_grant[4];
   int n_grant_aged = 0;
+  int n_age_first = 0;
+  int n_age_second = 0;
   int n_wb_wait = 0;
   int n_wb_over_grant = 0;
   int n_io = 0;
@@ -312,6 +317,35 @@ module tb_req_in;
   // eligible heads goes is free, so for a RETRY we take the source from the
   // unit's arbiter, and the message itself must then leave the response
   // queue as the model built it.
+  // Grant choice with a given age limit: past the limit the oldest head
+  // wins with the classes breaking ties, else the highest class, atomics last
+  function automatic int grant_choice(bit cand[4], longint t, logic [15:0] limit, output bit aged);
+    int gsel;
+    longint best_age;
+    gsel = -1;
+    best_age = -1;
+    foreach (cand[q]) begin
+      int qq;
+      qq = (q == 0) ? 2 : (q == 1) ? 1 : (q == 2) ? 0 : 3;
+      if (cand[qq]) begin
+        longint age;
+        age = t - m_wait[qq][0].start;
+        if (age >= longint'(limit) && age > best_age) begin
+          best_age = age;
+          gsel = qq;
+        end
+      end
+    end
+    aged = (gsel >= 0);
+    if (gsel < 0) begin
+      if (cand[2]) gsel = 2;
+      else if (cand[1]) gsel = 1;
+      else if (cand[0]) gsel = 0;
+      else if (cand[3]) gsel = 3;
+    end
+    return gsel;
+  endfunction
+
   function automatic void model_step(rec_t r, longint t);
     int room[6];
     int short_of[6];
@@ -402,31 +436,9 @@ module tb_req_in;
     cand[2] = (m_wait[2].size() > 0) && room[POOL_C2] >= 1;
     cand[3] = (m_wait[3].size() > 0) && room[POOL_C0] >= 1 && amo_claims < AMO_CAP;
     any_cand = cand[0] || cand[1] || cand[2] || cand[3];
-    gsel = -1;
-    begin
-      longint best_age;
-      best_age = -1;
-      // Past the age limit the oldest wins, classes break ties
-      foreach (cand[q]) begin
-        int qq;
-        qq = (q == 0) ? 2 : (q == 1) ? 1 : (q == 2) ? 0 : 3;
-        if (cand[qq]) begin
-          longint age;
-          age = t - m_wait[qq][0].start;
-          if (age >= longint'(r.age_limit) && age > best_age) begin
-            best_age = age;
-            gsel = qq;
-          end
-        end
-      end
-      aged = (gsel >= 0);
-      if (gsel < 0) begin
-        if (cand[2]) gsel = 2;
-        else if (cand[1]) gsel = 1;
-        else if (cand[0]) gsel = 0;
-        else if (cand[3]) gsel = 3;
-      end
-    end
+    // A write of the age limit takes effect one cycle late, so the choice
+    // of this cycle compares the ages with the limit of the cycle before
+    gsel = grant_choice(cand, t, r.age_limit_prev, aged);
 
     any_wb = 0;
     for (int s = 0; s < AGENTS; s++) begin
@@ -452,6 +464,24 @@ module tb_req_in;
       any_wb |= wb_elig[s];
     end
     grant_exp = any_cand && !any_wb && rsp_free && en;
+
+    // Grants in the two cycles after a new limit where the limits differ
+    if (grant_exp && r.age_limit != r.age_limit_prev) begin
+      bit aged_new;
+      bit crossing;
+      crossing = 0;
+      foreach (cand[q]) begin
+        if (cand[q] && (t - m_wait[q][0].start) == longint'(r.age_limit) &&
+            r.age_limit < r.age_limit_prev) begin
+          crossing = 1;
+        end
+      end
+      if (crossing && grant_choice(cand, t, r.age_limit, aged_new) != gsel) n_age_first++;
+    end
+    if (grant_exp && r.age_limit == r.age_limit_prev && r.age_limit_prev != r.age_limit_prev2) begin
+      bit aged_old;
+      if (grant_choice(cand, t, r.age_limit_prev2, aged_old) != gsel) n_age_second++;
+    end
     if (any_cand && any_wb && rsp_free && en) begin
       n_wb_over_grant++;
     end
@@ -750,6 +780,9 @@ module tb_req_in;
   int_req_t ras_hold;
   int free_pick = -1;
   int err_phase = 0;
+  logic [15:0] age_limit_base = '0;
+  logic [15:0] age_limit_want = '0;
+  int age_limit_hold = 0;
 
   function automatic void agents_reset();
     for (int s = 0; s < AGENTS; s++) begin
@@ -1052,6 +1085,9 @@ module tb_req_in;
     end
   endfunction
 
+  logic [15:0] age_limit_prev = '0;
+  logic [15:0] age_limit_prev2 = '0;
+
   function automatic rec_t sample ();
     rec_t r;
     r.rst_n = rst_n;
@@ -1060,6 +1096,10 @@ module tb_req_in;
     r.resv_c1 = cfg.resv_c1;
     r.resv_c2 = cfg.resv_c2;
     r.age_limit = cfg.age_limit;
+    r.age_limit_prev = age_limit_prev;
+    r.age_limit_prev2 = age_limit_prev2;
+    age_limit_prev2 = age_limit_prev;
+    age_limit_prev = cfg.age_limit;
     r.req_valid = req_valid;
     r.req = req;
     r.req_ready = req_ready;
@@ -1156,6 +1196,7 @@ module tb_req_in;
     since_enable = (enable_want && !cfg.enable) ? 0 : since_enable + 1;
     rst_n = rst_n_want;
     cfg.enable = enable_want;
+    cfg.age_limit = age_limit_want;
     drive();
     #1;
     cur = sample ();
@@ -1170,6 +1211,42 @@ module tb_req_in;
     have_prev = 1;
     cycle++;
   endtask
+
+  // Age limit writes under traffic. A lowering write takes the age that a
+  // waiting head below the highest waiting class will have in the first
+  // cycle of the new value, so the head crosses the new limit exactly
+  // there. A few cycles later the base limit is written back.
+  function automatic void plan_age_limit();
+    int top;
+    longint best;
+    if (age_limit_hold > 0) begin
+      age_limit_hold--;
+      return;
+    end
+    if (age_limit_want != age_limit_base) begin
+      age_limit_want = age_limit_base;
+      age_limit_hold = $urandom_range(4, 20);
+      return;
+    end
+    top = (m_wait[2].size() > 0) ? 2 : (m_wait[1].size() > 0) ? 1 :
+        (m_wait[0].size() > 0) ? 0 : -1;
+    if (top < 0) return;
+    best = -1;
+    for (int q = 0; q < 4; q++) begin
+      if (q != top && m_wait[q].size() > 0) begin
+        longint age;
+        age = longint'(cycle) - m_wait[q][0].start;
+        if (age > best && age < longint'(age_limit_base) &&
+            age > longint'(cycle) - m_wait[top][0].start) begin
+          best = age;
+        end
+      end
+    end
+    if (best >= 2) begin
+      age_limit_want = 16'(best);
+      age_limit_hold = $urandom_range(1, 3);
+    end
+  endfunction
 
   // -----------------------------------------------------------------------
   // Test sequence
@@ -1202,6 +1279,8 @@ module tb_req_in;
       cfg.resv_c2 = 4'($urandom_range(3));
     end
     cfg.age_limit = 16'($urandom_range(20, 300));
+    age_limit_base = cfg.age_limit;
+    age_limit_want = cfg.age_limit;
     $display("config: agents %0d trackers %0d resv wb %0d c1 %0d c2 %0d age limit %0d", AGENTS,
              TRACKERS, cfg.resv_wb, cfg.resv_c1, cfg.resv_c2, cfg.age_limit);
     for (int s = 0; s < AGENTS; s++) a_next_txn[s] = 0;
@@ -1254,6 +1333,7 @@ module tb_req_in;
         load_pct   = $urandom_range(30, 100);
         err_phase  = (c == 0 || $urandom_range(99) < 40) ? 1 : 0;
       end
+      plan_age_limit();
       if (c == cycles / 2) begin
         // Reset under traffic; the first cycle of reset already closes the ports
         rst_n_want  = 0;
@@ -1304,7 +1384,8 @@ module tb_req_in;
         n_grant[3] == 0 || n_grant_aged == 0 || n_wb_wait == 0 || n_io == 0 || n_ras == 0 ||
         n_amo_cap == 0 || n_nocrd[0] == 0 || n_nocrd[1] == 0 || n_nocrd[2] == 0 ||
         n_free_retry == 0 || n_free_grant == 0 || n_free_pick == 0 || n_free_grant_pick == 0 ||
-        n_free_b2b_full == 0 || n_grant_pick == 0 || n_io_hint == 0 || n_ras_hint == 0) begin
+        n_free_b2b_full == 0 || n_grant_pick == 0 || n_io_hint == 0 || n_ras_hint == 0 ||
+        n_age_first == 0 || n_age_second == 0) begin
       fail("coverage goal missed");
     end
     $display("allocs %0d retries %0d (atomic %0d, at cap %0d) grants c0 %0d c1 %0d c2 %0d amo %0d",
@@ -1312,6 +1393,8 @@ module tb_req_in;
              n_grant[3]);
     $display("aged grants %0d, write-back waits %0d, write-back ahead of grant %0d", n_grant_aged,
              n_wb_wait, n_wb_over_grant);
+    $display("grants a new age limit changes: in its first cycle %0d, in its second %0d",
+             n_age_first, n_age_second);
     $display("granted allocations %0d, io %0d, ras %0d, protocol errors %0d", n_granted_alloc,
              n_io, n_ras, obs_err);
     $display("I/O allocations with STASH set %0d, RAS requests with a stray hint %0d", n_io_hint,
