@@ -103,6 +103,11 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--since", metavar="REV",
                         help="draw only from lines added or changed since this revision")
+    parser.add_argument("--match", metavar="REGEX",
+                        help="draw only from lines whose code, with its comment removed, "
+                             "matches this expression in any case. The stashing draw takes "
+                             "--since da8b20e --match stash: lines added since the tree "
+                             "that stashing was built on whose own text names stash")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -119,6 +124,8 @@ def main():
                 if (str(path), str(number)) in taken:
                     continue
                 if changed is not None and number not in changed:
+                    continue
+                if args.match and not re.search(args.match, code, re.IGNORECASE):
                     continue
                 kind = "data" if is_data(code) else "control"
                 unit_name = unit
