@@ -12,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path.cwd()
 WORK = ROOT / "build" / "mutants"
@@ -35,6 +36,12 @@ def keep_run_logs(copy, dest):
 
 
 def run_one(row):
+    start = time.monotonic()
+    ident, status, note = apply_and_run(row)
+    return ident, status, note, round(time.monotonic() - start)
+
+
+def apply_and_run(row):
     ident, unit, path, line, _kind, _op, old, new, test = row
     copy = WORK / ident
     if copy.exists():
@@ -90,9 +97,10 @@ def main():
     table = pathlib.Path("dv/mutants/mutants.tsv")
     lines = [r for r in table.read_text().splitlines() if r and not r.startswith("#")]
     rows = [r.split("\t") for r in lines[1:]]
+    # Arguments pick rows by id (M34) or by test (unit_tt)
     only = set(sys.argv[1:])
     if only:
-        rows = [r for r in rows if r[-1] in only]
+        rows = [r for r in rows if r[0] in only or r[-1] in only]
     waivers = {}
     waiver_file = pathlib.Path("dv/mutants/waivers.tsv")
     if waiver_file.exists():
@@ -106,14 +114,17 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = sorted(pool.map(run_one, rows))
     killed = failed = 0
-    for ident, status, note in results:
+    times = ["id\tstatus\tseconds"]
+    for ident, status, note, seconds in results:
+        times.append(f"{ident}\t{status}\t{seconds}")
         if status == "killed":
             killed += 1
         elif ident in waivers:
             status = f"waived ({waivers[ident]})"
         else:
             failed += 1
-        print(f"{ident} {status} {note}")
+        print(f"{ident} {status} {note} ({seconds} s)")
+    (WORK / "times.tsv").write_text("\n".join(times) + "\n")
     print(f"mutants: {killed} killed, {failed} not killed, {len(waivers)} waived")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed or not results else 0
