@@ -2,7 +2,8 @@
 """Draw one-line RTL faults for mutation testing and append them to mutants.tsv.
 
 Lines are drawn with shuf from a fixed seed, half from control logic and
-half from data logic, and each gets the first operator of the fixed list
+half from data logic (a pool too small for its half leaves the rest to the
+other), and each gets the first operator of the fixed list
 that applies to it. Rows already in the table are kept and never redrawn.
 """
 import argparse
@@ -85,6 +86,8 @@ def apply_operator(code):
 
 def shuf(items, count, seed):
     """Pick count items with coreutils shuf from a fixed random source."""
+    if count <= 0 or not items:
+        return []
     source = pathlib.Path("build/mutants/random_source")
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes((seed * 100003).to_bytes(8, "little") * 4096)
@@ -132,9 +135,14 @@ def main():
                 pools[kind].append(f"{unit_name}\t{path}\t{number}\t{code}")
 
     drawn = []
-    half = args.count // 2
-    drawn += [("control", item) for item in shuf(pools["control"], half, args.seed)]
-    drawn += [("data", item) for item in shuf(pools["data"], args.count - half, args.seed + 1)]
+    counts = {"control": args.count // 2, "data": args.count - args.count // 2}
+    for kind, other in (("control", "data"), ("data", "control")):
+        short = counts[kind] - len(pools[kind])
+        if short > 0:
+            counts[kind] -= short
+            counts[other] += short
+    drawn += [("control", item) for item in shuf(pools["control"], counts["control"], args.seed)]
+    drawn += [("data", item) for item in shuf(pools["data"], counts["data"], args.seed + 1)]
 
     next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
     with table.open("a" if rows else "w") as out:
