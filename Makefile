@@ -59,9 +59,11 @@ check:
 	[ $$fail -eq 0 ]
 
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a
-# copy of the tree and run against its unit test
+# copy of the tree and run against its test. MUTANTS picks rows by id or test.
+MUTANTS ?=
+
 mutants:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py $(MUTANTS)
 
 lint: lint-verilator lint-slang
 
