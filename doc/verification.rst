@@ -671,21 +671,87 @@ would need the same check.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, 14 in
-control logic and 16 in data logic, each with its file, line, old text, new
-text and the test that should catch it. ``dv/mutants/draw.py`` drew the
-lines with shuf from a fixed seed and picked each fault from a fixed list
-of operators; later draws only add rows. A row follows its text when a
-split or an edit moves it, and leaves the table only when its line is gone:
-M14, the one-entry response ready of the intake, left with the response
-queue. ``make mutants`` (``dv/mutants/run.py``) applies each fault to a copy
-of the tree, builds the test without coverage and runs it, with a unit test
-stopping at its first failed seed or size. The test's own failure, an
-assertion or the cycle watchdog kills a mutant; a build error or the
-900-second wall-clock limit does not. One row is waived with its reason in
+``dv/mutants/mutants.tsv`` holds 35 deliberate one-line faults, each with
+its file, line, old text, new text and the test that should catch it.
+``dv/mutants/draw.py`` draws lines with shuf from a fixed seed, half from
+control logic and half from data logic, and gives each the first operator
+of a fixed list that applies to it. A pool too small for its half leaves
+the rest of the draw to the other. Draws only add rows, and a row follows
+its text when a split or an edit moves it. The gaps in the numbering
+(M05, M06, M11 and M14) are rows that left the table in its first days,
+when their lines were rewritten or removed. A row whose text is gone now
+stays, and the runner reports it as gone, which fails the run.
+
+Thirty rows come from draws over the units' own files (``rtl/pvh_*.sv``),
+13 in control logic and 17 in data logic. The shared cells and RAM
+wrappers in ``rtl/common`` and ``rtl/ram`` are not drawn from. The latest
+of these rows, M34, was drawn with every unit that has a unit test and the
+top::
+
+   python3 dv/mutants/draw.py --count 1 --units pvh_atomic=unit_atomic \
+     pvh_axim=unit_axim pvh_data=unit_data pvh_dcache=unit_dcache \
+     pvh_dmem=unit_dmem pvh_fwd=unit_fwd pvh_iocoh=unit_iocoh \
+     pvh_proto=unit_proto pvh_ras=unit_ras pvh_req_in=unit_req_in \
+     pvh_top=dv-random-s1 pvh_tt=unit_tt
+
+Five rows, M35 to M39, come from the stashing lines. Stashing was built on
+top of da8b20e, and we take a line as a stashing line when it was added or
+changed since that revision and its own text, without its comment, names
+stash in any case. The same command with ``--since da8b20e --match stash``
+applies this rule. It is mechanical and misses stashing logic on lines
+that do not name stash (a row of the transition table, for example), but
+nobody picks the lines. The pool held 47 lines, only two of them data
+logic, so the draw of five gave four rows, and a draw of one more took M39
+from the control lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 40 26
+
+   * - Row
+     - Line
+     - Fault
+     - Killed by
+   * - M34
+     - ``pvh_tt_timeout.sv`` 224
+     - the timeout record's operand phase taken when no operand is owed
+     - ``unit_tt`` named, not yet run to the end
+   * - M35
+     - ``pvh_ras.sv`` 480
+     - a carry into the upper half of a stash counter in every cycle
+     - ``unit_ras`` (assertion ``a_stash_split``)
+   * - M36
+     - ``pvh_tt_timeout.sv`` 234
+     - the stash phase taken by a timed-out tracker that owes no stash
+     - ``unit_tt`` named, not yet run to the end
+   * - M37
+     - ``pvh_data_send.sv`` 96
+     - every send but DATA_STASH taken as a stash send, and DATA_STASH as a plain one
+     - ``unit_data`` named, not yet run to the end
+   * - M38
+     - ``pvh_tt_done.sv`` 95
+     - a stash reply expected from every agent but the target
+     - ``unit_tt`` named, not yet run to the end
+   * - M39
+     - ``pvh_tt_done.sv`` 164
+     - a tracker's stash taken as met before the target replies
+     - ``unit_tt`` named, not yet run to the end
+
+``make mutants`` (``dv/mutants/run.py``) applies each fault to a copy of
+the tree, builds the test without coverage and runs it, with a unit test
+stopping at its first failed seed or size. ``MUTANTS`` picks rows by id
+or by test (``make mutants MUTANTS=M35``), and each row's time goes to
+``build/mutants/times.tsv``. The test's own failure, an assertion or the
+cycle watchdog kills a mutant. A build error or the 900-second wall-clock
+limit does not. One row is waived with its reason in
 ``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass that the
-transition table reads only in RESOLVE and RECOVER passes. In the last run
-the other 29 were killed.
+transition table reads only in RESOLVE and RECOVER passes. The 29 older rows were last run on the tree before stashing,
+where all but M21 were killed. Of the new rows only M35 has been run to
+the end on this tree, killed by ``unit_ras`` in 52 seconds. M34 and M36
+to M38 passed the wall-clock limit in their builds on a machine shared
+with other jobs (load average 60 to 100), which is no kill, and their
+runs with the limit lifted and the run of M39 had not finished either.
+They are not counted as killed.
 
 Status
 ------
