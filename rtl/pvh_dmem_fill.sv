@@ -513,19 +513,26 @@ module pvh_dmem_fill
   logic out_dirty_r;
   logic out_head_dirty;
 
+  set_t out_head_set;
+  way_t out_head_way;
+
   // The block's dirty bit is final with its last beat, so it is queued
-  // beside the slot rather than looked up behind the queue's read
+  // beside the slot rather than looked up behind the queue's read. The set
+  // and way ride along too, which keeps the slot table's read off the
+  // queue's read pointer.
   pvh_fifo #(
-      .WIDTH(FILL_W + 1),
+      .WIDTH(FILL_W + 1 + $bits(set_t) + $bits(way_t)),
       .DEPTH(FILLS)
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (cb_last_r),
-      .i_data ({fill_dirty_r[cb_slot_r] || cb_error_r, cb_slot_r}),
+      .i_data ({
+        fill_set_r[cb_slot_r], fill_way_r[cb_slot_r], fill_dirty_r[cb_slot_r] || cb_error_r, cb_slot_r
+      }),
       .o_full (out_full),
       .i_pop  (out_read),
-      .o_data ({out_head_dirty, out_head}),
+      .o_data ({out_head_set, out_head_way, out_head_dirty, out_head}),
       .o_empty(out_empty),
       .o_count(out_count)
   );
@@ -546,8 +553,8 @@ module pvh_dmem_fill
   always_ff @(posedge i_clk) begin
     if (out_read) begin
       out_slot_r  <= out_head;
-      out_set_r   <= fill_set_r[out_head];
-      out_way_r   <= fill_way_r[out_head];
+      out_set_r   <= out_head_set;
+      out_way_r   <= out_head_way;
       out_dirty_r <= out_head_dirty;
     end
   end
@@ -613,6 +620,9 @@ module pvh_dmem_fill
   a_out_dirty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_read |-> (out_head_dirty == fill_dirty_r[out_head]));
+  a_out_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_read |-> (out_head_set == fill_set_r[out_head]) && (out_head_way == fill_way_r[out_head]));
   a_read_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_move |-> (s1_addr == dir_block_addr(
       i_cfg, fill_blk_r[s1_idx_r]
