@@ -255,6 +255,7 @@ module pvh_data
   beat_t      [BEATS-1:0]               x_data;
   logic       [BEATS-1:0]               x_slot_poison;
 
+  logic       [BEATS-1:0]               port_asked;
   logic       [BEATS-1:0]               io_take;
   logic       [BEATS-1:0]               amo_take;
   logic       [BEATS-1:0]               port_used;
@@ -327,6 +328,7 @@ module pvh_data
         .i_clear_slot   (clear_slot_r),
         .i_stash_rd     (stash_rd_r),
         .i_copy         (copy_r[bank]),
+        .i_port_asked   (port_asked[bank]),
         .i_io_take      (io_take[bank]),
         .i_io_slot      (i_io_rd_trk[SLOT_W-1:0]),
         .i_amo_take     (amo_take[bank]),
@@ -485,6 +487,13 @@ module pvh_data
   assign amo_ready = !amo_busy && !(i_io_rd_valid && io_ready && (i_io_rd_beat == i_amo_rd_beat));
   assign o_io_rd_ready = i_rst_n && io_ready;
   assign o_amo_rd_ready = i_rst_n && amo_ready;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      port_asked[bank] = (i_io_rd_valid && (i_io_rd_beat == 1'(bank))) ||
+          (i_amo_rd_valid && (i_amo_rd_beat == 1'(bank)));
+    end
+  end
 
   always_comb begin
     for (int unsigned bank = 0; bank < BEATS; bank++) begin

@@ -41,6 +41,7 @@ module pvh_data_pipe
     input logic [TRACKERS-1:0] i_copy,
 
     // Other reads, in priority order around the merge read
+    input  logic                        i_port_asked,  // I/O or atomic read requested
     input  logic                        i_io_take,
     input  logic [$clog2(TRACKERS)-1:0] i_io_slot,
     input  logic                        i_amo_take,
@@ -296,9 +297,12 @@ module pvh_data_pipe
   assign x_busy = (rd_merge && (rd_slot_r == x_r.slot)) || (r2_valid_r && (r2_slot_r == x_r.slot));
 
   // A merge write in R2 owns the write port; a merge read yields the read
-  // port to the I/O and atomic reads
+  // port to the I/O and atomic reads. It yields to their requests rather
+  // than to their takes, because the takes compare the requested slot
+  // with the merges in flight and arrive too late for everything that
+  // follows the write stage.
   assign x_go = x_valid_r && (x_nop || (!x_busy && ((x_direct && !r2_valid_r) ||
-      (x_merge && !i_io_take && !i_amo_take))));
+      (x_merge && !i_port_asked))));
 
   // A merge read that only the I/O and atomic reads can hold back. It
   // comes from registers, so the memory write can yield to it early.
