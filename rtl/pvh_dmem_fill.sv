@@ -521,7 +521,7 @@ module pvh_dmem_fill
   // and way ride along too, which keeps the slot table's read off the
   // queue's read pointer.
   pvh_fifo #(
-      .WIDTH(FILL_W + 1 + $bits(set_t) + $bits(way_t)),
+      .WIDTH(int'(FILL_W) + 1 + int'($bits(set_t)) + int'($bits(way_t))),
       .DEPTH(FILLS)
   ) u_out_fifo (
       .i_clk  (i_clk),
