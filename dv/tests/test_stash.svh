@@ -462,7 +462,8 @@ class hn_test_stash extends hn_test_directed;
     expect_op(op, "DATA_E", CS_E, "GETS after the poisoned line's stash was cancelled");
     expect_that(op.poison, "the poisoned line is read from memory as poisoned");
 
-    // a full write over poisoned dirty data discards it and stashes
+    // a full write over poisoned dirty data discards it and stashes, and
+    // memory gets the written line without poison
     x = ln(4051);
     store(ag(1), x, op);
     env.ag[ag(1)].poison_wb_beat = 0;
@@ -470,6 +471,10 @@ class hn_test_stash extends hn_test_directed;
     t0 = env.now;
     io_do(stash_write(x, ag(3), 1, 64'h4051), "full write over poisoned dirty data");
     expect_stash(x, ag(3), t0, 1, "full write over poisoned dirty data");
+    expect_memory(x, "full write over poisoned dirty data");
+    expect_that(!env.mem.mem_poison.exists(line_byte_addr(x)) &&
+                    !env.mem.mem_poison.exists(line_byte_addr(x) + 32),
+                "the full write reached memory with the owner's poison");
     env.ag[ag(3)].stash_force = -1;
     exp_kept++;
     check_stash_counts(exp_kept, exp_dropped, "poisoned owner data");
