@@ -101,6 +101,8 @@ module tb_lw
       .i_rst_n            (rst_n),
       .i_alloc_valid      (alloc_valid),
       .i_alloc_trk        (alloc_trk),
+      .i_keep_valid       (1'b0),
+      .i_keep_trk         ('0),
       .i_act              (act),
       .i_lr_valid         (lr_valid),
       .i_lr               (lr),
