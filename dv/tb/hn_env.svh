@@ -91,6 +91,13 @@ class hn_env;
   longint meas_retries;
   longint meas_d1_hold;
   longint meas_d1_hold_write;
+  longint meas_passes;
+  longint meas_putx_live;
+  longint meas_putx_alloc;
+  longint meas_lw_ready;
+  longint meas_lw_push;
+  longint meas_lw_blocked;
+  longint meas_w_beats;
 
   // Evictions timed at the ports: a PUTX from its REQ handshake to its DBID,
   // its last WB_DATA beat and the AW of its line's memory write, counted
@@ -673,6 +680,18 @@ class hn_env;
     if (hold_write) meas_d1_hold_write++;
   endfunction
 
+  function void count_rates(bit pass_fire, int unsigned putx_live, int unsigned putx_alloc,
+                            int unsigned lw_ready, bit lw_push, bit lw_blocked, bit w_beat);
+    if (!meas_on) return;
+    meas_passes += longint'(pass_fire);
+    meas_putx_live += putx_live;
+    meas_putx_alloc += putx_alloc;
+    meas_lw_ready += lw_ready;
+    meas_lw_push += longint'(lw_push);
+    meas_lw_blocked += longint'(lw_blocked);
+    meas_w_beats += longint'(w_beat);
+  endfunction
+
   function void start_window();
     meas_cycles = 0;
     meas_r_beats = 0;
@@ -688,6 +707,13 @@ class hn_env;
     meas_eject_life = 0;
     meas_d1_hold = 0;
     meas_d1_hold_write = 0;
+    meas_passes = 0;
+    meas_putx_live = 0;
+    meas_putx_alloc = 0;
+    meas_lw_ready = 0;
+    meas_lw_push = 0;
+    meas_lw_blocked = 0;
+    meas_w_beats = 0;
     meas_on = 1;
   endfunction
 

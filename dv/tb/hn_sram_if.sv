@@ -65,6 +65,17 @@ interface hn_sram_if (
   logic d1_hold;
   logic d1_hold_write;
 
+  // Pipeline and line-write rates of the eviction mixes: passes entering
+  // D0, PUTX trackers held and allocated (one tracker a data-buffer row), ready line-write slots, pushes,
+  // pushes held by a full FIFO, and W beats
+  logic pass_fire;
+  int unsigned putx_live;
+  int unsigned putx_alloc;
+  int unsigned lw_ready;
+  logic lw_push;
+  logic lw_blocked;
+  logic w_beat;
+
   // The netlist is flat, so the gate-level build has no macro paths
 `ifndef PVH_GLS
   for (genvar b = 0; b < DATA_BANKS; b++) begin : g_dcd
@@ -72,6 +83,26 @@ interface hn_sram_if (
     assign dcd_wr[b]   = `HN_DCD_MACRO(b).ce_in && `HN_DCD_MACRO(b).we_in;
     assign dcd_addr[b] = int'(`HN_DCD_MACRO(b).addr_in);
   end
+
+  assign pass_fire = tb_top.u_dut.u_dcache.u_front.i_pass_valid &&
+      tb_top.u_dut.u_dcache.u_front.o_pass_ready;
+  assign lw_push = tb_top.u_dut.u_data.u_lw.o_lw_valid && tb_top.u_dut.u_data.u_lw.i_lw_ready;
+  assign lw_blocked = tb_top.u_dut.u_data.u_lw.o_lw_valid && !tb_top.u_dut.u_data.u_lw.i_lw_ready;
+  assign w_beat = tb_top.u_dut.o_m_wvalid && tb_top.u_dut.i_m_wready;
+
+  logic [DBUF_ROWS-1:0] putx_held;
+  logic [DBUF_ROWS-1:0] putx_held_r;
+
+  always_comb begin
+    for (int t = 0; t < DBUF_ROWS; t++) begin
+      putx_held[t] = tb_top.u_dut.u_tt.valid_v[t] && (tb_top.u_dut.u_tt.info[t].op == OP_PUTX);
+    end
+    putx_live = $countones(putx_held);
+    putx_alloc = $countones(putx_held & ~putx_held_r);
+    lw_ready = $countones(tb_top.u_dut.u_data.u_lw.lw_ready_now);
+  end
+
+  always_ff @(posedge clk) putx_held_r <= putx_held;
 
   assign d1_hold = tb_top.u_dut.u_dcache.u_front.hold;
   assign d1_hold_write = tb_top.u_dut.u_dcache.u_front.hold &&
@@ -98,6 +129,13 @@ interface hn_sram_if (
   assign dcd_addr = '{default: 0};
   assign d1_hold = 1'b0;
   assign d1_hold_write = 1'b0;
+  assign pass_fire = 1'b0;
+  assign putx_live = 0;
+  assign putx_alloc = 0;
+  assign lw_ready = 0;
+  assign lw_push = 1'b0;
+  assign lw_blocked = 1'b0;
+  assign w_beat = 1'b0;
   assign tag_rd = '0;
   assign tag_wr = '0;
   assign tag_raddr = '{default: 0};

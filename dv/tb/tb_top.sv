@@ -319,6 +319,8 @@ module tb_top
     end
     prev_rst_n <= s.rst_n;
     env.count_d1_hold(u_sram.d1_hold, u_sram.d1_hold_write);
+    env.count_rates(u_sram.pass_fire, u_sram.putx_live, u_sram.putx_alloc, u_sram.lw_ready,
+                    u_sram.lw_push, u_sram.lw_blocked, u_sram.w_beat);
     dv = env.step(s, cycle);
     if (tests != null && !tests.test_over && cycle > tests.test_cycle_limit) tests.time_out();
     rst_n <= dv.rst_n;

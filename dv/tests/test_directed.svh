@@ -888,9 +888,21 @@ class hn_test_directed extends hn_test_perf;
     report_mean(name, "putx_dbid_to_data", env.meas_putx_dbid_data, env.meas_putx);
     report_mean(name, "putx_data_to_aw", env.meas_putx_data_aw, env.meas_putx);
     report_mean(name, "putx_req_to_aw", env.meas_putx_req_aw, env.meas_putx);
+    $display("METRIC %s_passes_per_cycle=%0.3f", name,
+             real'(env.meas_passes) / real'(env.meas_cycles));
+    report_mean(name, "putx_tracker_life", env.meas_putx_live, env.meas_putx_alloc);
+    report_mean(name, "lw_ready_wait", env.meas_lw_ready, env.meas_lw_push);
+    $display("METRIC %s_lw_per_cycle=%0.3f", name,
+             real'(env.meas_lw_push) / real'(env.meas_cycles));
+    $display("METRIC %s_lw_fifo_full=%0.3f", name,
+             real'(env.meas_lw_blocked) / real'(env.meas_cycles));
+    $display("METRIC %s_w_busy=%0.3f", name, real'(env.meas_w_beats) / real'(env.meas_cycles));
     $display("METRIC %s_eject_timed=%0d", name, env.meas_eject);
     report_mean(name, "eject_req_to_wb_ack", env.meas_eject_life, env.meas_eject);
     expect_that(count_evictions() > evictions0, $sformatf("%s: lines were evicted", name));
+    expect_that(env.meas_d1_hold * 10 < env.meas_cycles, $sformatf(
+                "%s: a pass waits on a D1 hold in %0d of %0d cycles, limit 10%%", name,
+                env.meas_d1_hold, env.meas_cycles));
     drain_ops();
     finish_test();
   endtask
