@@ -1012,19 +1012,65 @@ pvh_data now pushes a line every second cycle into pvh_axim's write-data
 FIFO, and the tracker completes at the push. A PUTX in ``dv-table_wb-s1``
 is pushed two cycles after its slot is ready, where it was taken three
 cycles after, so at zero load the tracker frees one cycle earlier than the
-12 cycles after the DBID (17 after allocation) measured before: one for the
-agent to answer, one between the beats, three to write the slot, two to
-read it and push the line, and four to report the write and complete. In
-the dirty mix in random order a ready slot now waits 2.6 cycles on average
-for its push (24.6 before, at most 17 against 62), no line ever waits for
-room in the FIFO, a PUTX tracker lives 22.7 cycles from allocation to
-release (42.9 before), and the mix reaches 0.759 beats a cycle (0.666 on
-the previous tree in the same run). It stays below the clean mix because
-at that PUTX life the mix needs 0.425 × (135 + 23) = 67 trackers, and
-because an agent's evictions share its 4 request slots with its reads. In
-address order the mixes stay at 0.595 (clean) and 0.592
-(dirty, 0.593 before), because the way macros hold them, and a ready slot
-waits 2.3 cycles for its push there (6.6 before).
+12 cycles after the DBID (17 after allocation) measured before.
+
+Each agent of the two mixes now holds up to 2 evictions in a write-back
+buffer beside its 4 outstanding requests, as an L2 does. The mixes then
+measure as below (``make dv-read_bw_evict_clean-s1`` and
+``dv-read_bw_evict_dirty-s1``, 8,000-cycle window, seed 1, the ``METRIC``
+lines of the same names).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Clean mix
+     - Dirty mix
+   * - Read-data cycles with a beat
+     - 0.808
+     - 0.758
+   * - Passes a cycle (``_passes_per_cycle``)
+     - 0.807
+     - 0.758
+   * - Cycles in which a pass waits on a D1 hold
+     - 0.1%
+     - 0.1%
+   * - Requests retried a cycle
+     - 0.13
+     - 0.17
+   * - Read slot at the agent, REQ to completion (cycles)
+     - 158
+     - 169
+   * - PUTX tracker life, allocation to release (cycles)
+     - none
+     - 19.5
+   * - Ready line write to its push (``_lw_ready_wait``, cycles)
+     - none
+     - 1.5
+   * - Line writes a cycle, and cycles with the FIFO full
+     - 0, 0%
+     - 0.379, 0%
+   * - Cycles in which W carries a beat
+     - 0%
+     - 76%
+
+In both mixes the agents' request slots are the limit. A read holds one of
+its agent's 4 slots for 158 cycles in the clean mix and 169 in the dirty
+mix, so the 64 slots of the 16 agents carry 64 / 158 = 0.405 and 64 / 169
+= 0.379 lines a cycle, which are the measured rates. The trackers come
+next: the retries show that the 64 trackers run out at times, with about
+0.4 × 135 = 54 of them held by reads alone. Neither the directory cache nor the
+line writer holds the mixes back. A pass waits on a D1 hold in 0.1% of
+cycles, well under the 10% that the mix tests check, and a ready line
+write waits 1.5 cycles for its push, which W's load explains: W carries a
+beat in 76% of the dirty mix's cycles, and the FIFO never fills. We have
+not measured where the 11 extra cycles of a read's slot in the dirty mix
+go, so the dirty mix stays below the 0.85 of the read-bandwidth tests for
+a reason not yet pinned down.
+
+The tables below give the measurements that led to the banks and the FIFO,
+on the trees before them.
 
 .. list-table::
    :header-rows: 1
