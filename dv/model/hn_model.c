@@ -393,6 +393,25 @@ void hn_note_trk(txn_t *x, int trk) {
   }
 }
 
+/* A memory write's AxID names the tracker that pushed its line, and the
+ * tracker completes at the push, so by the AW the tracker may already
+ * serve a later request. A request whose tracker was not yet known takes
+ * it from the AW without taking it from that later request. */
+void hn_note_trk_at_aw(txn_t *x, int trk) {
+  txn_t *y;
+
+  if (x->trk >= 0 || trk < 0 || trk >= hn.trackers) {
+    hn_note_trk(x, trk);
+    return;
+  }
+  y = hn.trk_map[trk];
+  if (y && y != x && y->phase == PH_BOUND && hn_inputs_left(y)) {
+    x->trk = trk;
+    return;
+  }
+  hn_note_trk(x, trk);
+}
+
 /* ------------------------------------------------------------------ */
 /* Tracker availability for the RETRY check */
 

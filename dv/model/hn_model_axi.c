@@ -316,7 +316,7 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
 
   if (!hn_write_ready(x))
     hn_err(x, lidx, "memory write issued before its line data was complete");
-  hn_note_trk(x, id & (TRK_MAX - 1));
+  hn_note_trk_at_aw(x, id & (TRK_MAX - 1));
   w->any_mask = 0;
   w->serial = x->serial;
   w->mask = x->wr_cond == WR_IO ? x->io_mask : LINE_MASK_ALL;

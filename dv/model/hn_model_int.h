@@ -355,6 +355,7 @@ int hn_inputs_left(const txn_t *x);
 int hn_data_in(const txn_t *x);
 int hn_write_ready(const txn_t *x);
 void hn_note_trk(txn_t *x, int trk);
+void hn_note_trk_at_aw(txn_t *x, int trk);
 void hn_retry_window(void);
 void hn_set_state(line_t *ln, const dstate_t *st);
 uint64_t hn_lidx(uint64_t line);
