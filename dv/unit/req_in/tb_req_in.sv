@@ -774,6 +774,7 @@ module tb_req_in;
   bit rst_n_want = 0;
   bit enable_want = 0;
   int since_enable = 100;
+  bit first_out_of_reset = 0;
   bit io_pending = 0;
   bit ras_pending = 0;
   int_req_t io_hold;
@@ -927,15 +928,18 @@ module tb_req_in;
       end
     end
 
-    // Internal sources hold their request until taken
-    if (!io_pending && gen_on && $urandom_range(99) < 4) begin
+    // Internal sources hold their request until taken. Neither raises one
+    // in the first cycle after reset, because the I/O unit and the
+    // maintenance engine drive their valids from registers that reset low
+    // and the intake's room flags are only formed in that cycle.
+    if (!io_pending && gen_on && $urandom_range(99) < 4 && !first_out_of_reset) begin
       io_pending   = 1;
       io_hold.op   = trk_op_e'(4'(OP_IO_READ) + 4'($urandom_range(2)));
       io_hold.addr = line_addr_t'({$urandom(), $urandom()});
       io_hold.tag  = txn_t'($urandom_range(255));
       io_hold.hint = stash_hint_t'($urandom);
     end
-    if (!ras_pending && gen_on && $urandom_range(99) < 2) begin
+    if (!ras_pending && gen_on && $urandom_range(99) < 2 && !first_out_of_reset) begin
       ras_pending   = 1;
       ras_hold.op   = trk_op_e'(4'(OP_FLUSH) + 4'($urandom_range(2)));
       ras_hold.addr = line_addr_t'({$urandom(), $urandom()});
@@ -1194,6 +1198,7 @@ module tb_req_in;
   task automatic step();
     @(negedge clk);
     since_enable = (enable_want && !cfg.enable) ? 0 : since_enable + 1;
+    first_out_of_reset = rst_n_want && !rst_n;
     rst_n = rst_n_want;
     cfg.enable = enable_want;
     cfg.age_limit = age_limit_want;
