@@ -860,12 +860,19 @@ and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
 and every top-level test in ``make test-sim`` (the simulator), except those
 listed with their reason in ``dv/known_failures.txt``.
-Of the stashing tests, test_stash (both sizes), test_random_stash on
-seeds 2 and 3 and in the reduced build, and test_stash_recovery fail on
-the design and are listed there with what each shows. test_stash_recovery
-found a fault that is older than stashing: an I/O write whose look-up
-finds an uncorrectable entry never completes, because the look-up after
-the recovery clears the write's slot. It is not fixed in this tree.
+Of the stashing tests, test_stash, test_random_stash on seeds 2 and 3 and
+in the reduced build, and test_stash_recovery first failed. test_stash and
+the reduced test_random_stash failed in the testbench, which guessed a
+stash's line from its data and took a cancelled write of an earlier round;
+DATA_STASH now carries its line. test_random_stash on seeds 2 and 3 showed
+two faults of the reference model: it gave a memory write to the first
+request on the line that owed one rather than to the request on the
+write's tracker, and it took the AxID of a write pushed before its tracker
+completed as a second grant of that tracker. test_stash_recovery found a
+fault of the design older than stashing: an I/O write whose look-up found
+an uncorrectable entry never completed, because the look-up after the
+recovery cleared the write's slot. The slot now keeps the write's own
+bytes (test_io_recovery and test_io_recovery_dirty).
 test_resolve_error first failed, because the home
 dropped owner data that came before a clean reply and logged no error for
 it; the trackers now take such a reply as the one that carries data.
