@@ -698,14 +698,17 @@ proof passes, errors or times out fails the script. The rows together take
 far longer than ``make formal``, so the script is not part of ``make
 check``.
 
-One run of the script was started on this tree on a machine at a load
-average of 80 to 100, and it was stopped after the first nine proto rows.
-P01 to P04, P08 and P09 failed their proof at the property they name (for
-P01, P03 and P04 also at pvh_proto's own ``a_p_clean``, ``a_s_clean`` and
-``a_i_clean``). P05 to P07 ran into the 300-second limit of the proto run
-before Yosys had finished reading the design, so they show nothing. The
-other 87 rows have not been run on this tree, so for those properties it is
-not yet shown that a planted violation is caught.
+One run of the script over all 91 rows was made on this tree, and the
+four rows whose text the trackers' timing changes had moved (T02, T03,
+T15, T16) were rewritten to the new lines and run again. 61 faults failed
+their proof at a named assertion, and 28 ended a k-induction proof
+undecided at an invariant (the tt and req_in rows, whose harness
+invariants then no longer hold), which the script counts as stopping the
+proof. Two faults were not caught: R10 raises the atomic cap of the
+intake's pool by one and R11 raises its I/O cap by one, and the req_in
+proof still passed on each, so ``a_amo_cap`` and ``a_io_cap`` as written
+do not see a cap that is one too high. ``make formal-faults`` therefore
+fails on this tree.
 
 Gate level
 ----------
