@@ -711,11 +711,15 @@ A write goes through each bank in these stages.
      - The merged row is written, ahead of any direct write.
 
 A merge owns its slot's beat until its R2 write, so a later write to that
-beat waits in the write stage. The read port serves the I/O and atomic reads
-first, then merge reads, memory writes (both banks in one cycle) and sends.
-A memory write decides from registers whether it may read, so it yields to
-a merge that is due in either bank and to any I/O or atomic read request,
-whether or not that request is taken in the cycle.
+beat waits in the write stage. The two banks' write stages go on their own,
+so the last beat of an I/O write can pass an earlier beat of the same write
+that still waits in the other bank. That waiting beat then takes over the
+last flag, and the I/O data counts as complete only when it is claimed. The
+read port serves the I/O and atomic reads first, then merge reads, memory
+writes (both banks in one cycle) and sends. A memory write decides from
+registers whether it may read, so it yields to a merge that is due in either
+bank and to any I/O or atomic read request, whether or not that request is
+taken in the cycle.
 
 A memory write job is armed by D3 with the condition that makes its slot
 ready: both beats full (write-backs, recall data, atomics' old lines), the

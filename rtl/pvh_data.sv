@@ -270,6 +270,7 @@ module pvh_data
   logic       [BEATS-1:0]               x_stale;
   logic       [BEATS-1:0]               x_from_memory;
   logic       [BEATS-1:0]               x_from_io;
+  logic       [BEATS-1:0]               x_io_valid;
   logic       [BEATS-1:0]               x_copy;
   slot_t      [BEATS-1:0]               x_slot;
   logic       [BEATS-1:0][TRACKERS-1:0] x_onehot;
@@ -373,6 +374,7 @@ module pvh_data
         .o_x_stale      (x_stale[bank]),
         .o_x_from_memory(x_from_memory[bank]),
         .o_x_from_io    (x_from_io[bank]),
+        .o_x_io_valid   (x_io_valid[bank]),
         .o_x_copy       (x_copy[bank]),
         .o_x_slot       (x_slot[bank]),
         .o_x_onehot     (x_onehot[bank]),
@@ -648,12 +650,44 @@ module pvh_data
   // ---------------------------------------------------------------------
   // Slot state updates
   // ---------------------------------------------------------------------
+  // The two write stages go independently, so the last I/O beat can pass
+  // an earlier beat of the same write that still waits in the other bank.
+  // The waiting stage then takes over the last flag, and the I/O data is
+  // complete only when it goes.
+  logic [BEATS-1:0] last_moved_r;
+  logic [BEATS-1:0] io_last;
+  logic [BEATS-1:0] io_behind;
+  logic [BEATS-1:0] io_done;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      io_last[bank] = x_go[bank] && !x_stale[bank] && (x_last[bank] || last_moved_r[bank]);
+      io_behind[bank] = x_io_valid[bank^1] && !x_stale[bank^1] && !x_go[bank^1] &&
+          (x_slot[bank^1] == x_slot[bank]);
+      io_done[bank] = io_last[bank] && !io_behind[bank];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_moved_r <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BEATS; bank++) begin
+        if (io_last[bank^1] && io_behind[bank^1]) begin
+          last_moved_r[bank] <= 1'b1;
+        end else if (x_go[bank]) begin
+          last_moved_r[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     io_loaded_nxt = io_loaded_r;
     alu_nxt       = alu_r;
     for (int unsigned bank = 0; bank < BEATS; bank++) begin
       bank_full_nxt[bank] = bank_full_r[bank] | ((x_claim[bank] && x_full[bank]) ? x_onehot[bank] : '0);
-      if (x_go[bank] && !x_stale[bank] && x_last[bank]) begin
+      if (io_done[bank]) begin
         io_loaded_nxt[x_slot[bank]] = 1'b1;
       end
 
@@ -873,6 +907,15 @@ module pvh_data
   a_copy_stash_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((copy_r[0] | copy_r[1]) & ~stash_rd_r) == '0);
+  // The I/O data is complete only once every beat of the write is claimed
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_io_check
+    a_io_loaded_after_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        x_io_valid[bank] && !x_stale[bank] |-> !io_loaded_r[x_slot[bank]]);
+    a_last_moved_io :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        last_moved_r[bank] |-> x_io_valid[bank]);
+  end
   a_alloc_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear_valid_r |-> !inflight[clear_slot_r]);

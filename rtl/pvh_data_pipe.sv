@@ -62,6 +62,7 @@ module pvh_data_pipe
     output logic                         o_x_stale,
     output logic                         o_x_from_memory,
     output logic                         o_x_from_io,
+    output logic                         o_x_io_valid,  // an I/O beat waits here
     output logic                         o_x_copy,
     output logic  [$clog2(TRACKERS)-1:0] o_x_slot,
     output logic  [        TRACKERS-1:0] o_x_onehot,
@@ -319,6 +320,7 @@ module pvh_data_pipe
   assign o_x_stale = x_stale;
   assign o_x_from_memory = x_from_memory_r;
   assign o_x_from_io = x_from_io_r;
+  assign o_x_io_valid = x_valid_r && x_from_io_r;
   assign o_x_copy = x_copy_r;
   assign o_x_slot = x_r.slot;
   assign o_x_onehot = x_onehot_r;
