@@ -1005,9 +1005,15 @@ test_read_bw_evict_clean, test_read_bw_evict_dirty
    report the mean cycles from the REQ handshake to the DBID, from the
    DBID to the last WB_DATA beat, from that beat to the AW handshake of
    the line's memory write (the hand-off as seen at the ports) and from
-   the REQ to that AW, and for EJECT from the REQ to the WB_ACK. Passes
-   a cycle and D1 holds are not seen at the ports, so these tests do not
-   report them.
+   the REQ to that AW, and for EJECT from the REQ to the WB_ACK. Probes
+   inside the home add the passes entering D0 a cycle, the cycles in
+   which a pass waits on a D1 hold, the PUTX tracker life (trackers held
+   over trackers allocated), the mean cycles a ready line write waits for
+   its push, the line writes a cycle, the cycles with the write-data FIFO
+   full and the cycles in which W carries a beat. Besides the reference
+   model's checks, each test fails when D1 holds take 10% of the window
+   or more, the plan's bound for the directory cache not to limit the
+   mix.
 
 The stashing tests below were written before the stashing RTL. On a tree
 without it they fail, because no DATA_STASH comes, the stashing registers
