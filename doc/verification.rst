@@ -816,27 +816,27 @@ from the control lines.
    * - M34
      - ``pvh_tt_timeout.sv`` 224
      - the timeout record's operand phase taken when no operand is owed
-     - ``unit_tt`` named, not yet run to the end
+     - ``unit_tt`` (111 s)
    * - M35
      - ``pvh_ras.sv`` 480
      - a carry into the upper half of a stash counter in every cycle
-     - ``unit_ras`` (assertion ``a_stash_split``)
+     - ``unit_ras`` (assertion ``a_stash_split``, 11 s)
    * - M36
      - ``pvh_tt_timeout.sv`` 234
      - the stash phase taken by a timed-out tracker that owes no stash
-     - ``unit_tt`` named, not yet run to the end
+     - ``unit_tt`` (111 s)
    * - M37
      - ``pvh_data_send.sv`` 96
      - every send but DATA_STASH taken as a stash send, and DATA_STASH as a plain one
-     - ``unit_data`` named, not yet run to the end
+     - ``unit_data`` (481 s)
    * - M38
-     - ``pvh_tt_done.sv`` 95
+     - ``pvh_tt_done.sv`` 95 (112 since the reply check became per tracker)
      - a stash reply expected from every agent but the target
-     - ``unit_tt`` named, not yet run to the end
+     - ``unit_tt`` (122 s)
    * - M39
      - ``pvh_tt_done.sv`` 164
      - a tracker's stash taken as met before the target replies
-     - ``unit_tt`` named, not yet run to the end
+     - ``unit_tt`` (85 s)
 
 ``make mutants`` (``dv/mutants/run.py``) applies each fault to a copy of
 the tree, builds the test without coverage and runs it, with a unit test
@@ -846,13 +846,9 @@ or by test (``make mutants MUTANTS=M35``), and each row's time goes to
 cycle watchdog kills a mutant. A build error or the 900-second wall-clock
 limit does not. One row is waived with its reason in
 ``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass that the
-transition table reads only in RESOLVE and RECOVER passes. The 29 older rows were last run on the tree before stashing,
-where all but M21 were killed. Of the new rows only M35 has been run to
-the end on this tree, killed by ``unit_ras`` in 52 seconds. M34 and M36
-to M38 passed the wall-clock limit in their builds on a machine shared
-with other jobs (load average 60 to 100), which is no kill, and their
-runs with the limit lifted and the run of M39 had not finished either.
-They are not counted as killed.
+transition table reads only in RESOLVE and RECOVER passes. In the last
+``make check`` of this tree every other row was killed, none by the
+wall-clock limit, and the 35 rows took 1,040 seconds with four at a time.
 
 Status
 ------
