@@ -174,14 +174,19 @@ module pvh_data
   // port sends only once. The recalled bytes merged below them are dropped,
   // so the write goes out with its own strobes, as from I. The write's
   // beats are all in by then and nothing else writes the slot.
-  logic  keep_valid_r;
-  slot_t keep_slot_r;
+  // The slot also comes as a one-hot register, so the next-cycle slot
+  // state that the line writer's pick reads sees no slot decode.
+  logic                keep_valid_r;
+  slot_t               keep_slot_r;
+  logic [TRACKERS-1:0] keep_onehot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      keep_valid_r <= 1'b0;
+      keep_valid_r  <= 1'b0;
+      keep_onehot_r <= '0;
     end else begin
-      keep_valid_r <= i_keep_valid;
+      keep_valid_r  <= i_keep_valid;
+      keep_onehot_r <= i_keep_valid ? (TRACKERS'(1) << i_keep_trk[SLOT_W-1:0]) : '0;
     end
   end
 
@@ -696,8 +701,10 @@ module pvh_data
         alu_nxt[x_slot[bank]] = x_en[bank] ? ALU_WRITTEN : ALU_POISONED;
       end
       bank_full_nxt[bank] = bank_full_nxt[bank] & ~clear_onehot;
-      if (keep_valid_r) begin
-        bank_full_nxt[bank][keep_slot_r] = (io_mask_r[keep_slot_r][bank*STRB_W+:STRB_W] == '1);
+      for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
+        if (keep_onehot_r[slot]) begin
+          bank_full_nxt[bank][slot] = (io_mask_r[slot][bank*STRB_W+:STRB_W] == '1);
+        end
       end
     end
     io_loaded_nxt = io_loaded_nxt & ~clear_onehot;
@@ -930,6 +937,9 @@ module pvh_data
     end
   end
 
+  a_keep_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      keep_onehot_r == (keep_valid_r ? (TRACKERS'(1) << keep_slot_r) : '0));
   a_keep_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       keep_valid_r |-> !inflight[keep_slot_r] && io_loaded_r[keep_slot_r] && !keep_claim &&
