@@ -848,7 +848,7 @@ limit does not. One row is waived with its reason in
 ``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass that the
 transition table reads only in RESOLVE and RECOVER passes. In the last
 ``make check`` of this tree every other row was killed, none by the
-wall-clock limit, and the 35 rows took 1,040 seconds with four at a time.
+wall-clock limit, and the 35 rows took 767 seconds with four at a time.
 
 Status
 ------
