@@ -372,14 +372,20 @@ static void attach_copy_read(txn_t *x) {
   }
 }
 
+/* Another request that holds the tracker and still waits for inputs on it */
+static txn_t *trk_held_by_other(txn_t *x, int trk) {
+  txn_t *y = hn.trk_map[trk];
+  return (y && y != x && y->phase == PH_BOUND && hn_inputs_left(y)) ? y : NULL;
+}
+
 void hn_note_trk(txn_t *x, int trk) {
   if (trk < 0 || trk >= hn.trackers) {
     hn_err(x, x->lidx, "tracker %d out of range", trk);
     return;
   }
   if (x->trk < 0) {
-    txn_t *y = hn.trk_map[trk];
-    if (y && y != x && y->phase == PH_BOUND && hn_inputs_left(y))
+    txn_t *y = trk_held_by_other(x, trk);
+    if (y)
       hn_err(x, x->lidx,
              "tracker %d given to this request while #%d (line 0x%llx) still "
              "waits on it",
@@ -398,18 +404,10 @@ void hn_note_trk(txn_t *x, int trk) {
  * serve a later request. A request whose tracker was not yet known takes
  * it from the AW without taking it from that later request. */
 void hn_note_trk_at_aw(txn_t *x, int trk) {
-  txn_t *y;
-
-  if (x->trk >= 0 || trk < 0 || trk >= hn.trackers) {
-    hn_note_trk(x, trk);
-    return;
-  }
-  y = hn.trk_map[trk];
-  if (y && y != x && y->phase == PH_BOUND && hn_inputs_left(y)) {
+  if (x->trk < 0 && trk >= 0 && trk < hn.trackers && trk_held_by_other(x, trk))
     x->trk = trk;
-    return;
-  }
-  hn_note_trk(x, trk);
+  else
+    hn_note_trk(x, trk);
 }
 
 /* ------------------------------------------------------------------ */
