@@ -6,13 +6,20 @@ export PLATFORM = asap7
 export DESIGN_NAME = pvh_top
 
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell sed -e 's@//.*@@' $(PROJECT_DIR)/rtl/pvh.f))
-export VERILOG_TOP_PARAMS = AGENTS 4 TRACKERS 16 SETS 16 AXI_READS 16 AXI_WRITES 16
 export SDC_FILE = $(SYN_DIR)constraints.sdc
 
-# Macros of this build: the 16 directory-cache data banks (16 words each,
-# 4,096 bits, which the RAM wrapper is told to map) use fakeram7_64x256; the
-# data-buffer banks and both tag copies (16 rows) use fakeregfile_32x46.
+# Macros of the reduced build: the 16 directory-cache data banks (16 words
+# each, 4,096 bits, which the RAM wrapper is told to map) use
+# fakeram7_64x256; the data-buffer banks and both tag copies (16 rows) use
+# fakeregfile_32x46. PNR_SIZE=full lays out the full-size build with every
+# macro the RAM wrapper can pick and otherwise the same settings.
+ifeq ($(PNR_SIZE),full)
+export VERILOG_TOP_PARAMS =
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+else
+export VERILOG_TOP_PARAMS = AGENTS 4 TRACKERS 16 SETS 16 AXI_READS 16 AXI_WRITES 16
 MACROS = fakeram7_64x256 fakeregfile_32x46
+endif
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
