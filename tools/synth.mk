@@ -91,9 +91,18 @@ synth-unit:
 	@echo "synthesis of $(UNIT), full size ($(UNIT_SYNTH_DIR))"
 	@$(call synth_summary,$(UNIT_SYNTH_DIR),$(UNIT))
 
-# Reduced build: synthesis, layout, reports and equivalence
+# Reduced build: synthesis, layout, reports and equivalence. PNR_SIZE=full
+# takes the full-size build through the same steps, settings and
+# constraints into $(BUILD)/pnr_full.
 
+PNR_SIZE ?= reduced
+ifeq ($(PNR_SIZE),full)
+LAYOUT_PARAMS :=
+PNR_DIR := $(BUILD)/pnr_full
+else
+LAYOUT_PARAMS := $(PNR_PARAMS)
 PNR_DIR := $(BUILD)/pnr
+endif
 PNR_NET := $(PNR_DIR)/synth/$(TOP).v
 PNR_WORK := $(PNR_DIR)/flow
 PNR_RESULTS := $(PNR_WORK)/results/asap7/$(TOP)/base
@@ -101,7 +110,7 @@ PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(TOP)/base
 PNR_FINAL := $(PNR_RESULTS)/6_final.v
 
 $(PNR_DIR)/synth/inputs.txt: FORCE
-	$(call inputs_stamp,$@,$(SYNTH_INPUTS) $(PNR_PARAMS))
+	$(call inputs_stamp,$@,$(SYNTH_INPUTS) $(LAYOUT_PARAMS))
 
 # The reduced build reads a copy of the sources, so the netlist, the
 # equivalence reference and the gate-level test see the same RTL while
@@ -115,9 +124,9 @@ $(PNR_NET) $(PNR_REF) $(PNR_SRC_F) &: $(PNR_DIR)/synth/inputs.txt $(RTL_SRCS) $(
 	rm -rf $(PNR_SRC) $(PNR_REF) && mkdir -p $(PNR_SRC)
 	cp --parents $(RTL_SRCS) $(PNR_SRC)
 	printf '$(PNR_SRC)/%s\n' $(RTL_SRCS) > $(PNR_SRC_F)
-	$(call run_synth,$(PNR_DIR)/synth,$(patsubst -G%,%,$(PNR_PARAMS)),$(PNR_SRC_F))
+	$(call run_synth,$(PNR_DIR)/synth,$(patsubst -G%,%,$(LAYOUT_PARAMS)),$(PNR_SRC_F))
 	$(GATESYN) ref --top $(TOP) $(foreach l,$(MACRO_LIBS),--lib $(l)) \
-	  --findings $(PNR_REF).found -o $(PNR_REF) -f $(PNR_SRC_F) $(PNR_PARAMS) \
+	  --findings $(PNR_REF).found -o $(PNR_REF) -f $(PNR_SRC_F) $(LAYOUT_PARAMS) \
 	  > $(PNR_DIR)/synth/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth/ref.log; \
 	  rm -f $(PNR_NET); exit 1; }
 
@@ -137,7 +146,7 @@ $(PNR_FINAL): $(PNR_NET) $(PNR_CONFIG) $(wildcard syn/*.tcl) $(SYNTH_SDC) \
 	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
 	  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_clocks.tcl) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NET)) NUM_CORES=$(NUM_CORES) \
-	  finish > $(PNR_DIR)/layout.log 2>&1 || { tail -n 40 $(PNR_DIR)/layout.log; \
+	  PNR_SIZE=$(PNR_SIZE) finish > $(PNR_DIR)/layout.log 2>&1 || { tail -n 40 $(PNR_DIR)/layout.log; \
 	  echo "layout failed, see $(PNR_DIR)/layout.log"; exit 1; }
 
 layout: $(PNR_FINAL)
@@ -183,7 +192,7 @@ eqcheck: $(EQ_RESULT)
 # corners and the equivalence verdict. Any failure fails the target, once
 # every figure has been printed.
 pnr: $(PNR_FINAL) $(EQ_RESULT)
-	@echo "reduced build of $(TOP): synthesis ($(PNR_DIR)/synth)"
+	@echo "$(PNR_SIZE) build of $(TOP): synthesis ($(PNR_DIR)/synth)"
 	@$(call synth_summary,$(PNR_DIR)/synth)
 	@echo "layout ($(PNR_WORK))"
 	@sed -n 's/^Design area/design area/p' $(PNR_WORK)/logs/asap7/$(TOP)/base/6_report.log | tail -n 1
