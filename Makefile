@@ -14,6 +14,9 @@ COV_DATA := $(BUILD)/cov_data
 COV_VFLAGS := $(if $(filter 1,$(COV)),--coverage-line --coverage-user)
 cov_file = $(if $(filter 1,$(COV)),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
 
+# Verilator's jobs for a build, 0 for one per core
+VL_JOBS ?= 0
+
 # Unit runs take seconds, so their C++ compiles without optimization
 UNIT_VL_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 

@@ -14,7 +14,7 @@ DV_RTL := $(if $(DV_RTL_F),-f $(DV_RTL_F),rtl/pvh_pkg.sv rtl/pvh_top.sv)
 DV_RTL_DEPS := $(if $(DV_RTL_F),$(DV_RTL_F) $(shell sed -n 's/^\(rtl\/[^ ]*\.sv\)$$/\1/p' rtl/*.f 2>/dev/null),rtl/pvh_pkg.sv rtl/pvh_top.sv)
 
 DV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --top-module tb_top -j 0
+  --x-assign unique --x-initial unique --top-module tb_top -j $(VL_JOBS)
 DV_RUN_FLAGS := +verilator+rand+reset+2
 
 # Builds without coverage go to folders of their own, so a change of COV

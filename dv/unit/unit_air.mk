@@ -3,7 +3,7 @@
 
 UNIT_TESTS += unit_axim unit_iocoh unit_ras
 
-UNIT_AIR_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+UNIT_AIR_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_AIR_COMMON := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/common/pvh_fifo.sv
 

@@ -13,7 +13,7 @@ UNIT_DCACHE_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_se
   rtl/pvh_dcache_decide.sv \
   rtl/pvh_dcache.sv
 UNIT_DCACHE_TB := dv/unit/dcache/tb_dcache.sv
-UNIT_DCACHE_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style --top-module tb_dcache \
+UNIT_DCACHE_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_dcache \
   $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_DCACHE_RUNS := full:1 full:2 full:3 full:4 small:5 small:6 small:7 small:8 small:9 small:10
 

@@ -9,7 +9,7 @@ UNIT_DMEM_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_secd
   rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_1r1w.sv rtl/pvh_dmem_addr.sv \
   rtl/pvh_dmem_err.sv rtl/pvh_dmem_fill.sv rtl/pvh_dmem_wr.sv rtl/pvh_dmem.sv
 UNIT_DMEM_TB := dv/unit/dmem/tb_dmem.sv
-UNIT_DMEM_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style --top-module tb_dmem \
+UNIT_DMEM_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_dmem \
   $(UNIT_VL_OPT) $(COV_VFLAGS)
 
 .PHONY: unit_dmem

@@ -11,7 +11,7 @@ UNIT_LW_SRC := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_secded
   rtl/pvh_data_bank.sv rtl/pvh_data_pipe.sv rtl/pvh_data_send.sv rtl/pvh_data_lw.sv \
   rtl/pvh_data_err.sv rtl/pvh_data.sv rtl/pvh_axim_first.sv rtl/pvh_axim_rd.sv \
   rtl/pvh_axim_wr.sv rtl/pvh_axim.sv dv/unit/lw/tb_lw.sv
-UNIT_LW_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+UNIT_LW_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module tb_lw \
   $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_LW_SMALL := -GAGENTS=4 -GTRACKERS=16 -GAXI_READS=16 -GAXI_WRITES=16

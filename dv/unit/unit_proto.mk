@@ -6,7 +6,7 @@ UNIT_TESTS += unit_proto
 UNIT_PROTO_DIR := $(BUILD)/unit_proto
 UNIT_PROTO_RTL := rtl/pvh_pkg.sv rtl/pvh_proto.sv
 UNIT_PROTO_TB := dv/unit/proto/tb_proto.sv
-UNIT_PROTO_VFLAGS := --binary --timing --assert -j 0 -Wno-lint -Wno-style --top-module tb_proto \
+UNIT_PROTO_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_proto \
   $(UNIT_VL_OPT) $(COV_VFLAGS)
 
 .PHONY: unit_proto

@@ -3,7 +3,7 @@
 
 UNIT_TESTS += unit_req_in unit_tt
 
-UNIT_RT_VFLAGS := lint/verilator.vlt dv/unit/unit_rt.vlt --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
+UNIT_RT_VFLAGS := lint/verilator.vlt dv/unit/unit_rt.vlt --binary --timing --assert -Wall -j $(VL_JOBS) --x-assign unique --x-initial unique \
 	$(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_RT_PNR := -GAGENTS=4 -GTRACKERS=16
 UNIT_RT_SEEDS_FULL := 1 2 3
