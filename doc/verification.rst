@@ -130,6 +130,20 @@ Tests
        cycles later: the reply is taken as clean, both beats are dropped
        with one PROTOCOL error each, memory keeps its old line, the atomic
        acts on that line, and the entry is that of the clean reply
+   * - test_beat_before_clean_reply, test_beat_with_clean_reply,
+       test_beat_after_clean_reply
+     - an owner in M answers FWD_GETS with ACCEPTS or (its PUTX queued)
+       EJECT, and a recalled owner in M answers a flush, a partial and a
+       full-line I/O write and an atomic with RECALL_ACK, each time with
+       its two WB_DATA beats. The first beat is taken one cycle before the
+       reply (the second in the reply's cycle, or one cycle after it), in
+       the reply's cycle, or one cycle after it, with the second beat in
+       the next cycle, and the test checks these cycles at the ports. A
+       beat ahead of the reply makes it PUTS, PUTX or RECALL_DATA with one
+       PROTOCOL error at the line's address. Otherwise the reply is clean
+       and both beats are dropped with one error each. Memory, the
+       atomic's old value, the model's entry and the acks of a later GETX
+       or the DATA_E of a later GETS show which reply the home took
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data
@@ -884,6 +898,17 @@ PROTOCOL error where the model expects two. The round with the second beat
 for the second. For an atomic's RECALL_ACK the home uses both beats as the
 line, so the atomic returns the owner's data rather than memory's, no
 memory read goes out and no error is logged.
+
+test_beat_before_clean_reply passes at both sizes. test_beat_with_clean_reply
+and test_beat_after_clean_reply fail at both sizes and are listed there.
+With the first beat in the reply's cycle, ACCEPTS, EJECT and the RECALL_ACK
+of a flush or a full-line I/O write get one PROTOCOL error where two are
+expected, as in test_clean_with_first_beat. A partial I/O write to the
+upper beat sends beat 0 to memory with every strobe set where the model
+expects none, and memory then differs from the line's last value. An
+atomic acts on the owner's data and logs no error. With both beats after the reply, every case but the atomic
+passes. The atomic's memory read goes out, but the result and the line
+written back come from the owner's dropped beats, and no error is logged.
 
 Directed tests from the model findings
 --------------------------------------

@@ -183,6 +183,13 @@ class hn_agent;
   bit clean_with_first_beat;
   int order_gap = 4;  // cycles between two ordered messages
 
+  // The same with the beats at fixed cycles around the clean reply: the
+  // first beat timed_beat_lag cycles after the reply (negative: before
+  // it) and the second timed_beat_gap cycles after the first. Used once.
+  bit timed_clean_reply;
+  int timed_beat_lag;
+  int timed_beat_gap = 1;
+
   // Messages to the home that must reach it in order across the RSP and
   // DATA channels, each queued once the one before it has been taken
   typedef struct {
@@ -263,6 +270,7 @@ class hn_agent;
     clean_between_beats = 0;
     recall_ack_after = -1;
     clean_with_first_beat = 0;
+    timed_clean_reply = 0;
     ordered.delete();
     ordered_out.delete();
   endfunction
@@ -441,6 +449,24 @@ class hn_agent;
     ordered[$].with_next = 1;
     for (int b = 0; b < BEATS; b++) order_wb_beat(txn, trk, d, b);
     chk.note($sformatf("%s sends %s with its first write-back beat", name(), op.name()));
+  endfunction
+
+  // The reply and both beats queued at once for their own cycles. They
+  // reach the home that far apart when nothing else of this agent's is
+  // queued ahead of them and no other agent presents in those cycles.
+  function void timed_reply_in_data(rsp_op_e op, int txn, trk_t trk, line_data_t d);
+    longint reply_at;
+    longint beat_at;
+    reply_at = now + 64'(cfg.out_delay[id]) + 64'(timed_beat_lag < 0 ? -timed_beat_lag : 0);
+    beat_at  = reply_at + 64'(timed_beat_lag);
+    send_rsp(op, txn, trk);
+    rsp_q_t[$] = reply_at;
+    send_wb_line(txn, trk, d);
+    dat_q_t[dat_q_t.size()-2] = beat_at;
+    dat_q_t[dat_q_t.size()-1] = beat_at + 64'(timed_beat_gap);
+    timed_clean_reply = 0;
+    chk.note($sformatf("%s sends %s with its first write-back beat %0d cycles after it", name(),
+                       op.name(), timed_beat_lag));
   endfunction
 
   function void send_owner_data(int dst, int txn, trk_t trk, line_data_t d, bit dirty);
@@ -1050,6 +1076,11 @@ class hn_agent;
           set_st(line, cs == CS_M ? CS_S : CS_I);
           return;
         end
+        if (timed_clean_reply && !f.to_home && (cs == CS_M || cs == CS_EVICT_M)) begin
+          timed_reply_in_data(cs == CS_M ? RSP_ACCEPTS : RSP_EJECT, int'(f.txn), f.trk, dat[line]);
+          set_st(line, cs == CS_M ? CS_S : CS_I);
+          return;
+        end
         case (cs)
           CS_M: begin
             send_rsp(RSP_PUTS, int'(f.txn), f.trk);
@@ -1104,6 +1135,8 @@ class hn_agent;
         end else if (clean_with_first_beat && (cs == CS_M || cs == CS_EVICT_M)) begin
           order_reply_with_first_beat(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line]);
           clean_with_first_beat = 0;
+        end else if (timed_clean_reply && (cs == CS_M || cs == CS_EVICT_M)) begin
+          timed_reply_in_data(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line]);
         end else if (cs == CS_M || cs == CS_EVICT_M) begin
           send_rsp(RSP_RECALL_DATA, int'(f.txn), f.trk);
           send_wb_line(int'(f.txn), f.trk, dat[line]);

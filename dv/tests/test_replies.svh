@@ -5,7 +5,9 @@ class hn_test_replies extends hn_test_errors;
   endfunction
 
   function bit knows(string name);
-    return name inside {"clean_between_beats", "recall_ack_after_data", "clean_with_first_beat"};
+    return name inside {"clean_between_beats", "recall_ack_after_data", "clean_with_first_beat",
+                        "beat_before_clean_reply", "beat_with_clean_reply",
+                        "beat_after_clean_reply"};
   endfunction
 
   int bad_base;
@@ -115,6 +117,39 @@ class hn_test_replies extends hn_test_errors;
   // ---------------------------------------------------------------------
   localparam line_strb_t PARTIAL_STRB = 64'h00F0_FF00_0000_0000;
 
+  // An I/O write to line x, answered OKAY: some bytes of the upper beat,
+  // or with full the whole line
+  task io_write_line(line_addr_t x, bit full, string what);
+    hn_io_op io;
+    longint  t0;
+    io = new();
+    io.write = 1;
+    io.id = 3;
+    io.beats = full ? 2 : 1;
+    io.addr = {x, 6'd0};
+    io.addr[5] = !full;
+    for (int k = 0; k < 8; k++) io.wdata[k*64+:64] = mix64(64'(x) + 64'(k));
+    io.wstrb = full ? '1 : PARTIAL_STRB;
+    env.io.push(io);
+    t0 = env.now;
+    while (!io.done && env.now - t0 < longint'(cfg.watchdog)) @(posedge vif.clk);
+    expect_that(io.done && io.resp == AXI_RESP_OKAY, $sformatf("%s: write answered OKAY", what));
+  endtask
+
+  // An atomic ADD from ag(1) on word w of line x, whose old value must be
+  // want
+  task atomic_add(line_addr_t x, dword_idx_t w, logic [63:0] want, string whose, string what);
+    hn_op amo;
+    amo = mk(AOP_ATOMIC, ag(1), x);
+    amo.amo = AMO_ADD;
+    amo.dword = w;
+    amo.value = 64'h0000_0100_0000_0001;
+    do_op(amo);
+    expect_that(amo.done && !amo.error && !amo.poison, $sformatf("%s: completed", what));
+    expect_that(amo.result == want, $sformatf(
+                "%s: old value %h, want %s %h", what, amo.result, whose, want));
+  endtask
+
   task recall_round(string kind, int ahead, line_addr_t x);
     hn_op op;
     hn_agent own;
@@ -140,35 +175,12 @@ class hn_test_replies extends hn_test_errors;
         env.chk.put(line_index(x), old);
       end
       "I/O partial write": begin
-        hn_io_op io;
-        longint  t0;
-        io = new();
-        io.write = 1;
-        io.id = 3;
-        io.beats = 1;
-        io.addr = {x, 6'd0};
-        io.addr[5] = 1'b1;
-        for (int k = 0; k < 8; k++) io.wdata[k*64+:64] = mix64(64'(x) + 64'(k));
-        io.wstrb = PARTIAL_STRB;
-        env.io.push(io);
-        t0 = env.now;
-        while (!io.done && env.now - t0 < longint'(cfg.watchdog)) @(posedge vif.clk);
-        expect_that(io.done && io.resp == AXI_RESP_OKAY, $sformatf("%s: write answered OKAY", what
-                    ));
+        io_write_line(x, 0, what);
         wait_idle();
         expect_in_memory(x, env.chk.get(line_index(x)), what);
       end
       default: begin  // atomic, old value checked by the requester
-        hn_op amo;
-        amo = mk(AOP_ATOMIC, ag(1), x);
-        amo.amo = AMO_ADD;
-        amo.dword = dword_idx_t'(op.dword);
-        amo.value = 64'h0000_0100_0000_0001;
-        do_op(amo);
-        expect_that(amo.done && !amo.error && !amo.poison, $sformatf("%s: completed", what));
-        expect_that(
-            amo.result == g[int'(op.dword)*64+:64], $sformatf(
-            "%s: old value %h, want the owner's %h", what, amo.result, g[int'(op.dword)*64+:64]));
+        atomic_add(x, dword_idx_t'(op.dword), g[int'(op.dword)*64+:64], "the owner's", what);
         wait_idle();
         expect_in_memory(x, env.chk.get(line_index(x)), what);
       end
@@ -209,15 +221,14 @@ class hn_test_replies extends hn_test_errors;
     env.log_inbound = 1;
   endtask
 
-  // Agent a's reply op and its first WB_DATA beat were taken in one cycle,
-  // and its second beat later
-  function void expect_with_first_beat(int a, rsp_op_e op, string what);
-    longint reply_t;
-    longint beat_t[BEATS];
-    int beats;
+  // The cycles in which agent a's reply op and its WB_DATA beats for the
+  // same tracker were taken, from the log started by start_log
+  function void inbound_cycles(int a, rsp_op_e op, output longint reply_t,
+                               output longint beat_t[BEATS], output int beats);
     trk_t trk;
     reply_t = -1;
     beats   = 0;
+    foreach (beat_t[b]) beat_t[b] = -1;
     foreach (env.rsp_in_log[i]) begin
       if (int'(env.rsp_in_log[i].src) == a && env.rsp_in_log[i].op == op && reply_t < 0) begin
         reply_t = env.rsp_in_log_t[i];
@@ -232,8 +243,11 @@ class hn_test_replies extends hn_test_errors;
       end
     end
     env.log_inbound = 0;
-    expect_that(reply_t >= 0 && beats == BEATS && beat_t[0] == reply_t && beat_t[1] > reply_t,
-                $sformatf(
+  endfunction
+
+  function void expect_cycles(rsp_op_e op, bit ok, longint reply_t, longint beat_t[BEATS],
+                              int beats, string what);
+    expect_that(ok && reply_t >= 0 && beats == BEATS, $sformatf(
                 "%s: %s taken at cycle %0d, %0d beats, beat 0 at %0d, beat 1 at %0d",
                 what,
                 op.name(),
@@ -242,6 +256,27 @@ class hn_test_replies extends hn_test_errors;
                 beat_t[0],
                 beat_t[1]
                 ));
+  endfunction
+
+  // Agent a's reply op and its first WB_DATA beat were taken in one cycle,
+  // and its second beat later
+  function void expect_with_first_beat(int a, rsp_op_e op, string what);
+    longint reply_t;
+    longint beat_t[BEATS];
+    int beats;
+    inbound_cycles(a, op, reply_t, beat_t, beats);
+    expect_cycles(op, beat_t[0] == reply_t && beat_t[1] > reply_t, reply_t, beat_t, beats, what);
+  endfunction
+
+  // The first beat exactly lag cycles after the reply and the second gap
+  // cycles after the first
+  function void expect_beat_cycles(int a, rsp_op_e op, int lag, int gap, string what);
+    longint reply_t;
+    longint beat_t[BEATS];
+    int beats;
+    inbound_cycles(a, op, reply_t, beat_t, beats);
+    expect_cycles(op, beat_t[0] == reply_t + lag && beat_t[1] == beat_t[0] + gap, reply_t, beat_t,
+                  beats, what);
   endfunction
 
   // The reply op of agent a has been taken
@@ -350,16 +385,7 @@ class hn_test_replies extends hn_test_errors;
       maint(0, x, x, 0, what);
       expect_in_memory(x, old, what);
     end else begin
-      hn_op amo;
-      amo = mk(AOP_ATOMIC, ag(1), x);
-      amo.amo = AMO_ADD;
-      amo.dword = dword_idx_t'(op.dword);
-      amo.value = 64'h0000_0100_0000_0001;
-      do_op(amo);
-      expect_that(amo.done && !amo.error && !amo.poison, $sformatf("%s: completed", what));
-      expect_that(amo.result == old[int'(op.dword)*64+:64], $sformatf(
-                  "%s: old value %h, want memory's %h", what, amo.result, old[int'(op.dword)*64+:64]
-                  ));
+      atomic_add(x, dword_idx_t'(op.dword), old[int'(op.dword)*64+:64], "memory's", what);
       wait_idle();
       expect_in_memory(x, env.chk.get(line_index(x)), what);
     end
@@ -387,11 +413,192 @@ class hn_test_replies extends hn_test_errors;
     finish_test();
   endtask
 
+  // ---------------------------------------------------------------------
+  // The first WB_DATA beat one cycle before, in the cycle of, or one cycle
+  // after a clean reply
+  // ---------------------------------------------------------------------
+  // Other agents' RSP and DATA are held this long, so that nothing of
+  // theirs shares a cycle with the owner's reply or beats
+  localparam int QUIET_DELAY = 300;
+
+  function string timing_name(int lag, int gap);
+    if (lag < 0 && gap > -lag) return $sformatf("first beat %0d before, second after", -lag);
+    if (lag < 0) return $sformatf("first beat %0d before, second with it", -lag);
+    if (lag == 0) return "first beat with it";
+    return $sformatf("first beat %0d after", lag);
+  endfunction
+
+  // Ready the owner's next answer in M and quiet the other agents. A first
+  // beat ahead of the reply makes it the data-carrying one, anything later
+  // leaves it clean.
+  function void time_owner(int lag, int gap, ref int saved[AGENTS_MAX]);
+    env.ag[ag(0)].timed_clean_reply = 1;
+    env.ag[ag(0)].timed_beat_lag = lag;
+    env.ag[ag(0)].timed_beat_gap = gap;
+    foreach (saved[a]) saved[a] = cfg.out_delay[a];
+    for (int a = 0; a < cfg.agents; a++) if (a != ag(0)) cfg.out_delay[a] = QUIET_DELAY;
+  endfunction
+
+  function void untime_owner(int saved[AGENTS_MAX], string what);
+    foreach (saved[a]) cfg.out_delay[a] = saved[a];
+    expect_that(!env.ag[ag(0)].timed_clean_reply, $sformatf(
+                "%s: the owner sent its timed reply", what));
+  endfunction
+
+  // FWD_GETS answered with ACCEPTS (the owner held M) or EJECT (its PUTX
+  // was queued) and both write-back beats
+  task timed_forward(bit evicting, int lag, int gap, line_addr_t x);
+    hn_op op;
+    hn_op reader;
+    hn_op ev;
+    hn_agent own;
+    line_data_t g;
+    line_data_t old;
+    agent_vec_t want;
+    int saved[AGENTS_MAX];
+    rsp_op_e reply;
+    bit as_data;
+    string what;
+    reply = evicting ? RSP_EJECT : RSP_ACCEPTS;
+    what = $sformatf("%s to FWD_GETS, %s", reply.name(), timing_name(lag, gap));
+    as_data = lag < 0;
+    own = env.ag[ag(0)];
+    store(ag(0), x, op);
+    g   = env.chk.get(line_index(x));
+    old = env.mem.read_line(line_byte_addr(x));
+    mark_all();
+    start_log();
+    time_owner(lag, gap, saved);
+    if (evicting) begin
+      own.hold_req = 1;
+      ev = start(AOP_EVICT, ag(0), x);
+      wait_cycles(2);
+    end
+    reader = start(AOP_LOAD, ag(1), x);
+    wait_op(reader);
+    expect_op(reader, "OWNER", CS_S, $sformatf("%s: read served by the owner", what));
+    own.hold_req = 0;
+    if (evicting) begin
+      wait_op(ev);
+      expect_op(ev, "WB_ACK", CS_I, $sformatf("%s: the owner's PUTX after the forward", what));
+    end
+    untime_owner(saved, what);
+    wait_idle();
+    expect_beat_cycles(ag(0), reply, lag, gap, what);
+
+    // Taken as PUTS or PUTX, the line goes to memory with one error at its
+    // address. Taken as clean, both beats are dropped and memory's copy
+    // stays the line's value.
+    if (as_data) begin
+      expect_one_protocol(x, what);
+      expect_in_memory(x, g, what);
+    end else begin
+      expect_protocol(x, BEATS, 0, what);
+      expect_in_memory(x, old, what);
+      env.chk.put(line_index(x), old);
+    end
+    want = evicting ? vec(ag(1)) : vec(ag(0)) | vec(ag(1));
+    expect_model_entry(x, int'(DIR_S), want, what);
+
+    // S{owner, reader} or S{reader}, seen by a GETX from a third agent
+    store(ag(2), x, op);
+    expect_op(op, "DATA_E", CS_M, $sformatf("%s: GETX after the reply", what));
+    expect_state(ag(0), x, CS_I, $sformatf("%s: GETX after the reply", what));
+    expect_state(ag(1), x, CS_I, $sformatf("%s: GETX after the reply", what));
+    expect_that(op.acks == (evicting ? 1 : 2), $sformatf(
+                "%s: GETX collected %0d acks, want %0d", what, op.acks, evicting ? 1 : 2));
+  endtask
+
+  // RECALL_ACK and both beats from an owner in M, recalled by a flush, an
+  // I/O write (partial or full-line) or an atomic
+  task timed_recall(string kind, int lag, int gap, line_addr_t x);
+    hn_op op;
+    line_data_t g;
+    line_data_t old;
+    int saved[AGENTS_MAX];
+    bit as_data;
+    string what;
+    what = $sformatf("RECALL_ACK of the %s, %s", kind, timing_name(lag, gap));
+    as_data = lag < 0;
+    store(ag(0), x, op);
+    g   = env.chk.get(line_index(x));
+    old = env.mem.read_line(line_byte_addr(x));
+    mark_all();
+    start_log();
+    time_owner(lag, gap, saved);
+
+    // Taken as clean, the owner's dirty data is lost, so memory's copy is
+    // the line's value. Taken as RECALL_DATA, the owner's line is written
+    // back by the flush, is what the partial write merges over, is
+    // discarded by the full-line write and is the atomic's old value.
+    if (!as_data) env.chk.put(line_index(x), old);
+    case (kind)
+      "flush": maint(0, x, x, 0, what);
+      "I/O partial write": io_write_line(x, 0, what);
+      "I/O full-line write": io_write_line(x, 1, what);
+      default: begin
+        line_data_t from;
+        string whose;
+        from  = as_data ? g : old;
+        whose = "memory's";
+        if (as_data) whose = "the owner's";
+        atomic_add(x, dword_idx_t'(op.dword), from[int'(op.dword)*64+:64], whose, what);
+      end
+    endcase
+    untime_owner(saved, what);
+    wait_idle();
+    expect_in_memory(x, env.chk.get(line_index(x)), what);
+    expect_beat_cycles(ag(0), RSP_RECALL_ACK, lag, gap, what);
+    expect_uncached(x, what);
+    if (as_data) expect_one_protocol(x, what);
+    else expect_protocol(x, BEATS, 0, what);
+    expect_model_entry(x, int'(DIR_I), '0, what);
+
+    // the line is served from memory as I
+    load(ag(2), x, op);
+    expect_op(op, "DATA_E", CS_E, $sformatf("%s: GETS after it", what));
+  endtask
+
+  // Every clean reply with its beats at one timing, on lines from base
+  task timed_rounds(int lag, int gap, longint base);
+    timed_forward(0, lag, gap, ln(base));
+    timed_forward(1, lag, gap, ln(base + 1));
+    timed_recall("flush", lag, gap, ln(base + 2));
+    timed_recall("I/O partial write", lag, gap, ln(base + 3));
+    timed_recall("I/O full-line write", lag, gap, ln(base + 4));
+    timed_recall("atomic", lag, gap, ln(base + 5));
+  endtask
+
+  task test_beat_before_clean_reply();
+    bring_up();
+    hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+    timed_rounds(-1, 1, 3500);
+    timed_rounds(-1, 2, 3510);
+    finish_test();
+  endtask
+
+  task test_beat_with_clean_reply();
+    bring_up();
+    hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+    timed_rounds(0, 1, 3520);
+    finish_test();
+  endtask
+
+  task test_beat_after_clean_reply();
+    bring_up();
+    hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+    timed_rounds(1, 1, 3530);
+    finish_test();
+  endtask
+
   task run_named(string name);
     case (name)
       "clean_between_beats": test_clean_between_beats();
       "recall_ack_after_data": test_recall_ack_after_data();
       "clean_with_first_beat": test_clean_with_first_beat();
+      "beat_before_clean_reply": test_beat_before_clean_reply();
+      "beat_with_clean_reply": test_beat_with_clean_reply();
+      "beat_after_clean_reply": test_beat_after_clean_reply();
       default: ;
     endcase
   endtask
