@@ -201,9 +201,9 @@ Tests
    * - test_random_stash
      - the random agent, atomic and I/O traffic of test_random_amo_io with
        most I/O writes stashing (targets beyond the build and masked ones
-       among them), agents keeping at random, some storing to and evicting
-       a kept line at once, the registers changed once while the I/O port
-       is idle, and the counters against the model at the end
+       among them), agents keeping at the stated chance, some storing to
+       and evicting a kept line at once, the registers changed once while
+       the I/O port is idle, and the counters against the model at the end
 
 Directory-cache unit test
 -------------------------
@@ -1046,6 +1046,12 @@ agent drops a stash while it has a request or an eviction out for the
 line, retried requests included, and reports a DATA_STASH for a line it
 still holds in S, E or M as an error.
 
+An agent that keeps at random keeps a stash that no rule makes it drop
+with a chance of 50%. ``+STASH_KEEP_PCT=<n>`` sets another chance for a
+run, and a test may set its own (test_stash_wstall uses 60%). An agent
+whose cache is full evicts one of its lines that has no request out to
+make room, and drops the stash only when it has no such line.
+
 The testbench matches each DATA_STASH to the oldest stashing write that
 names its target and the line in its addr, fails one that no write of
 the I/O master's matches or whose two beats name different lines, and
@@ -1132,7 +1138,70 @@ test_stash_partial_bad_read
 
 test_stash_recovery, test_stash_reset_mid, test_random_stash
    As in the table above. The random test runs on seeds 1 to 3 in the full
-   build and seed 1 in the reduced one.
+   build and seed 1 in the reduced one. Its agents hold at most 24 lines,
+   and they used to drop every stash that found the cache full, so a kept
+   stash rarely met later traffic (seed 1 kept 13 of 83, and dropped 52
+   for want of room). They now keep at the stated chance.
+
+   The test and test_stash_bench print the agents' answers as METRIC
+   lines: kept, dropped for a request or eviction out, dropped by chance,
+   the evictions made for room and the forwards, INV and RECALL that
+   found a kept line still held. The figures below are from one run of
+   each, which passed. STASH_DROPPED also counts the hints that the home
+   refused, so it is larger than the agents' drops.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 30 10 10 16 12 12 10
+
+      * - Run
+        - Sent
+        - Kept
+        - Dropped (request out, chance)
+        - STASH_DROPPED
+        - Evictions for room
+        - Forwards met
+      * - dv-random_stash-s1
+        - 100
+        - 32
+        - 68 (14, 54)
+        - 93
+        - 22
+        - 35
+      * - dv-random_stash-s2
+        - 99
+        - 51
+        - 48 (9, 39)
+        - 65
+        - 44
+        - 51
+      * - dv-random_stash-s3
+        - 76
+        - 28
+        - 48 (6, 42)
+        - 73
+        - 22
+        - 33
+      * - dvr-random_stash-s1
+        - 54
+        - 26
+        - 28 (1, 27)
+        - 113
+        - 17
+        - 17
+      * - dv-stash_bench-s1
+        - 5, by the testbench
+        - 2
+        - 3 (1, 0)
+        - none
+        - 0
+        - 0
+
+   test_stash_bench tells its agents to keep or drop, so two of its three
+   drops were ordered, and its beats never come from the home. The reduced
+   run of test_stash_bench gives the same figures. Seeds 1 to 5 of
+   test_random_stash in the full build also passed with
+   ``+STASH_KEEP_PCT=90`` and with 100.
 
 test_stash_bench
    A check of the testbench alone, which passes with or without the

@@ -151,9 +151,10 @@ class hn_agent;
   bit resend_first;  // a resend overtakes requests not yet sent
 
   // Stash answers: keep at random with stash_keep_pct, or always
-  // (stash_force 1) or never (0) where the rules allow a keep. Tests may
-  // delay taking the beats and sending the answer.
-  int stash_keep_pct = 50;
+  // (stash_force 1) or never (0) where the rules allow a keep. A full
+  // cache makes room for a kept line by evicting another. Tests may delay
+  // taking the beats and sending the answer.
+  int stash_keep_pct;
   int stash_force = -1;
   int stash_take_delay;
   int stash_reply_delay;
@@ -161,6 +162,12 @@ class hn_agent;
   int n_stash_kept;
   int n_stash_dropped;
   int n_stash_busy;  // dropped for a request or eviction outstanding
+  int n_stash_by_chance;
+  int n_stash_no_room;  // every line held has a request out
+  int n_stash_victims;  // evictions started to make room
+  int n_stash_met;  // forwards that found a kept line still held
+  int n_stash_evicted;  // kept lines written back by the agent
+  bit from_stash[line_addr_t];  // lines held since a kept stash
 
   // Tests may hold forwards of one kind back until a cycle, and poison one
   // beat of the next write-back (-1 for none)
@@ -206,12 +213,14 @@ class hn_agent;
     cfg = c;
     chk = k;
     rng = new(seed + 64'(i) * 64'h1000_0001);
+    stash_keep_pct = c.stash_keep_pct;
     reset();
   endfunction
 
   function void reset();
     st.delete();
     dat.delete();
+    from_stash.delete();
     busy.delete();
     by_txn.delete();
     retried.delete();
@@ -294,6 +303,7 @@ class hn_agent;
     if (cs == CS_I) begin
       st.delete(line);
       dat.delete(line);
+      from_stash.delete(line);
     end else begin
       st[line] = cs;
     end
@@ -632,6 +642,7 @@ class hn_agent;
           return 1;
         end
         if (!eviction_room()) return 0;
+        if (from_stash.exists(op.line)) n_stash_evicted++;
         if (cs == CS_M) begin
           if (new_req(op, REQ_PUTX) == null) return 0;
           set_st(op.line, CS_EVICT_M);
@@ -1053,6 +1064,7 @@ class hn_agent;
     cs = state(line);
     owner = (cs == CS_E || cs == CS_M || cs == CS_EVICT_E || cs == CS_EVICT_M);
     chk.note($sformatf("%s takes %s line %h in %s", name(), f.op.name(), line, cs_name(cs)));
+    if (from_stash.exists(line)) n_stash_met++;
     case (f.op)
       FWD_GETS, FWD_GET_INSTR: begin
         if (!owner) begin
@@ -1226,17 +1238,20 @@ class hn_agent;
         n_stash_busy++;
       end else if (stash_force == 0) begin
         x.why = "told to drop";
-      end else if (cfg.cache_cap != 0 && st.size() >= cfg.cache_cap) begin
-        x.why = "no room";
-      end else if (stash_force == 1 || rng.pct(stash_keep_pct)) begin
-        x.kept = 1;
-      end else begin
+      end else if (stash_force != 1 && !rng.pct(stash_keep_pct)) begin
         x.why = "chose to drop";
+        n_stash_by_chance++;
+      end else if (!stash_room(x.line)) begin
+        x.why = "no room";
+        n_stash_no_room++;
+      end else begin
+        x.kept = 1;
       end
     end
     if (x.kept) begin
       dat[x.line] = x.data;
       set_st(x.line, CS_E);
+      from_stash[x.line] = 1;
       n_stash_kept++;
       if (stash_evict_kept) begin
         hn_op st_op;
@@ -1273,6 +1288,27 @@ class hn_agent;
     m.trk = trk_t'(x.trk);
     stash_rsp.push_back(m);
     stash_rsp_t.push_back(now + 64'(stash_reply_delay));
+  endfunction
+
+  // A full cache evicts a line with no request out to take a stash. The
+  // eviction is queued like a test's, so the cache holds one line over
+  // its cap until it leaves.
+  function bit stash_room(line_addr_t keep);
+    line_addr_t cand[$];
+    hn_op ev;
+    if (cfg.cache_cap == 0 || st.size() < cfg.cache_cap) return 1;
+    foreach (st[l]) begin
+      if (!busy.exists(l) && l != keep && (st[l] == CS_S || st[l] == CS_E || st[l] == CS_M))
+        cand.push_back(l);
+    end
+    if (cand.size() == 0) return 0;
+    ev = new();
+    ev.id = -1;
+    ev.kind = AOP_EVICT;
+    ev.line = cand[rng.below(cand.size())];
+    push(ev);
+    n_stash_victims++;
+    return 1;
   endfunction
 
   // The latest answered stash of a line, null if none

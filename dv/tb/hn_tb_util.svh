@@ -142,6 +142,7 @@ class hn_cfg;
   int evict_slots = 0;  // PUTX and EJECT in flight beside them, 0 to share max_outstanding
   int out_credits = 4;  // FWD, RSP and DATA credits each agent grants the home
   int cache_cap = 0;  // lines held before a miss evicts one, 0 for no limit
+  int stash_keep_pct = 50;  // chance of keeping a stash that no rule drops
 
   // Completion bound per request, in cycles
   int watchdog = 20000;

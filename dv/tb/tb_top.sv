@@ -202,6 +202,7 @@ module tb_top
   hn_test_base tests;
   string test_name;
   longint unsigned seed;
+  int keep_pct;
   bit model_on = 0;
   bit prev_rst_n = 1'b1;
 
@@ -369,6 +370,7 @@ module tb_top
     cfg.sets = SETS;
     cfg.place_carveout(1024);
     if ($test$plusargs("TRACE")) cfg.trace = 1;
+    if ($value$plusargs("STASH_KEEP_PCT=%d", keep_pct)) cfg.stash_keep_pct = keep_pct;
     env = new(cfg, seed);
     hn_model_init(AGENTS, TRACKERS);
     if ($test$plusargs("MODEL_TRACE")) hn_model_set_option(HN_OPT_TRACE, 1);

@@ -110,6 +110,47 @@ class hn_test_stash extends hn_test_directed;
     end
   endtask
 
+  // The agents' answers summed, with the reasons for the drops, and how
+  // often a kept line met a later forward or was evicted by its holder.
+  // The tests give every agent the same keep chance.
+  function void report_agent_stashes(string name);
+    int kept;
+    int dropped;
+    int busy;
+    int by_chance;
+    int no_room;
+    int victims;
+    int met;
+    int evicted;
+    kept = 0;
+    dropped = 0;
+    busy = 0;
+    by_chance = 0;
+    no_room = 0;
+    victims = 0;
+    met = 0;
+    evicted = 0;
+    foreach (env.ag[a]) begin
+      kept += env.ag[a].n_stash_kept;
+      dropped += env.ag[a].n_stash_dropped;
+      busy += env.ag[a].n_stash_busy;
+      by_chance += env.ag[a].n_stash_by_chance;
+      no_room += env.ag[a].n_stash_no_room;
+      victims += env.ag[a].n_stash_victims;
+      met += env.ag[a].n_stash_met;
+      evicted += env.ag[a].n_stash_evicted;
+    end
+    $display("METRIC %s_keep_pct=%0d", name, env.ag[0].stash_keep_pct);
+    $display("METRIC %s_agent_kept=%0d", name, kept);
+    $display("METRIC %s_agent_dropped=%0d", name, dropped);
+    $display("METRIC %s_agent_dropped_busy=%0d", name, busy);
+    $display("METRIC %s_agent_dropped_by_chance=%0d", name, by_chance);
+    $display("METRIC %s_agent_dropped_no_room=%0d", name, no_room);
+    $display("METRIC %s_agent_room_evictions=%0d", name, victims);
+    $display("METRIC %s_agent_kept_met_forward=%0d", name, met);
+    $display("METRIC %s_agent_kept_evicted=%0d", name, evicted);
+  endfunction
+
   task expect_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] want, string what);
     logic [31:0] v;
     apb_read(addr, v);
@@ -976,6 +1017,7 @@ class hn_test_stash extends hn_test_directed;
     wait_idle();
     expect_memory_lines(base, lines, "random stashing traffic during stalls");
     check_stash_counts(-1, -1, "stashing writes during stalls");
+    report_agent_stashes("stash_wstall");
     finish_test();
   endtask
 
@@ -1188,7 +1230,6 @@ class hn_test_stash extends hn_test_directed;
     stash_regs(1, mask);
     clear_stash_counts();
     foreach (env.ag[a]) begin
-      env.ag[a].stash_keep_pct = r.range(30, 90);
       env.ag[a].stash_reply_delay = r.range(0, 40);
       env.ag[a].stash_evict_kept = r.pct(25);
     end
@@ -1208,6 +1249,7 @@ class hn_test_stash extends hn_test_directed;
     $display("METRIC random_stash_sent=%0d", hn_model_stash_sent());
     $display("METRIC random_stash_kept=%0d", hn_model_stash_kept());
     $display("METRIC random_stash_dropped=%0d", hn_model_stash_dropped());
+    report_agent_stashes("random_stash");
     expect_that(hn_model_stash_sent() > 0 && hn_model_stash_kept() > 0, $sformatf(
                 "random traffic: %0d stashes sent, %0d kept, want some of each",
                 hn_model_stash_sent(),
@@ -1364,6 +1406,7 @@ class hn_test_stash extends hn_test_directed;
       env.ag[a].stash_reply_delay = 0;
       env.ag[a].stash_force = -1;
     end
+    report_agent_stashes("stash_bench");
     finish_test();
   endtask
 
