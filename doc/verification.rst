@@ -130,6 +130,20 @@ Tests
        cycles later: the reply is taken as clean, both beats are dropped
        with one PROTOCOL error each, memory keeps its old line, the atomic
        acts on that line, and the entry is that of the clean reply
+   * - test_beat_before_clean_reply, test_beat_with_clean_reply,
+       test_beat_after_clean_reply
+     - an owner in M answers FWD_GETS with ACCEPTS or (its PUTX queued)
+       EJECT, and a recalled owner in M answers a flush, a partial and a
+       full-line I/O write and an atomic with RECALL_ACK, each time with
+       its two WB_DATA beats. The first beat is taken one cycle before the
+       reply (the second in the reply's cycle, or one cycle after it), in
+       the reply's cycle, or one cycle after it, with the second beat in
+       the next cycle, and the test checks these cycles at the ports. A
+       beat ahead of the reply makes it PUTS, PUTX or RECALL_DATA with one
+       PROTOCOL error at the line's address. Otherwise the reply is clean
+       and both beats are dropped with one error each. Memory, the
+       atomic's old value, the model's entry and the acks of a later GETX
+       or the DATA_E of a later GETS show which reply the home took
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data
@@ -187,9 +201,9 @@ Tests
    * - test_random_stash
      - the random agent, atomic and I/O traffic of test_random_amo_io with
        most I/O writes stashing (targets beyond the build and masked ones
-       among them), agents keeping at random, some storing to and evicting
-       a kept line at once, the registers changed once while the I/O port
-       is idle, and the counters against the model at the end
+       among them), agents keeping at the stated chance, some storing to
+       and evicting a kept line at once, the registers changed once while
+       the I/O port is idle, and the counters against the model at the end
 
 Directory-cache unit test
 -------------------------
@@ -885,6 +899,17 @@ for the second. For an atomic's RECALL_ACK the home uses both beats as the
 line, so the atomic returns the owner's data rather than memory's, no
 memory read goes out and no error is logged.
 
+test_beat_before_clean_reply passes at both sizes. test_beat_with_clean_reply
+and test_beat_after_clean_reply fail at both sizes and are listed there.
+With the first beat in the reply's cycle, ACCEPTS, EJECT and the RECALL_ACK
+of a flush or a full-line I/O write get one PROTOCOL error where two are
+expected, as in test_clean_with_first_beat. A partial I/O write to the
+upper beat sends beat 0 to memory with every strobe set where the model
+expects none, and memory then differs from the line's last value. An
+atomic acts on the owner's data and logs no error. With both beats after the reply, every case but the atomic
+passes. The atomic's memory read goes out, but the result and the line
+written back come from the owner's dropped beats, and no error is logged.
+
 Directed tests from the model findings
 --------------------------------------
 
@@ -1021,6 +1046,12 @@ agent drops a stash while it has a request or an eviction out for the
 line, retried requests included, and reports a DATA_STASH for a line it
 still holds in S, E or M as an error.
 
+An agent that keeps at random keeps a stash that no rule makes it drop
+with a chance of 50%. ``+STASH_KEEP_PCT=<n>`` sets another chance for a
+run, and a test may set its own (test_stash_wstall uses 60%). An agent
+whose cache is full evicts one of its lines that has no request out to
+make room, and drops the stash only when it has no such line.
+
 The testbench matches each DATA_STASH to the oldest stashing write that
 names its target and the line in its addr, fails one that no write of
 the I/O master's matches or whose two beats name different lines, and
@@ -1107,7 +1138,70 @@ test_stash_partial_bad_read
 
 test_stash_recovery, test_stash_reset_mid, test_random_stash
    As in the table above. The random test runs on seeds 1 to 3 in the full
-   build and seed 1 in the reduced one.
+   build and seed 1 in the reduced one. Its agents hold at most 24 lines,
+   and they used to drop every stash that found the cache full, so a kept
+   stash rarely met later traffic (seed 1 kept 13 of 83, and dropped 52
+   for want of room). They now keep at the stated chance.
+
+   The test and test_stash_bench print the agents' answers as METRIC
+   lines: kept, dropped for a request or eviction out, dropped by chance,
+   the evictions made for room and the forwards, INV and RECALL that
+   found a kept line still held. The figures below are from one run of
+   each, which passed. STASH_DROPPED also counts the hints that the home
+   refused, so it is larger than the agents' drops.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 30 10 10 16 12 12 10
+
+      * - Run
+        - Sent
+        - Kept
+        - Dropped (request out, chance)
+        - STASH_DROPPED
+        - Evictions for room
+        - Forwards met
+      * - dv-random_stash-s1
+        - 100
+        - 32
+        - 68 (14, 54)
+        - 93
+        - 22
+        - 35
+      * - dv-random_stash-s2
+        - 99
+        - 51
+        - 48 (9, 39)
+        - 65
+        - 44
+        - 51
+      * - dv-random_stash-s3
+        - 76
+        - 28
+        - 48 (6, 42)
+        - 73
+        - 22
+        - 33
+      * - dvr-random_stash-s1
+        - 54
+        - 26
+        - 28 (1, 27)
+        - 113
+        - 17
+        - 17
+      * - dv-stash_bench-s1
+        - 5, by the testbench
+        - 2
+        - 3 (1, 0)
+        - none
+        - 0
+        - 0
+
+   test_stash_bench tells its agents to keep or drop, so two of its three
+   drops were ordered, and its beats never come from the home. The reduced
+   run of test_stash_bench gives the same figures. Seeds 1 to 5 of
+   test_random_stash in the full build also passed with
+   ``+STASH_KEEP_PCT=90`` and with 100.
 
 test_stash_bench
    A check of the testbench alone, which passes with or without the
