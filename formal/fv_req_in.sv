@@ -1,4 +1,5 @@
-// Formal harness of pvh_req_in at 2 agents and 4 trackers. The agents, the
+// Formal harness of pvh_req_in at 2 agents and 17 trackers, one more than
+// the I/O cap, so both caps can be reached and passed. The agents, the
 // tracker pool and the response channel are free inputs held to their
 // rules. A shadow queue per source holds every accepted request until its
 // one decision (allocation, or RETRY seen on the response port once it
@@ -8,7 +9,7 @@ module fv_req_in
   import pvh_pkg::*;
 #(
     parameter int unsigned AGENTS   = 2,
-    parameter int unsigned TRACKERS = 4
+    parameter int unsigned TRACKERS = IO_TRK_CAP + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,8 +43,10 @@ module fv_req_in
   localparam int unsigned RSP_Q = 2;
   localparam int unsigned SQ_N = Q_DEPTH + RSP_Q;
   localparam int unsigned POOLS = 6;
-  localparam int unsigned CNT_W = 4;
-  localparam int unsigned SUM_W = 7;
+  localparam int unsigned CNT_W = ($clog2(TRACKERS + 1) > 4) ? $clog2(TRACKERS + 1) : 4;
+  // Width of the unit's own tracker counters
+  localparam int unsigned DUT_CNT_W = $clog2(TRACKERS + 1);
+  localparam int unsigned SUM_W = CNT_W + 5;
   // Retried requests of one kind an agent may hold back for a grant
   localparam int unsigned WAIT_MAX = 16;
   localparam int unsigned OWED_W = 6;
@@ -489,11 +492,11 @@ module fv_req_in
   logic [AGENTS-1:0][2:0] dut_req_owed;
   logic [AGENTS-1:0] dut_req_crd;
   logic [AGENTS-1:0][Q_DEPTH-1:0] q_match;
-  logic [POOLS-1:0][2:0] dut_used;
-  logic [QOS_CLASSES-1:0][2:0] dut_pend;
+  logic [POOLS-1:0][DUT_CNT_W-1:0] dut_used;
+  logic [QOS_CLASSES-1:0][DUT_CNT_W-1:0] dut_pend;
   logic [3:0] dut_pend_amo;
   logic [3:0] dut_amo_used;
-  logic [2:0] dut_free;
+  logic [DUT_CNT_W-1:0] dut_free;
   logic dut_room_ok;
   logic [SUM_W-1:0] dut_claimed;
 
@@ -620,7 +623,7 @@ module fv_req_in
   for (genvar p = 0; p < POOLS; p++) begin : g_h_pool
     always_comb begin
       if (i_rst_n) begin
-        h_used : assert (4'(dut_used[p]) == used_r[p]);
+        h_used : assert (cnt_t'(dut_used[p]) == used_r[p]);
       end
     end
   end
@@ -629,7 +632,8 @@ module fv_req_in
     always_comb begin
       if (i_rst_n) begin
         h_pend :
-        assert (4'(dut_pend[c]) == (pend_r[c] + 4'(unseen_grant[c][0] + unseen_grant[c][1])));
+        assert (cnt_t'(dut_pend[c]) ==
+                (pend_r[c] + cnt_t'(unseen_grant[c][0] + unseen_grant[c][1])));
       end
     end
     always_comb begin
@@ -663,7 +667,10 @@ module fv_req_in
   end
 
   // Room flags: zero in the first cycle after reset, then the room of the
-  // registered counters
+  // registered counters. The atomic and I/O cap flags are left out after
+  // the first cycle, because a wrong cap flag would break this invariant a
+  // cycle before the cap itself and the proof would stop here. Each is
+  // registered afresh every cycle, so depth 3 closes without them.
   logic after_reset_r;
   logic flags_ok;
 
@@ -675,7 +682,6 @@ module fv_req_in
     logic signed [SUM_W:0] room_now[POOLS];
     logic [POOLS-1:0] flag1;
     logic [POOLS-1:0] flag2;
-    logic [SUM_W-1:0] amo_total;
     for (int unsigned p = 0; p < POOLS; p++) begin
       room_now[p] = (SUM_W + 1)'(u_req_in.u_pool.room_base);
     end
@@ -686,7 +692,6 @@ module fv_req_in
       flag1[p] = (room_now[p] >= 1);
       flag2[p] = (room_now[p] >= 2);
     end
-    amo_total = SUM_W'(dut_amo_used) + SUM_W'(dut_pend_amo);
     if (after_reset_r) begin
       flags_ok = (u_req_in.u_pool.room1_r == '0) && (u_req_in.u_pool.room2_r == '0) &&
           !u_req_in.u_pool.short_c1_r && !u_req_in.u_pool.short_c2_r &&
@@ -696,9 +701,6 @@ module fv_req_in
       flags_ok = (u_req_in.u_pool.room1_r == flag1) && (u_req_in.u_pool.room2_r == flag2) &&
           (u_req_in.u_pool.short_c1_r == (u_req_in.u_pool.short_c1 > 0)) &&
           (u_req_in.u_pool.short_c2_r == (u_req_in.u_pool.short_c2 > 0)) &&
-          (u_req_in.u_pool.amo_room1_r == (amo_total < SUM_W'(AMO_CAP))) &&
-          (u_req_in.u_pool.amo_room2_r == (amo_total < SUM_W'(AMO_CAP - 1))) &&
-          (u_req_in.u_pool.io_cap_r == (SUM_W'(dut_used[POOL_IO]) < SUM_W'(IO_TRK_CAP))) &&
           (u_req_in.u_pool.ras_cap_r == (SUM_W'(dut_used[POOL_RAS]) < SUM_W'(RAS_TRK_CAP)));
     end
   end
@@ -918,14 +920,26 @@ module fv_req_in
   a_reservations :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (claimed + short_sum) <= SUM_W'(TRACKERS));
+
+  // Caps, on counts the model keeps from the picks, the frees and the
+  // grants. Every atomic grant holds an operand entry from the cycle it is
+  // queued, so the ones still in the response queue count too.
+  logic [SUM_W-1:0] amo_in_flight;
+
+  always_comb begin
+    amo_in_flight = amo_sum + SUM_W'(pend_amo_r);
+    for (int unsigned a = 0; a < AGENTS; a++) begin
+      amo_in_flight = amo_in_flight + SUM_W'(unseen_grant[QOS_CLASSES][a]);
+    end
+  end
+
   a_ras_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[POOL_RAS] <= cnt_t'(RAS_TRK_CAP));
   a_io_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       SUM_W'(used_r[POOL_IO]) <= SUM_W'(IO_TRK_CAP));
   a_amo_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (amo_sum + SUM_W'(pend_amo_r)) <= SUM_W'(AMO_CAP));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) amo_in_flight <= SUM_W'(AMO_CAP));
 
   // The allocation register repeats the pick of the cycle before
   logic pick_prev_r;
@@ -953,8 +967,9 @@ module fv_req_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed <= SUM_W'(TRACKERS));
   a_free_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (3'(u_req_in.u_pool.free_claims[0]) + 3'(u_req_in.u_pool.free_claims[1])) <=
-      3'(u_req_in.u_pool.free_base));
+      ((DUT_CNT_W + 1)'(u_req_in.u_pool.free_claims[0]) +
+       (DUT_CNT_W + 1)'(u_req_in.u_pool.free_claims[1])) <=
+      (DUT_CNT_W + 1)'(u_req_in.u_pool.free_base));
   a_granted_finds_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((u_req_in.hd_valid & u_req_in.hd_grant_ok) == '0) || i_alloc_avail);
@@ -996,6 +1011,11 @@ module fv_req_in
   c_reserved_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (short_sum != '0) && ((claimed + short_sum) == SUM_W'(TRACKERS)));
+  c_amo_cap_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) amo_in_flight == SUM_W'(AMO_CAP));
+  c_io_cap_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      SUM_W'(used_r[POOL_IO]) == SUM_W'(IO_TRK_CAP));
 
   // No transfer is taken in reset
   a_reset_ready :

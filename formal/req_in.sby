@@ -1,10 +1,12 @@
-# pvh_req_in at 2 agents and 4 trackers: credits, one decision per request
+# pvh_req_in at 2 agents and 17 trackers: credits, one decision per request
 # in order, granted resends never retried, grants only where owed,
 # reservations and caps. The invariants named h_* tie the unit's counters
-# and queues to the model, so k-induction closes.
+# and queues to the model, so k-induction closes. Depth 3 rather than 2,
+# because a clocked assertion sees its expression a step late and the cap
+# flags are not among the invariants.
 [options]
 mode prove
-depth 2
+depth 3
 timeout 560
 
 [engines]

@@ -1,8 +1,8 @@
-# pvh_req_in at 2 agents and 4 trackers: retries, grants, granted resends
-# and full reservations are reached, so the proof is not vacuous
+# pvh_req_in at 2 agents and 17 trackers: retries, grants, granted resends,
+# full reservations and both caps are reached, so the proof is not vacuous
 [options]
 mode cover
-depth 14
+depth 20
 timeout 300
 
 [engines]
