@@ -110,13 +110,21 @@ module pvh_req_in_sva
   int pend[QOS_CLASSES];
   int pend_amo;
 
-  // Response queue copy, and the RETRYs in it not yet seen
+  // Response queue copy, and the RETRYs and atomic grants in it not yet
+  // seen
   rsp_msg_t rsp_q[$];
   int retry_pending[AGENTS];
+  int amo_grant_pending;
   logic rsp_q_match;
 
   always_comb begin
     rsp_q_match = (o_rsp_valid == (rsp_q.size() > 0)) && (!o_rsp_valid || (o_rsp == rsp_q[0]));
+    amo_grant_pending = 0;
+    for (int i = 0; i < rsp_q.size(); i++) begin
+      if (((i > 0) || !rsp_hold_r) && (rsp_q[i].op == RSP_CRD_GRANT) && rsp_q[i].amo) begin
+        amo_grant_pending++;
+      end
+    end
     for (int s = 0; s < AGENTS; s++) begin
       retry_pending[s] = 0;
       for (int i = 0; i < rsp_q.size(); i++) begin
@@ -256,6 +264,7 @@ module pvh_req_in_sva
   int sq_cnt  [AGENTS];
   int claimed;
   int taken;
+  int amo_in_flight;
 
   always_comb begin
     for (int s = 0; s < AGENTS; s++) begin
@@ -266,6 +275,7 @@ module pvh_req_in_sva
     for (int p = 0; p < POOLS; p++) begin
       taken += used[p];
     end
+    amo_in_flight = amo_used[0] + amo_used[1] + amo_used[2] + pend_amo + amo_grant_pending;
   end
 
   for (genvar s = 0; s < AGENTS; s++) begin : g_src
@@ -331,9 +341,9 @@ module pvh_req_in_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used[POOL_RAS] <= RAS_TRK_CAP);
   a_io_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used[POOL_IO] <= IO_TRK_CAP);
+  // An atomic grant holds its operand entry from the cycle it is queued
   a_amo_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      amo_used[0] + amo_used[1] + amo_used[2] + pend_amo <= AMO_CAP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) amo_in_flight <= AMO_CAP);
 
   // Allocation and the internal sources
   a_alloc_avail :
