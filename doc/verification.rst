@@ -452,19 +452,22 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - cover, depth 13
      - pass, 8 s
    * - req_in
-     - pvh_req_in, 2 agents, 4 trackers
+     - pvh_req_in, 2 agents, 17 trackers
      - credits, one decision per request in order, granted resends never
-       retried, grants only where owed, reservations and caps; the
-       allocation register repeats the pick, the free count never goes
-       below zero, and a granted resend at a queue head always finds a
-       free tracker
-     - unbounded (k-induction)
-     - pass, 50 s
+       retried, grants only where owed, reservations; at most AMO_CAP
+       atomics in flight (holding a tracker or granted) and at most
+       IO_TRK_CAP I/O trackers held, as the harness counts them from the
+       picks, frees and grants; the allocation register repeats the pick,
+       the free count never goes below zero, and a granted resend at a
+       queue head always finds a free tracker
+     - unbounded (k-induction, depth 3)
+     - pass, 271 s
    * - req_in_cover
      - as req_in
-     - retries, grants, granted resends, full reservations
-     - cover, depth 14
-     - pass, 17 s
+     - retries, grants, granted resends, full reservations, 8 atomics in
+       flight, 16 I/O trackers held
+     - cover, depth 20
+     - pass, 51 s
    * - tt
      - pvh_tt, 4 trackers, 2 agents, 2 lines
      - allocation and completion once each; nothing from the pipeline for a
@@ -573,6 +576,21 @@ pvh_tt rows were changed for stashing since, and their times come from
 single runs of ``make -f formal/formal.mk formal-<proof>`` on the shared
 machine at a load average of about 45.
 
+The req_in rows also changed after that run. At 4 trackers neither cap
+could be reached (the atomic cap is 8 and the I/O cap 16), so
+``a_amo_cap`` and ``a_io_cap`` could not fail whatever the intake's caps
+were. The harness now has 17 trackers, one more than the I/O cap, so a
+cap one too high can be passed. The atomic count includes the atomic
+grants still in the response queue, because the intake claims the
+operand entry when it queues the grant. The cap flags of pvh_req_in_pool
+were taken out of the invariant ``h_room_flags``. A wrong cap flag broke
+that invariant a cycle before the count passed its cap, so the proof
+stopped there and never named the cap. Without them the induction needs
+depth 3 rather than 2, since a clocked assertion is compared a step after
+its expression. On their own, at a load average of about 25 on the shared
+machine, req_in passed in 271 s and req_in_cover in 51 s (at 4 trackers
+and depth 2 req_in had taken 24 s at a load of about 6).
+
 The write-data FIFO changed pvh_axim after that run. The three axim runs
 then passed on their own on a machine shared with other jobs: axim_order
 in 231 s, axim_flow in 138 s and axim_cover in 45 s. Note that at a load
@@ -659,7 +677,7 @@ counts twice.
      - the other 15 harness assertions
      - all, to depth 13
    * - req_in
-     - 65 harness assertions, ``h_*`` invariants included
+     - 66 harness assertions, ``h_*`` invariants included
      - all, unbounded
    * - tt
      - 40 harness assertions (without ``a_head_offered`` and ``a_done_*``)
@@ -677,9 +695,9 @@ counts twice.
      - 17 harness assertions
      - all, unbounded
    * - cover runs
-     - the assertions of their proof run's harness (19 for axim_cover,
-       65 for req_in_cover, 52 for tt_cover and tt_stash_cover, 42 for
-       proto_cover, 36 and 17 for the dcache covers) and their covers
+     - their harness's covers (8 for req_in_cover), since SymbiYosys
+       removes the assertions in cover mode (its preparation script runs
+       ``chformal -live -fair -assert -remove``)
      - that each cover is reached
 
 No run reads an RTL concurrent assertion. They are checked in simulation
@@ -689,7 +707,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 ``formal/faults.tsv`` lists one-line faults, at least one for each
-property the proof runs check (96 rows), and ``formal/faults.py`` plants
+property the proof runs check (91 rows), and ``formal/faults.py`` plants
 each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
 the named proof once, two at a time (``make formal-faults``, or the script
 with row ids or run names). A fault passes the check when its proof fails,
@@ -706,9 +724,63 @@ undecided at an invariant (the tt and req_in rows, whose harness
 invariants then no longer hold), which the script counts as stopping the
 proof. Two faults were not caught: R10 raises the atomic cap of the
 intake's pool by one and R11 raises its I/O cap by one, and the req_in
-proof still passed on each, so ``a_amo_cap`` and ``a_io_cap`` as written
-do not see a cap that is one too high. ``make formal-faults`` therefore
-fails on this tree.
+proof still passed on each, because its 4 trackers could not reach either
+cap.
+
+After the req_in harness moved to 17 trackers, its 14 rows were run again
+(``python3 formal/faults.py req_in``, 213 s) and all of them stop the
+proof. The other rows use harnesses that this change left alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 54
+
+   * - Fault
+     - Row property
+     - Result
+   * - R01, R02, R03
+     - ``a_req_credits``, ``a_rsp_credits``, ``a_dat_credits``
+     - undecided at ``h_credits``
+   * - R04
+     - ``a_decided_once``
+     - undecided at ``h_queue``
+   * - R05
+     - ``a_alloc_match`` or ``a_retry_match``
+     - undecided at ``a_alloc_match``
+   * - R06
+     - ``a_never_retried``
+     - undecided at ``h_retry_head``
+   * - R07
+     - ``a_grant_owed``
+     - undecided at ``h_wait_queues``
+   * - R08
+     - ``a_reservations``
+     - fails at ``h_room_flags``
+   * - R09
+     - ``a_ras_cap``
+     - undecided at ``h_room_flags``
+   * - R10
+     - ``a_amo_cap``
+     - undecided at ``a_amo_cap``
+   * - R11
+     - ``a_io_cap``
+     - undecided at ``a_io_cap``
+   * - R12
+     - ``a_alloc_register``
+     - undecided at ``a_alloc_register``
+   * - R13
+     - ``a_free_never_negative`` or ``a_free_no_wrap``
+     - undecided at ``a_free_no_wrap``, ``h_free`` and ``h_room_flags``
+   * - R14
+     - ``a_granted_finds_tracker``
+     - undecided at ``a_free_no_wrap``
+
+The induction step of R10 and R11 starts from a state that the step
+chooses, so we also ran the same harness from reset as a bounded check
+with each fault planted and only its cap assertion kept. R10 fails
+``a_amo_cap`` at step 15 with nine atomics in flight and R11 fails
+``a_io_cap`` at step 20 with 17 I/O trackers held, so both faults break
+their cap on a trace from reset.
 
 Gate level
 ----------
