@@ -461,13 +461,13 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        the free count never goes below zero, and a granted resend at a
        queue head always finds a free tracker
      - unbounded (k-induction, depth 3)
-     - pass, 271 s
+     - pass, 299 s
    * - req_in_cover
      - as req_in
      - retries, grants, granted resends, full reservations, 8 atomics in
        flight, 16 I/O trackers held
      - cover, depth 20
-     - pass, 51 s
+     - pass, 26 s
    * - tt
      - pvh_tt, 4 trackers, 2 agents, 2 lines
      - allocation and completion once each; nothing from the pipeline for a
@@ -587,9 +587,10 @@ were taken out of the invariant ``h_room_flags``. A wrong cap flag broke
 that invariant a cycle before the count passed its cap, so the proof
 stopped there and never named the cap. Without them the induction needs
 depth 3 rather than 2, since a clocked assertion is compared a step after
-its expression. On their own, at a load average of about 25 on the shared
-machine, req_in passed in 271 s and req_in_cover in 51 s (at 4 trackers
-and depth 2 req_in had taken 24 s at a load of about 6).
+its expression. In two runs each on their own, at load averages of 17 to
+27 on the shared machine, req_in passed in 271 s and 299 s and
+req_in_cover in 51 s and 26 s. At 4 trackers and depth 2 req_in had taken
+24 s at a load of about 6.
 
 The write-data FIFO changed pvh_axim after that run. The three axim runs
 then passed on their own on a machine shared with other jobs: axim_order
@@ -634,7 +635,10 @@ an implication with a delay range or the same counter. dv-smoke-s1,
 dv-random-s1 and dv-table_p-s1 passed with them in Verilator, and
 sim-dv-smoke-s1, sim-dv-random-s1 and sim-dv-table_p-s1 in the simulator.
 Since then the whole test list has run with them, in ``make test`` and
-``make test-sim``, and passed.
+``make test-sim``, and passed. The simulation form of ``a_amo_cap`` now
+takes in the atomic grants still in the response queue, as the
+proof does, and dv-smoke-s1, dv-saturation-s1 and dv-atomic_retry-s1
+passed with it in Verilator.
 
 What the runs read
 ~~~~~~~~~~~~~~~~~~
