@@ -752,6 +752,21 @@ Tracker allocation is also registered, so a slot is cleared in the cycle
 after allocation, and writes that arrive in that cycle already carry the new
 generation.
 
+No write source can be held off, so the depth of the write queues rests on
+the rates of their sources. The I/O port hands a write's data over after
+the write's request is taken, as one or two beats in consecutive cycles,
+and it can make its next request only once the last beat has gone. A cycle
+without an I/O beat therefore follows every write. The beats of a write
+stay on one slot and never go back from beat 1 to beat 0, and the register
+that combines narrow I/O beats passes each write on as at most two
+entries. The I/O queue of four entries thus takes at most two entries in
+any three cycles, one for each bank in the case of a two-beat write. For
+example, writes A and B with beats in cycles 1, 2, 4 and 5 push A's beat 0
+in cycle 2, its beat 1 in cycle 3 and B's beats in cycles 5 and 6.
+pvh_data asserts these rules at its port (``a_io_wr_one_slot`` and
+``a_io_wr_gap``), and a beat that still finds the queue full is counted as
+a fatal error.
+
 A send job waits until its slot is full and its agent holds a credit. Ready
 jobs are registered, and the pick takes one of them into the candidate
 register, or into a next register while a candidate is still reading. The

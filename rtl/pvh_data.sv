@@ -906,6 +906,36 @@ module pvh_data
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_full_r == bank_full_bytes);
   a_queues_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == '0);
+
+  // I/O write beats. The I/O queue cannot hold the port off, so its depth
+  // rests on these rules: one slot per write, walking up the line, and no
+  // beat in the cycle after a write's last beat.
+  logic  io_open_r;
+  slot_t io_open_slot_r;
+  logic  io_open_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      io_open_r <= 1'b0;
+    end else if (i_io_wr_valid) begin
+      io_open_r <= !i_io_wr_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_io_wr_valid) begin
+      io_open_slot_r <= i_io_wr_trk[SLOT_W-1:0];
+      io_open_beat_r <= i_io_wr_beat;
+    end
+  end
+
+  a_io_wr_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_io_wr_valid && io_open_r |->
+      (i_io_wr_trk[SLOT_W-1:0] == io_open_slot_r) && (i_io_wr_beat >= io_open_beat_r));
+  a_io_wr_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_io_wr_valid && i_io_wr_last |=> !i_io_wr_valid);
   // Reads taken inside reset return nothing afterwards
   a_no_read_out_of_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_io_rd_data_valid && !o_amo_rd_data_valid);

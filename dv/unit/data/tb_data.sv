@@ -318,6 +318,7 @@ module tb_data;
   // Handshake ports held by one lifetime until taken
   int                io_rd_owner;
   int                io_wr_owner;
+  bit                io_wr_ended;
   bit                stray_dat;
   int                amo_rd_owner;
   int                amo_res_owner;
@@ -849,6 +850,7 @@ module tb_data;
     end
     io_rd_owner = -1;
     io_wr_owner = -1;
+    io_wr_ended = 0;
     stray_dat = 0;
     amo_rd_owner = -1;
     amo_res_owner = -1;
@@ -1011,9 +1013,13 @@ module tb_data;
       end
     end
 
-    // I/O write data. AXI4 has no write interleaving, so the beats of one
-    // transfer come together, with bubbles.
-    s = (io_wr_owner >= 0) ? (step_ready(io_wr_owner, S_IO_WR) ? io_wr_owner : -1) : pick(S_IO_WR);
+    // I/O write data. The beats of one write come together, with bubbles.
+    // The I/O port makes its next request only after a write's last beat,
+    // so the cycle after that beat never carries one.
+    if (io_wr_ended) s = -1;
+    else if (io_wr_owner >= 0) s = step_ready(io_wr_owner, S_IO_WR) ? io_wr_owner : -1;
+    else s = pick(S_IO_WR);
+    io_wr_ended = 0;
     if (s >= 0) begin
       step_t st = steps[s][0];
       io_wr_valid = 1;
@@ -1026,6 +1032,7 @@ module tb_data;
       model_write(s, st.beat, st.data, st.strb, 0);
       if (st.last) io_loaded[s] = 1;
       io_wr_owner = st.last ? -1 : s;
+      io_wr_ended = st.last;
       advance(s);
     end
 

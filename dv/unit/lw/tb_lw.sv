@@ -304,6 +304,7 @@ module tb_lw
   bit dat_used;
   bit io_used;
   int io_owner = -1;
+  longint io_idle_at = -1;  // the cycle after a transfer's last beat
 
   // Statistics and phase results
   int n_putx = 0;
@@ -583,8 +584,9 @@ module tb_lw
           dat_in.beat = 1'(beat);
           dat_in.data = o.data[beat*256+:256];
         end else begin
-          // One I/O transfer holds the port until its last beat
-          if (io_used || (io_owner >= 0 && io_owner != o.trk)) return;
+          // One I/O transfer holds the port until its last beat, and the
+          // next one starts a cycle later at the earliest
+          if (io_used || cycle == io_idle_at || (io_owner >= 0 && io_owner != o.trk)) return;
           if (!o.io_beats[beat]) begin
             ops[i].phase = (beat == 0) ? P_DATA1 : P_WAIT;
             return;
@@ -597,7 +599,10 @@ module tb_lw
           io_wr_data = o.data[beat*256+:256];
           io_wr_strb = o.strb[beat*32+:32];
           io_wr_last = (beat == 1) || !o.io_beats[1];
-          if (io_wr_last) io_owner = -1;
+          if (io_wr_last) begin
+            io_owner   = -1;
+            io_idle_at = cycle + 1;
+          end
         end
         ops[i].next_at = cycle + ((o.gap_max == 0) ? 1 : $urandom_range(1, 3));
         if (beat == 0) ops[i].phase = P_DATA1;
