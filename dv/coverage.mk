@@ -26,7 +26,8 @@ COV_RUNS := $(foreach t,$(DV_TESTS),$(t):$(t)) \
   $(call cov_unit_runs,unit_dcache,$(UNIT_DCACHE_RUNS)) \
   $(call cov_unit_runs,unit_dmem,full:1 full:2 full:3 small:4) \
   $(call cov_unit_runs,unit_proto,full:1 full:2 small:3) \
-  $(foreach t,unit_data unit_fwd unit_atomic,$(call cov_unit_runs,$(t),$(UNIT_DFA_RUNS)))
+  $(call cov_unit_runs,unit_data,$(UNIT_DATA_RUNS)) \
+  $(foreach t,unit_fwd unit_atomic,$(call cov_unit_runs,$(t),$(UNIT_DFA_RUNS)))
 
 .PHONY: coverage
 coverage:

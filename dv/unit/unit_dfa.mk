@@ -10,18 +10,23 @@ UNIT_DFA_RAM := rtl/ram/models/fakeregfile_32x46.sv rtl/ram/models/fakeregfile_6
 UNIT_DFA_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_DFA_SMALL := -GAGENTS=4 -GTRACKERS=16
 
-# Build and seed of every run
+# Build and seed of every run. The data buffer's test adds the seeds that
+# once overflowed its I/O write queue.
 UNIT_DFA_RUNS := full:1 full:2 full:3 small:4 small:5
+UNIT_DATA_RUNS := $(UNIT_DFA_RUNS) full:24 full:25 full:101
 
 unit_data: TB_TOP := tb_data
 UNIT_DATA_SRC := $(UNIT_DFA_COMMON) $(UNIT_DFA_RAM) rtl/pvh_data_in.sv rtl/pvh_data_bank.sv \
   rtl/pvh_data_pipe.sv rtl/pvh_data_send.sv rtl/pvh_data_lw.sv rtl/pvh_data_err.sv rtl/pvh_data.sv \
   dv/unit/data/tb_data.sv
 unit_data: TB_SRC := $(UNIT_DATA_SRC)
+unit_data: TB_RUNS := $(UNIT_DATA_RUNS)
 unit_fwd: TB_TOP := tb_fwd
 unit_fwd: TB_SRC := $(UNIT_DFA_COMMON) rtl/pvh_fwd_pick.sv rtl/pvh_fwd.sv dv/unit/fwd/tb_fwd.sv
+unit_fwd: TB_RUNS := $(UNIT_DFA_RUNS)
 unit_atomic: TB_TOP := tb_atomic
 unit_atomic: TB_SRC := $(UNIT_DFA_COMMON) rtl/pvh_atomic.sv dv/unit/atomic/tb_atomic.sv
+unit_atomic: TB_RUNS := $(UNIT_DFA_RUNS)
 
 .PHONY: unit_data unit_fwd unit_atomic
 unit_data unit_fwd unit_atomic:
@@ -31,7 +36,7 @@ unit_data unit_fwd unit_atomic:
 	verilator $(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) $(UNIT_DFA_SMALL) -Mdir $$dir/small \
 	  -o $(TB_TOP) $(TB_SRC) > $$dir/build_small.log 2>&1 || ok=0; \
 	if [ $$ok -eq 0 ]; then echo "build failed, see $$dir/build_*.log"; fi; \
-	for run in $(UNIT_DFA_RUNS); do \
+	for run in $(TB_RUNS); do \
 	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  size=$${run%%:*}; seed=$${run##*:}; log=$$dir/run_$${size}_$${seed}.log; \
 	  cov=$(COV_DATA)/$@-$$size-s$$seed.dat; rm -f $$cov; rc=1; \
