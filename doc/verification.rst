@@ -286,6 +286,58 @@ and at the end memory must equal the reference. The run also fails if the
 random phase did not push enough writes behind an outstanding write or
 read of their line.
 
+Data-buffer unit test
+---------------------
+
+``make unit_data`` runs pvh_data's own bench at the full size on seeds 1,
+2, 3, 24, 25 and 101 and at the reduced size (4 agents, 16 trackers) on
+seeds 4 and 5. After directed phases for cut-through, a destination
+without credits, simultaneous errors and stashes, tracker lifetimes of
+every kind (reads, write-backs, I/O writes and reads, atomics, merges and
+stashing writes) run at random on the slots against a byte model of each
+slot. DATA out, the line writes, the slot reads, the events, the error log
+and the error counts are checked, with back-pressure, bit flips in the
+banks, poison and a reset in mid-traffic. I/O write beats keep to the I/O
+port's rules, which pvh_data asserts: one slot per write, beats that walk
+up the line, and no beat in the cycle after a write's last beat.
+
+Seeds 24, 25 and 101 used to stop on ``a_queues_no_overflow``. The
+testbench then started an I/O write in the cycle right after the last beat
+of the one before, which the I/O port cannot do, so the combined I/O queue
+took an entry every cycle. In seed 24, beats for slots 36, 45, 45, 21 and
+46 came in five consecutive cycles while bank 1's write stage was held,
+and the fifth entry found the queue full. The testbench now leaves that
+cycle empty, as does the line-write bench, which broke the same rule.
+
+The seed runs below used the binary that ``make unit_data`` builds, two
+seeds at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make unit_data``
+     - the eight fixed runs pass
+   * - ``build/unit_data/full/tb_data +seed=N`` for N from 1 to 200
+     - 199 pass and seed 33 fails, with no overflow in any of them
+   * - ``make unit_lw``
+     - pass
+   * - test_io, test_random_amo_io, test_io_recovery,
+       test_io_recovery_dirty, test_stash, test_random_stash and
+       test_cover_io on seed 1, and test_random_amo_io in the reduced build
+     - pass, with the new assertions on the I/O port's beats
+
+Seed 33 stops on ``bit flip at 24915c705aa never logged``. An atomic reads
+beat 1 of its slot, which holds two flipped bits in one word, finds the
+word uncorrectable and is poisoned, so no line write reads the word again.
+The read is counted, but bank 1's detail entry still holds the
+uncorrectable word that bank 1 reported a cycle earlier, and the new event
+is dropped, as the design allows. The testbench expects every flip in the
+detail log at least once, which is stricter than the specification when
+a flip is read only once.
+
 Cover points
 ------------
 
