@@ -326,9 +326,8 @@ module pvh_dcache_decide
   // New entry and word write-back
   // ---------------------------------------------------------------------
   localparam dir_entry_t REBUILT = '{
-      reserved: '0,
       recover: 1'b1,
-      sharers: agent_vec_t'((AGENTS_MAX + 1)'(1) << AGENTS) - 1'b1,
+      sharers: agent_sharers(agent_mask(AGENTS)),
       owner: '0,
       state: DIR_S
   };
@@ -453,6 +452,12 @@ module pvh_dcache_decide
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  localparam agent_vec_t BUILD_AGENTS = agent_mask(AGENTS);
+
+  agent_vec_t proto_sharers;
+
+  assign proto_sharers = sharer_agents(i_proto_entry.sharers);
+
   // Stall rule 1: one pass per set in D2 and D3
   a_sets_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -474,7 +479,8 @@ module pvh_dcache_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !served |-> !i_proto_act.valid);
   a_proto_agents :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (served && i_proto_we) |-> ((32'(i_proto_entry.sharers) >> AGENTS) == 0));
+      (served && i_proto_we) |->
+      ((proto_sharers & ~BUILD_AGENTS) == '0) && (32'(i_proto_entry.owner) < AGENTS));
 
   a_post_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

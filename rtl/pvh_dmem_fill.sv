@@ -58,9 +58,8 @@ module pvh_dmem_fill
 
   // Entry installed for an uncorrectable one
   localparam dir_entry_t RECOVER_ENTRY = '{
-      reserved: '0,
       recover: 1'b1,
-      sharers: agent_vec_t'((32'd1 << AGENTS) - 1),
+      sharers: agent_sharers(agent_mask(AGENTS)),
       owner: '0,
       state: DIR_S
   };

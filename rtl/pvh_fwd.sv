@@ -474,6 +474,8 @@ module pvh_fwd
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  localparam agent_vec_t BUILD_AGENTS = agent_mask(AGENTS);
+
   logic [TRACKERS-1:0] fwd_inflight;
   logic [TRACKERS-1:0] rsp_inflight;
 
@@ -507,7 +509,10 @@ module pvh_fwd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fwd_valid |-> o_fwd.targets != '0);
   a_fwd_targets_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_fwd |-> (i_act.fwd_targets & ~agent_vec_t'({AGENTS{1'b1}})) == '0);
+      act_fwd |-> (i_act.fwd_targets & ~BUILD_AGENTS) == '0);
+  a_fwd_out_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fwd_valid |-> (o_fwd.targets & ~BUILD_AGENTS) == '0);
   a_fwd_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_fwd |-> !fwd_inflight[act_slot]);
   a_rsp_one_job :

@@ -3,12 +3,15 @@
 package pvh_pkg;
 
   // Maximum build sizes. Message fields are always this wide and a
-  // reduced build leaves the upper bits zero.
-  localparam int unsigned AGENTS_MAX = 16;
-  localparam int unsigned AGENT_W = 4;
+  // smaller build leaves the upper bits zero.
+  localparam int unsigned AGENTS_MAX = 64;
+  localparam int unsigned AGENT_W = 6;
   localparam int unsigned TRK_MAX = 64;
   localparam int unsigned TRK_W = 6;
   localparam int unsigned TXN_W = 8;
+
+  // Largest build with a precise sharer vector, one bit an agent
+  localparam int unsigned PRECISE_AGENTS_MAX = 16;
 
   // Full build
   localparam int unsigned FULL_AGENTS = 16;
@@ -54,8 +57,8 @@ package pvh_pkg;
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [STRB_W-1:0] strb_t;
 
-  // Acknowledgement counts go up to AGENTS_MAX
-  localparam int unsigned ACK_W = 5;
+  // Acknowledgement counts to a requester go up to AGENTS_MAX - 1
+  localparam int unsigned ACK_W = 6;
   typedef logic [ACK_W-1:0] ack_cnt_t;
 
   // QoS classes
@@ -76,12 +79,15 @@ package pvh_pkg;
   localparam int unsigned ENTRY_CHK_W = 7;
   localparam int unsigned ENTRY_CW_W = 32;
 
+  // The entry's sharer vector. In a precise build bit i is agent i.
+  localparam int unsigned SHARERS_W = 16;
+  typedef logic [SHARERS_W-1:0] sharer_vec_t;
+
   typedef struct packed {
-    logic [1:0] reserved;
-    logic       recover;
-    agent_vec_t sharers;
-    agent_t     owner;
-    dir_state_e state;
+    logic        recover;
+    sharer_vec_t sharers;
+    agent_t      owner;
+    dir_state_e  state;
   } dir_entry_t;
 
   // Stored code word: check bits sit above the data and are kept inverted,
@@ -558,7 +564,8 @@ package pvh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_MAINT_END_HI = 12'h090;
   localparam logic [APB_ADDR_W-1:0] REG_SCRUB_RATE = 12'h094;
   localparam logic [APB_ADDR_W-1:0] REG_STASH_CTRL = 12'h0A0;
-  localparam logic [APB_ADDR_W-1:0] REG_STASH_MASK = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_MASK = 12'h0A4;  // agents 0 to 31
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_MASK_HI = 12'h0A8;  // agents 32 to 63
   localparam logic [APB_ADDR_W-1:0] REG_STASH_KEPT = 12'h0B0;
   localparam logic [APB_ADDR_W-1:0] REG_STASH_DROPPED = 12'h0B4;
 
@@ -692,8 +699,28 @@ package pvh_pkg;
     return onehot_index(lowest_onehot(vec));
   endfunction
 
-  function automatic logic [ACK_W-1:0] popcount16(agent_vec_t vec);
-    logic [ACK_W-1:0] count;
+  // Agents of a build of the given size
+  function automatic agent_vec_t agent_mask(int unsigned agents);
+    agent_vec_t mask;
+    for (int unsigned i = 0; i < AGENTS_MAX; i++) begin
+      mask[i] = (i < agents);
+    end
+    return mask;
+  endfunction
+
+  // Entry sharers and agent sets of a precise build, bit i for agent i
+  function automatic agent_vec_t sharer_agents(sharer_vec_t sharers);
+    return agent_vec_t'(sharers);
+  endfunction
+
+  function automatic sharer_vec_t agent_sharers(agent_vec_t agents);
+    return agents[SHARERS_W-1:0];
+  endfunction
+
+  // Acknowledgements owed for a set that leaves out the requester, so at
+  // most AGENTS_MAX - 1
+  function automatic ack_cnt_t ack_count(agent_vec_t vec);
+    ack_cnt_t count;
     count = '0;
     for (int unsigned i = 0; i < AGENTS_MAX; i++) begin
       count = count + ACK_W'(vec[i]);

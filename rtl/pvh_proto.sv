@@ -24,7 +24,12 @@ module pvh_proto
     output err_cnt_t   o_err_cnt
 );
 
-  localparam agent_vec_t ALL_AGENTS = agent_vec_t'((32'd1 << AGENTS) - 1);
+  localparam agent_vec_t ALL_AGENTS = agent_mask(AGENTS);
+
+  // The table reads sharer bit i as agent i
+  if (AGENTS > PRECISE_AGENTS_MAX) begin : g_coarse_build
+    $error("pvh_proto: no coarse sharer vector for %0d agents", AGENTS);
+  end
 
   // Reasons in the protocol error info
   localparam logic [3:0] WHY_BAD_ADDR = 4'd1;
@@ -36,23 +41,23 @@ module pvh_proto
   // Entries written by the table
   // ---------------------------------------------------------------------
   function automatic dir_entry_t entry_i();
-    return '{reserved: '0, recover: 1'b0, sharers: '0, owner: '0, state: DIR_I};
+    return '{recover: 1'b0, sharers: '0, owner: '0, state: DIR_I};
   endfunction
 
   function automatic dir_entry_t entry_s(agent_vec_t holders);
-    return '{reserved: '0, recover: 1'b0, sharers: holders, owner: '0, state: DIR_S};
+    return '{recover: 1'b0, sharers: agent_sharers(holders), owner: '0, state: DIR_S};
   endfunction
 
   function automatic dir_entry_t entry_p(agent_t holder);
-    return '{reserved: '0, recover: 1'b0, sharers: '0, owner: holder, state: DIR_P};
+    return '{recover: 1'b0, sharers: '0, owner: holder, state: DIR_P};
   endfunction
 
   function automatic dir_entry_t entry_ps(agent_t holder, agent_vec_t waiting);
-    return '{reserved: '0, recover: 1'b0, sharers: waiting, owner: holder, state: DIR_PS};
+    return '{recover: 1'b0, sharers: agent_sharers(waiting), owner: holder, state: DIR_PS};
   endfunction
 
   function automatic dir_entry_t entry_recover();
-    return '{reserved: '0, recover: 1'b1, sharers: ALL_AGENTS, owner: '0, state: DIR_S};
+    return '{recover: 1'b1, sharers: agent_sharers(ALL_AGENTS), owner: '0, state: DIR_S};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -74,11 +79,11 @@ module pvh_proto
   assign owner = i_entry.owner;
   assign req_bit = agent_vec_t'(1) << req;
   assign owner_bit = agent_vec_t'(1) << owner;
-  assign sharers = i_entry.sharers & ALL_AGENTS;
+  assign sharers = sharer_agents(i_entry.sharers) & ALL_AGENTS;
   assign others = sharers & ~req_bit;
   assign req_sharer = (sharers & req_bit) != '0;
   assign req_owner = (owner == req);
-  assign others_acks = popcount16(others);
+  assign others_acks = ack_count(others);
 
   assign agent_op = (i_pass.op == OP_GETS) || (i_pass.op == OP_GET_INSTR) ||
       (i_pass.op == OP_GETX) || (i_pass.op == OP_UPGRADE) || (i_pass.op == OP_PUTX) ||
@@ -575,8 +580,8 @@ module pvh_proto
       a_quiet : assert (!o_act.valid && !o_entry_we && !o_err.valid);
     end
     if (o_entry_we) begin
-      a_agents : assert ((o_entry.sharers & ~ALL_AGENTS) == '0);
-      a_reserved : assert (o_entry.reserved == '0);
+      a_agents : assert ((sharer_agents(o_entry.sharers) & ~ALL_AGENTS) == '0);
+      a_owner : assert (32'(o_entry.owner) < AGENTS);
       a_i_clean :
       assert (o_entry.state != DIR_I || (o_entry.sharers == '0 && o_entry.owner == '0 &&
                                          !o_entry.recover));

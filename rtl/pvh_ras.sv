@@ -180,7 +180,8 @@ module pvh_ras
       REG_MAINT_END_HI: rd_data = 32'(maint_end[LINE_W-1:32]);
       REG_SCRUB_RATE: rd_data = 32'(o_cfg.scrub_rate);
       REG_STASH_CTRL: rd_data = 32'(o_cfg.stash_en);
-      REG_STASH_MASK: rd_data = 32'(o_cfg.stash_mask);
+      REG_STASH_MASK: rd_data = o_cfg.stash_mask[31:0];
+      REG_STASH_MASK_HI: rd_data = o_cfg.stash_mask[63:32];
       REG_STASH_KEPT: rd_data = stash_count_r[STASH_KEPT];
       REG_STASH_DROPPED: rd_data = stash_count_r[STASH_DROPPED];
       default: begin
@@ -219,7 +220,9 @@ module pvh_ras
   // ---------------------------------------------------------------------
   // Configuration registers
   // ---------------------------------------------------------------------
-  pvh_ras_regs u_regs (
+  pvh_ras_regs #(
+      .AGENTS(AGENTS)
+  ) u_regs (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_wr         (apb_wr),

@@ -4,7 +4,9 @@
 // and the boot sweep is started and its completion kept here.
 module pvh_ras_regs
   import pvh_pkg::*;
-(
+#(
+    parameter int unsigned AGENTS = FULL_AGENTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -29,7 +31,11 @@ module pvh_ras_regs
   localparam logic [3:0] RESV_C2_RESET = 4'd1;
   localparam logic [15:0] AGE_LIMIT_RESET = 16'd256;
   localparam logic [15:0] SCRUB_RATE_RESET = 16'd1024;
-  localparam agent_vec_t STASH_MASK_RESET = '1;
+  // A build of up to 16 agents keeps the full build's 16 mask bits, and a
+  // larger one a bit per agent. Bits of absent agents have no effect.
+  localparam int unsigned STASH_MASK_BITS =
+      (AGENTS > PRECISE_AGENTS_MAX) ? AGENTS : PRECISE_AGENTS_MAX;
+  localparam agent_vec_t STASH_MASK_RESET = agent_mask(STASH_MASK_BITS);
   localparam int unsigned STASH_ENABLE = 0;
   localparam int unsigned ADDR_HI_W = LINE_W - 32;
   localparam int unsigned HASH_HI_W = LIDX_W - 32;
@@ -144,7 +150,10 @@ module pvh_ras_regs
         stash_en_r <= i_wdata[STASH_ENABLE];
       end
       if (wr_at(i_addr, REG_STASH_MASK, i_wr)) begin
-        stash_mask_r <= i_wdata[AGENTS_MAX-1:0];
+        stash_mask_r[31:0] <= i_wdata & STASH_MASK_RESET[31:0];
+      end
+      if (wr_at(i_addr, REG_STASH_MASK_HI, i_wr)) begin
+        stash_mask_r[63:32] <= i_wdata & STASH_MASK_RESET[63:32];
       end
     end
   end

@@ -517,25 +517,25 @@ module pvh_req_in
         valid: 1'b1,
         kind: ERR_PROTOCOL,
         addr: i_req.addr,
-        info: {4'(ERR_REQ_CRD), i_req.src, 5'd0, i_req.op}
+        info: {4'(ERR_REQ_CRD), i_req.src, 3'd0, i_req.op}
     };
     err_in[ERR_RSP_CRD] = '{
         valid: 1'b1,
         kind: ERR_PROTOCOL,
         addr: '0,
-        info: {4'(ERR_RSP_CRD), i_rsp_in_src, 8'd0}
+        info: {4'(ERR_RSP_CRD), i_rsp_in_src, 6'd0}
     };
     err_in[ERR_DAT_CRD] = '{
         valid: 1'b1,
         kind: ERR_PROTOCOL,
         addr: '0,
-        info: {4'(ERR_DAT_CRD), i_dat_in_src, 8'd0}
+        info: {4'(ERR_DAT_CRD), i_dat_in_src, 6'd0}
     };
     err_in[ERR_GRANT] = '{
         valid: 1'b1,
         kind: ERR_PROTOCOL,
         addr: win_hd.addr,
-        info: {4'(ERR_GRANT), agent_t'(win_id), 5'd0, win_hd.op}
+        info: {4'(ERR_GRANT), agent_t'(win_id), 3'd0, win_hd.op}
     };
   end
 

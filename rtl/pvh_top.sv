@@ -125,6 +125,12 @@ module pvh_top
     output logic o_irq
 );
 
+  // A build has a precise sharer vector up to 16 agents, or 64 agents in
+  // groups of four
+  if ((AGENTS == 0) || ((AGENTS > PRECISE_AGENTS_MAX) && (AGENTS != AGENTS_MAX))) begin : g_bad_agents
+    $error("pvh_top: AGENTS must be 1 to %0d, or %0d", PRECISE_AGENTS_MAX, AGENTS_MAX);
+  end
+
   cfg_t cfg;
   err_evt_t [ERR_SRCS-1:0] err;
   err_cnt_t [ERR_SRCS-1:0] err_cnt;

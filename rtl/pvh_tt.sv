@@ -104,7 +104,7 @@ module pvh_tt
 
   localparam int unsigned ID_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
-  localparam logic [AGENTS_MAX-1:0] AGENT_MASK = AGENTS_MAX'((32'd1 << AGENTS) - 1);
+  localparam agent_vec_t AGENT_MASK = agent_mask(AGENTS);
 
   typedef logic [TRACKERS-1:0] tvec_t;
 
@@ -526,7 +526,9 @@ module pvh_tt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctl_r <= '0;
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        ctl_r[t] <= '0;
+      end
     end else begin
       ctl_r <= ctl_nxt;
     end

@@ -274,7 +274,7 @@ module pvh_tt_timeout
           valid: 1'b1,
           kind: ERR_PROTOCOL,
           addr: rsp_line_r,
-          info: {rsp_op_r, rsp_src_r, 2'b00, rsp_trk_r}
+          info: {rsp_op_r, rsp_src_r, rsp_trk_r}
       };
     end else if (rec_valid_r && rec.valid) begin
       err_r <= '{
