@@ -1,9 +1,9 @@
-# Reduced build of the home node for the OpenROAD flow on ASAP7
+# Layout of the home node on ASAP7 in the OpenROAD flow
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 PROJECT_DIR := $(abspath $(SYN_DIR)..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = pvh_top
+export DESIGN_NAME = $(if $(PNR_TOP),$(PNR_TOP),pvh_top)
 
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell sed -e 's@//.*@@' $(PROJECT_DIR)/rtl/pvh.f))
 export SDC_FILE = $(SYN_DIR)constraints.sdc
@@ -11,8 +11,9 @@ export SDC_FILE = $(SYN_DIR)constraints.sdc
 # Macros of the reduced build: the 16 directory-cache data banks (16 words
 # each, 4,096 bits, which the RAM wrapper is told to map) use
 # fakeram7_64x256; the data-buffer banks and both tag copies (16 rows) use
-# fakeregfile_32x46. PNR_SIZE=full lays out the full-size build with every
-# macro the RAM wrapper can pick and otherwise the same settings.
+# fakeregfile_32x46. PNR_SIZE=full lays out the full-size build (or, with
+# PNR_TOP, one unit of it as its own top) with every macro the RAM wrapper
+# can pick and otherwise the same settings.
 ifeq ($(PNR_SIZE),full)
 export VERILOG_TOP_PARAMS =
 MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
