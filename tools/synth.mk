@@ -93,20 +93,22 @@ synth-unit:
 
 # Reduced build: synthesis, layout, reports and equivalence. PNR_SIZE=full
 # takes the full-size build through the same steps, settings and
-# constraints into $(BUILD)/pnr_full.
+# constraints into $(BUILD)/pnr_full, and PNR_TOP=<unit> with it one unit
+# at full size as its own top into $(BUILD)/pnr_full_<unit>.
 
 PNR_SIZE ?= reduced
+PNR_TOP ?= $(TOP)
 ifeq ($(PNR_SIZE),full)
 LAYOUT_PARAMS :=
-PNR_DIR := $(BUILD)/pnr_full
+PNR_DIR := $(BUILD)/pnr_full$(if $(filter-out $(TOP),$(PNR_TOP)),_$(PNR_TOP))
 else
 LAYOUT_PARAMS := $(PNR_PARAMS)
 PNR_DIR := $(BUILD)/pnr
 endif
-PNR_NET := $(PNR_DIR)/synth/$(TOP).v
+PNR_NET := $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_WORK := $(PNR_DIR)/flow
-PNR_RESULTS := $(PNR_WORK)/results/asap7/$(TOP)/base
-PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(TOP)/base
+PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base
 PNR_FINAL := $(PNR_RESULTS)/6_final.v
 
 $(PNR_DIR)/synth/inputs.txt: FORCE
@@ -124,15 +126,15 @@ $(PNR_NET) $(PNR_REF) $(PNR_SRC_F) &: $(PNR_DIR)/synth/inputs.txt $(RTL_SRCS) $(
 	rm -rf $(PNR_SRC) $(PNR_REF) && mkdir -p $(PNR_SRC)
 	cp --parents $(RTL_SRCS) $(PNR_SRC)
 	printf '$(PNR_SRC)/%s\n' $(RTL_SRCS) > $(PNR_SRC_F)
-	$(call run_synth,$(PNR_DIR)/synth,$(patsubst -G%,%,$(LAYOUT_PARAMS)),$(PNR_SRC_F))
-	$(GATESYN) ref --top $(TOP) $(foreach l,$(MACRO_LIBS),--lib $(l)) \
+	$(call run_synth,$(PNR_DIR)/synth,$(patsubst -G%,%,$(LAYOUT_PARAMS)),$(PNR_SRC_F),$(PNR_TOP))
+	$(GATESYN) ref --top $(PNR_TOP) $(foreach l,$(MACRO_LIBS),--lib $(l)) \
 	  --findings $(PNR_REF).found -o $(PNR_REF) -f $(PNR_SRC_F) $(LAYOUT_PARAMS) \
 	  > $(PNR_DIR)/synth/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth/ref.log; \
 	  rm -f $(PNR_NET); exit 1; }
 
 pnr-synth: $(PNR_NET)
-	@echo "synthesis of $(TOP), reduced build ($(PNR_DIR)/synth)"
-	@$(call synth_summary,$(PNR_DIR)/synth)
+	@echo "synthesis of $(PNR_TOP), $(PNR_SIZE) build ($(PNR_DIR)/synth)"
+	@$(call synth_summary,$(PNR_DIR)/synth,$(PNR_TOP))
 
 # The stock flow copies the netlist in place of its own synthesis. It runs
 # in a make of its own, so this make's variables stay out of it. The hook
@@ -146,7 +148,7 @@ $(PNR_FINAL): $(PNR_NET) $(PNR_CONFIG) $(wildcard syn/*.tcl) $(SYNTH_SDC) \
 	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
 	  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_clocks.tcl) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NET)) NUM_CORES=$(NUM_CORES) \
-	  PNR_SIZE=$(PNR_SIZE) finish > $(PNR_DIR)/layout.log 2>&1 || { tail -n 40 $(PNR_DIR)/layout.log; \
+	  PNR_SIZE=$(PNR_SIZE) PNR_TOP=$(PNR_TOP) finish > $(PNR_DIR)/layout.log 2>&1 || { tail -n 40 $(PNR_DIR)/layout.log; \
 	  echo "layout failed, see $(PNR_DIR)/layout.log"; exit 1; }
 
 layout: $(PNR_FINAL)
@@ -169,8 +171,8 @@ $(EQ_RESULT): $(PNR_NET) $(PNR_REF) $(PNR_FINAL)
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/final.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(TOP)'"; \
-	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	  echo "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach l,$(CELL_LIBS) $(MACRO_LIBS),'$(l)'))]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $$x"; \
@@ -192,10 +194,10 @@ eqcheck: $(EQ_RESULT)
 # corners and the equivalence verdict. Any failure fails the target, once
 # every figure has been printed.
 pnr: $(PNR_FINAL) $(EQ_RESULT)
-	@echo "$(PNR_SIZE) build of $(TOP): synthesis ($(PNR_DIR)/synth)"
-	@$(call synth_summary,$(PNR_DIR)/synth)
+	@echo "$(PNR_SIZE) build of $(PNR_TOP): synthesis ($(PNR_DIR)/synth)"
+	@$(call synth_summary,$(PNR_DIR)/synth,$(PNR_TOP))
 	@echo "layout ($(PNR_WORK))"
-	@sed -n 's/^Design area/design area/p' $(PNR_WORK)/logs/asap7/$(TOP)/base/6_report.log | tail -n 1
+	@sed -n 's/^Design area/design area/p' $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base/6_report.log | tail -n 1
 	@fail=0; \
 	if [ -f $(PNR_REPORTS)/5_route_drc.rpt ]; then \
 	  drc=$$(grep -c -i 'violation type' $(PNR_REPORTS)/5_route_drc.rpt); \
