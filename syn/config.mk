@@ -37,15 +37,7 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-# At full size the tags' 128x64 register files bring about 150 pins each
-# onto one 34 um edge on M4. With a 2 um halo the router left 484 spacing
-# and short violations at copy B's tag macros, so the full size gets room
-# for their pin access.
-ifeq ($(PNR_SIZE),full)
-export MACRO_PLACE_HALO = 8 8
-else
 export MACRO_PLACE_HALO = 2 2
-endif
 
 # Timing repair works on every violating endpoint. Hold is repaired to a
 # 20 ps margin, since the slack after extraction at the fast corner came
