@@ -3,7 +3,8 @@
 MODEL_SRC := model
 MODEL_OUT := $(or $(BUILD),build)/model
 MODEL_CFLAGS := -O2 -mcx16
-MODEL_RUNS := msg msg_one_line msg_stash pipe
+MODEL_RUNS := msg msg_one_line msg_stash msg_coarse msg_coarse_one_line \
+              msg_coarse_upgrade pipe
 
 .PHONY: model
 model: $(MODEL_RUNS:%=$(MODEL_OUT)/%.log)
@@ -27,8 +28,34 @@ $(MODEL_OUT)/msg_stash.m: $(MODEL_SRC)/pvh_msg.m | $(MODEL_OUT)
 	    -e 's/^  FLUSH: false;/  FLUSH: true;/' \
 	    -e 's/^  STASH: false;/  STASH: true;/' $< > $@
 
+# coarse sharer vector, groups {0, 1} and {2}, two lines without atomics
+$(MODEL_OUT)/msg_coarse.m: $(MODEL_SRC)/pvh_msg.m | $(MODEL_OUT)
+	sed -e 's/^  COARSE: false;/  COARSE: true;/' \
+	    -e 's/^  INSTR: false;/  INSTR: true;/' \
+	    -e 's/^  ATOMICS: true;/  ATOMICS: false;/' $< > $@
+
+# coarse, one line with atomics, flush and silent drops
+$(MODEL_OUT)/msg_coarse_one_line.m: $(MODEL_SRC)/pvh_msg.m | $(MODEL_OUT)
+	sed -e 's/^  NL: 2;/  NL: 1;/' \
+	    -e 's/^  COARSE: false;/  COARSE: true;/' \
+	    -e 's/^  INSTR: false;/  INSTR: true;/' \
+	    -e 's/^  SILENT_DROP: false;/  SILENT_DROP: true;/' \
+	    -e 's/^  FLUSH: false;/  FLUSH: true;/' $< > $@
+
+# coarse, one line, with the precise UPGRADE rule, which must fail
+$(MODEL_OUT)/msg_coarse_upgrade.m: $(MODEL_SRC)/pvh_msg.m | $(MODEL_OUT)
+	sed -e 's/^  NL: 2;/  NL: 1;/' \
+	    -e 's/^  COARSE: false;/  COARSE: true;/' \
+	    -e 's/^  INSTR: false;/  INSTR: true;/' \
+	    -e 's/^  SILENT_DROP: false;/  SILENT_DROP: true;/' \
+	    -e 's/^  UPG_PRECISE: false;/  UPG_PRECISE: true;/' $< > $@
+
 $(MODEL_OUT)/pipe.m: $(MODEL_SRC)/pvh_pipe.m | $(MODEL_OUT)
 	cp $< $@
+
+# one thread, so the trace is a shortest one
+$(MODEL_OUT)/msg_coarse_upgrade.c: $(MODEL_OUT)/msg_coarse_upgrade.m
+	rumur --threads 1 --output $@ $<
 
 $(MODEL_OUT)/%.c: $(MODEL_OUT)/%.m
 	rumur --output $@ $<
@@ -41,6 +68,15 @@ $(MODEL_OUT)/%.log: $(MODEL_OUT)/%.bin
 	./$< > $@.tmp 2>&1 || { tail -n 80 $@.tmp; exit 1; }
 	mv $@.tmp $@
 	@echo "$*: $$(grep -A2 'State Space Explored' $@ | tail -n 1)"
+
+# passes only when the verifier stops on the expected counterexample
+$(MODEL_OUT)/msg_coarse_upgrade.log: $(MODEL_OUT)/msg_coarse_upgrade.bin
+	! ./$< > $@.tmp 2>&1 || { tail -n 20 $@.tmp; echo "no counterexample"; exit 1; }
+	grep -A2 'error trace for the error' $@.tmp | grep -q 'unexpected UPG_ACK' \
+	  || { tail -n 80 $@.tmp; exit 1; }
+	mv $@.tmp $@
+	@echo "msg_coarse_upgrade: counterexample found, \
+	$$(grep -A2 'State Space Explored' $@ | tail -n 1 | tr -d '\t')"
 
 .SECONDARY: $(MODEL_RUNS:%=$(MODEL_OUT)/%.m) $(MODEL_RUNS:%=$(MODEL_OUT)/%.c) \
             $(MODEL_RUNS:%=$(MODEL_OUT)/%.bin)

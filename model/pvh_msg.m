@@ -13,14 +13,24 @@ const
   MAX_ACTIVE: 2;
   SILENT_DROP: false;
   FLUSH: false;
+  ATOMICS: true;
   -- an I/O master whose writes may stash into an agent
   STASH: false;
   IO_CAP: 2;
+  -- agents also send GET_INSTR
+  INSTR: false;
+  -- coarse sharer vector: a mark stands for a group of GROUP agents
+  COARSE: false;
+  GROUP: 2;
+  NG: (NA + GROUP - 1) / GROUP;
+  -- the precise UPGRADE rule kept in the coarse mode, which must fail
+  UPG_PRECISE: false;
 
 type
   Agent: scalarset(NA);
   Line: scalarset(NL);
   Trk: scalarset(NT);
+  Grp: scalarset(NG);
   -- age of a data copy: 0 holds the latest store, 1 is older
   Val: 0..1;
   Cnt: 0..NA;
@@ -38,8 +48,8 @@ type
 
   -- agent side
   CSt: enum {CI, CS, CE, CM};
-  Pend: enum {PN, PGETS, PGETX, PUPG, PAMO, PPUTX, PEJECT, PRETRY};
-  ReqOp: enum {RGETS, RGETX, RUPG, RPUTX, REJECT, RAMO};
+  Pend: enum {PN, PGETS, PGETX, PUPG, PAMO, PPUTX, PEJECT, PRETRY, PINSTR};
+  ReqOp: enum {RGETS, RGETX, RUPG, RPUTX, REJECT, RAMO, RINSTR};
   AgentLine: record
     cst: CSt;
     val: Val;
@@ -61,7 +71,7 @@ type
   end;
 
   -- home side
-  TOp: enum {TGETS, TGETX, TUPG, TPUTX, TEJECT, TAMO, TFLUSH, TIOW};
+  TOp: enum {TGETS, TGETX, TUPG, TPUTX, TEJECT, TAMO, TFLUSH, TIOW, TINSTR};
   Pool: enum {PO, PW, PR, PI};
   Expect: enum {XN, XOWN, XINV, XREC};
   Reply: enum {YN, YACC, YPUTS, YEJ, YPUTX, YRDATA, YRACK};
@@ -176,6 +186,9 @@ var
   -- the I/O master has a write without its B (one AWID)
   iow: boolean;
 
+  -- group of each agent, fixed at the start (coarse mode only)
+  gid: array[Agent] of Grp;
+
 -- ---------------------------------------------------------------------
 -- helpers
 -- ---------------------------------------------------------------------
@@ -277,6 +290,25 @@ begin
     if dir[l].sh[a] & !(useex & a = ex) then n := n + 1; end;
   end;
   return n;
+end;
+
+-- In the coarse mode the model keeps one mark per agent and sets or clears
+-- a whole group at once, so a mark reads as its group's bit and the INV
+-- fan-out and ack count come out as the RTL's.
+function samegroup(a: Agent; b: Agent): boolean;
+begin
+  if COARSE then
+    return gid[a] = gid[b];
+  else
+    return a = b;
+  end;
+end;
+
+procedure mark(l: Line; a: Agent);
+begin
+  for b: Agent do
+    if samegroup(a, b) then dir[l].sh[b] := true; end;
+  end;
 end;
 
 function allreplied(t: Trk): boolean;
@@ -569,15 +601,19 @@ begin
   end;
 
   switch trk[t].op
-  case TGETS:
+  case TGETS, TINSTR:
     trk[t].needcomp := true;
-    if st = DI then
+    if st = DI & trk[t].op = TINSTR then
+      senddat(r, l, DDATAS, mem[l], 0, t);
+      setdir(l, DS);
+      mark(l, r);
+    elsif st = DI then
       senddat(r, l, DDATAE, mem[l], 0, t);
       setdir(l, DP);
       dir[l].owner := r;
     elsif st = DS then
       senddat(r, l, DDATAS, mem[l], 0, t);
-      dir[l].sh[r] := true;
+      mark(l, r);
     else
       assert o != r "read request from the owner";
       sendfwdr(o, l, FGETS, r, t);
@@ -586,7 +622,7 @@ begin
       trk[t].resolve := true;
       setdir(l, DPS);
       dir[l].owner := o;
-      dir[l].sh[r] := true;
+      mark(l, r);
     end;
 
   case TGETX, TUPG:
@@ -600,7 +636,9 @@ begin
           sendfwdr(a, l, FINV, r, t);
         end;
       end;
-      if trk[t].op = TUPG & dir[l].sh[r] then
+      -- A coarse mark may have been set again by a group mate after an
+      -- INV took the requester's copy, so every UPGRADE in S reads memory.
+      if trk[t].op = TUPG & dir[l].sh[r] & (!COARSE | UPG_PRECISE) then
         sendrspt(r, l, OUPGACK, n, t);
       else
         senddat(r, l, DDATAE, mem[l], n, t);
@@ -678,17 +716,17 @@ begin
   undefine trk[t].owner;
   trk[t].resolve := false;
   switch trk[t].op
-  case TGETS:
+  case TGETS, TINSTR:
     assert dir[l].st = DPS & dir[l].owner = o "resolve finds no PS";
     switch trk[t].reply
     case YACC:
       undefine dir[l].owner;
       dir[l].st := DS;
-      dir[l].sh[o] := true;
+      mark(l, o);
     case YPUTS:
       undefine dir[l].owner;
       dir[l].st := DS;
-      dir[l].sh[o] := true;
+      mark(l, o);
       trk[t].wr := WFULL;
     case YEJ:
       undefine dir[l].owner;
@@ -810,6 +848,7 @@ end;
 -- ---------------------------------------------------------------------
 
 startstate
+var n: 0..NA; k: 0..NG;
 begin
   for l: Line do
     dir[l].st := DI;
@@ -855,6 +894,20 @@ begin
   resvo := 0;
   resva := 0;
   iow := false;
+
+  -- agents fill the groups in turn, so the last group may be short
+  undefine gid;
+  if COARSE then
+    n := 0;
+    for a: Agent do
+      k := 0;
+      for g: Grp do
+        if k = n / GROUP then gid[a] := g; end;
+        k := k + 1;
+      end;
+      n := n + 1;
+    end;
+  end;
 end;
 
 -- An agent cache holds one line and has one request outstanding, so taking
@@ -894,6 +947,14 @@ ruleset a: Agent; l: Line do
     pushreq(a, l, RGETS, false);
   end;
 
+  rule "agent fetches instructions"
+    INSTR & mayask(a, l) & al[a][l].cst = CI
+  ==>
+  begin
+    al[a][l].pend := PINSTR;
+    pushreq(a, l, RINSTR, false);
+  end;
+
   rule "agent write miss"
     mayask(a, l) & al[a][l].cst = CI
   ==>
@@ -911,7 +972,7 @@ ruleset a: Agent; l: Line do
   end;
 
   rule "agent atomic"
-    mayask(a, l)
+    ATOMICS & mayask(a, l)
   ==>
   begin
     al[a][l].pend := PAMO;
@@ -1003,10 +1064,12 @@ ruleset a: Agent; l: Line do
       end;
 
     case FINV:
-      if c = CE | c = CM then
+      -- A group mate's read can mark an agent whose EJECT was served
+      -- while it still waits for WB_ACK with its dead E copy.
+      if (c = CE | c = CM) & !(COARSE & p = PEJECT & c = CE) then
         error "INV to an owner";
       end;
-      if c = CS then dropcopy(a, l); end;
+      if c != CI then dropcopy(a, l); end;
       if m.tohome then
         sendrspi(a, l, IINVACK, m.trk);
       else
@@ -1037,10 +1100,11 @@ ruleset a: Agent; l: Line do
 
     switch m.kind
     case ORETRY:
-      if p = PGETS | p = PGETX | p = PUPG | p = PAMO then
+      if p = PGETS | p = PINSTR | p = PGETX | p = PUPG | p = PAMO then
         assert !al[a][l].gotd & al[a][l].gacks = 0 "retry after progress";
         switch p
         case PGETS: al[a][l].rop := RGETS;
+        case PINSTR: al[a][l].rop := RINSTR;
         case PGETX: al[a][l].rop := RGETX;
         case PUPG: al[a][l].rop := RUPG;
         case PAMO: al[a][l].rop := RAMO;
@@ -1101,7 +1165,7 @@ ruleset a: Agent; l: Line do
 
     switch m.kind
     case DDATAS:
-      if p = PGETS & !al[a][l].gotd then
+      if (p = PGETS | p = PINSTR) & !al[a][l].gotd then
         al[a][l].gotd := true;
         al[a][l].dval := m.val;
         al[a][l].dst := CS;
@@ -1115,7 +1179,8 @@ ruleset a: Agent; l: Line do
     case DDATAE:
       if (p = PGETS | p = PGETX | p = PUPG) & !al[a][l].gotd then
         assert p != PGETS | m.acks = 0 "acks on a read";
-        assert p != PUPG | al[a][l].cst = CI "DATA_E to a sharer's upgrade";
+        assert p != PUPG | al[a][l].cst = CI | COARSE
+          "DATA_E to a sharer's upgrade";
         al[a][l].gotd := true;
         al[a][l].dval := m.val;
         al[a][l].dst := CE;
@@ -1147,7 +1212,7 @@ ruleset a: Agent; l: Line do
     od[a][l].valid := false;
     p := al[a][l].pend;
 
-    if p = PGETS & !al[a][l].gotd then
+    if (p = PGETS | p = PINSTR) & !al[a][l].gotd then
       assert !m.dirty "dirty owner data on a read";
       al[a][l].gotd := true;
       al[a][l].dval := m.val;
@@ -1226,6 +1291,7 @@ ruleset a: Agent; l: Line do
     al[a][l].pend := PN;
     switch al[a][l].rop
     case RGETS: al[a][l].pend := PGETS;
+    case RINSTR: al[a][l].pend := PINSTR;
     case RGETX: al[a][l].pend := PGETX;
     case RUPG: al[a][l].pend := PUPG;
     end;
@@ -1262,6 +1328,7 @@ ruleset a: Agent do
     l := m.line;
     switch m.op
     case RGETS: op := TGETS;
+    case RINSTR: op := TINSTR;
     case RGETX: op := TGETX;
     case RUPG: op := TUPG;
     case RPUTX: op := TPUTX;
@@ -1529,15 +1596,32 @@ invariant "single writer or multiple readers"
     end
   end;
 
+-- every holder is the owner or in a marked group
 invariant "directory covers every copy"
   forall l: Line do
     forall a: Agent do
       stable(a, l) ->
         (goingaway(a, l)
          | ((dir[l].st = DP | dir[l].st = DPS) & dir[l].owner = a)
-         | (al[a][l].cst = CS
-            & ((dir[l].st = DS & dir[l].sh[a])
-               | (dir[l].st = DPS & dir[l].sh[a]))))
+         | ((dir[l].st = DS | dir[l].st = DPS) & dir[l].sh[a]))
+    end
+  end;
+
+invariant "an agent in E or M is the recorded owner"
+  forall l: Line do
+    forall a: Agent do
+      (stable(a, l) & (al[a][l].cst = CE | al[a][l].cst = CM)) ->
+        (goingaway(a, l)
+         | ((dir[l].st = DP | dir[l].st = DPS) & dir[l].owner = a))
+    end
+  end;
+
+invariant "a mark covers its whole group"
+  forall l: Line do
+    forall a: Agent do
+      forall b: Agent do
+        samegroup(a, b) -> dir[l].sh[a] = dir[l].sh[b]
+      end
     end
   end;
 
