@@ -1829,6 +1829,96 @@ counter two cycles after it reaches pvh_ras, and a write to a counter acts
 before the events that reach the counter in the write's cycle. The counters
 are added in two 16-bit halves like ERR_COUNT.
 
+Coarse sharer vector
+--------------------
+
+The 64-agent build (AGENTS = 64) keeps the 25-bit entry. Its 16 sharer bits
+name groups of 4 agents, bit g standing for agents 4g to 4g + 3, and the
+6-bit owner field stays exact, so P, PS, forwards, owner replies and the
+write-back races work as in the precise build. pvh_proto reads and writes
+group bits in the rows below, the marked groups are expanded into a 64-bit
+target vector, so pvh_fwd sends one multicast INV, and pvh_tt keeps a
+64-bit set of pending replies per tracker. Builds of 16 or fewer agents are
+unchanged.
+
+.. list-table:: Rows that change in the coarse build
+   :header-rows: 1
+   :widths: 12 24 30 34
+
+   * - State
+     - Event
+     - Precise
+     - Coarse
+   * - I
+     - GET_INSTR
+     - S{req}
+     - S{group(req)}
+   * - S
+     - GETS, GET_INSTR
+     - S + req
+     - S + group(req)
+   * - S
+     - GETX, UPGRADE served as GETX
+     - INV to the sharers but req, acks to req
+     - INV to every agent of every marked group but req, acks to req, ack
+       count = number of targets
+   * - S
+     - UPGRADE from a sharer
+     - UPG_ACK
+     - served as GETX (memory read, DATA_E with the ack count)
+   * - S
+     - ATOMIC
+     - INV to the sharers, req included, acks to the home
+     - INV to every agent of every marked group, req included, acks to the
+       home
+   * - S
+     - I/O write, flush, invalidate
+     - INV to the sharers, acks to the home
+     - INV to every agent of every marked group, acks to the home
+   * - P(o)
+     - GETS, GET_INSTR
+     - PS(o, {req})
+     - PS(o, {group(req)}), the tracker keeps req
+   * - PS(o, {r})
+     - ACCEPTS, PUTS
+     - S{o, r}
+     - S{group(o), group(r)}
+   * - PS(o, {r})
+     - EJECT, PUTX reply
+     - S{r}
+     - S{group(r)}
+   * - any
+     - uncorrectable entry
+     - S with every agent, RECALL to all
+     - S with all 16 groups, RECALL to all 64 agents
+
+GETS to a line in I still gives DATA_E and P(req). Recording S{group(req)}
+there would let the requester store silently in M while the entry names no
+owner. The UPGRADE row is the one real loss. A group bit can be set again
+by another member after an INV took the requester's copy, so a marked group
+does not prove that the requester holds the line, and answering UPG_ACK
+would make it the owner of data it does not have. Memory is current in S,
+so every UPGRADE in S reads the line and gets DATA_E, which costs one memory
+read. For an EJECT or PUTX reply to FWD_GETS we write S{group(r)} only,
+because the owner keeps no copy, and its group stays marked anyway when it
+is the requester's.
+
+With a target vector the ack count to the requester is the number of
+targets, at most 63, which fits the 6-bit count of DATA_E. A home operation
+can have 64 targets, so its tracker sets one bit per INV or RECALL target,
+clears it on the matching reply and goes on when the set is empty. It never
+counts. A multicast INV takes the FWD credit of every target, and the home's
+acks come back at up to one a cycle on RSP in, so a recovery at 64 agents
+waits at least 64 cycles for them.
+
+Groups include agents that never touched the line, so an INV can reach an
+agent in any state. The messages model found one such case that the
+precise build never sees: an agent whose EJECT was served still holds its
+E data until WB_ACK, and a group member's GET_INSTR marks the group, so the
+next GETX sends the agent an INV while it is in E. The agent drops the copy
+and acknowledges, which the agent rules already require. The model runs are
+described in the verification plan.
+
 Protocol models
 ---------------
 

@@ -1244,3 +1244,75 @@ no reply yet, reports phase 14 in a TIMEOUT record, with the operation of
 its write (8 or 9). Phase 14 is checked after phase 12 and before phase 13,
 so it shows only when nothing else is outstanding. As for every timeout,
 the tracker keeps waiting.
+
+Coarse sharer vector
+--------------------
+
+The build with AGENTS = 64 keeps the 25-bit directory entry and reads each
+of its 16 sharer bits as a group of 4 consecutive agents, so bit g stands
+for agents 4g to 4g + 3. The owner is still recorded exactly. Builds of 16
+or fewer agents are precise and behave as described above. The mode comes
+with the build, and no register selects it.
+
+At the ports the coarse mode changes only which agents get INV and what an
+UPGRADE is answered with. Once a group is marked, every agent of the group
+counts as a sharer, whether it holds the line or not, and agents without the
+line answer INV with INV_ACK as always.
+
+.. list-table:: Requests that differ in the coarse build
+   :header-rows: 1
+   :widths: 20 10 34 36
+
+   * - Request
+     - Entry
+     - To the requester
+     - To other agents
+   * - GET_INSTR
+     - I
+     - DATA_S, hold S (the requester's group is marked)
+     - none
+   * - GETS, GET_INSTR
+     - S
+     - DATA_S, hold S (the requester's group is marked)
+     - none
+   * - GETX, UPGRADE from any agent
+     - S
+     - DATA_E with acks n, then n INV_ACK, hold E
+     - every agent of every marked group except the requester gets INV
+       (requester named), n is their number
+   * - ATOMIC
+     - S
+     - as in the precise build
+     - every agent of every marked group gets INV to the home, the
+       requester included
+   * - I/O write, flush, invalidate
+     - S
+     - as in the precise build
+     - every agent of every marked group gets INV to the home
+
+GETS to a line in I still gets DATA_E and leaves the line in P(req), and
+everything about a line in P or PS is as in the precise build, because the
+owner is exact. After FWD_GETS or FWD_GET_INSTR the line ends with the
+groups of the owner (if it kept S) and of the requester marked. Recovery of
+an uncorrectable entry sends RECALL to all 64 agents.
+
+Every UPGRADE to a line in S is served as a GETX, with the line read from
+memory, so the coarse build never sends UPG_ACK. A group bit can be set
+again after the requester lost its copy, so the bit does not tell whether
+the requester still holds the line. For example, agents 1 and 2 share the
+line (group 0 marked) and both send UPGRADE. Agent 1 wins and invalidates
+agent 2, agent 9 reads the line through agent 1 and the line ends with
+groups 0 and 2 marked. Agent 2's UPGRADE then finds its group marked,
+although agent 2 holds nothing, and gets DATA_E with 7 acks (agents 0, 1, 3
+and 8 to 11). An agent that
+still holds S when DATA_E arrives takes the data in place of its copy.
+
+The ack count in DATA_E goes up to 63 (a GETX to a line with all 16 groups
+marked). A home operation can wait for 64 acks. It waits for a reply from
+every agent it sent INV or RECALL to, so no count limits it.
+
+Groups take in agents that have no part in the line, so an INV can reach an
+agent in any state. This includes an agent that holds the line in E and
+waits for the WB_ACK of its EJECT, because the EJECT was served and a member
+of its group then read the line. The agent invalidates, sends INV_ACK and
+ends its EJECT when WB_ACK comes (rule 2 and rule 5 above).
