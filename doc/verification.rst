@@ -405,7 +405,119 @@ Model runs
 ----------
 
 ``make model`` runs the two Murphi models with rumur. They are not part of
-CI. Their configuration, cuts and results are in the design document.
+CI. Their configuration, cuts and results are in the design document,
+except for the runs of the coarse sharer vector, which are below.
+
+Coarse sharer vector
+~~~~~~~~~~~~~~~~~~~~
+
+The coarse mode was added to ``pvh_msg.m`` before its RTL, as a constant
+(COARSE) beside the precise rules, so the three precise runs are the same
+model as before. They explored the same numbers of states as before the
+change. At 3 agents the groups hold 2 agents, so one group has agents 0
+and 1 and the other agent 2 alone. That is the smallest size at which a
+group mate can mark a group whose other member has just lost its copy, and
+a third agent can invalidate or read the line meanwhile. Agents also send
+GET_INSTR (the INSTR constant), which the precise runs leave out, because
+it is the one way to an S entry without an owner.
+
+The model keeps one mark per agent and sets or clears a whole group at
+once, so a mark reads as its group's bit, and the INV targets and ack count
+come out as in the RTL. An invariant checks that marks cover whole groups.
+The checks are those of the precise runs, with directory coverage in the
+coarse sense: every agent that holds the line is the owner or in a marked
+group, and an agent in E or M is the recorded owner of a P or PS entry.
+Data, single writer, tracker accounting, deadlock and the liveness property
+are checked as before.
+
+.. list-table:: Coarse runs (``make model``, 3 agents in groups of 2)
+   :header-rows: 1
+   :widths: 22 38 12 12 16
+
+   * - Run
+     - Size and cuts
+     - States
+     - Time
+     - Result
+   * - msg_coarse
+     - 2 lines, GET_INSTR, no atomics, the cuts of the precise two-line run
+     - 656,603
+     - 152 to 230 s
+     - no error
+   * - msg_coarse_one_line
+     - 1 line, GET_INSTR, atomics, flush, silent drops, at most 2 agents
+       with requests outstanding
+     - 622,547
+     - 77 to 236 s
+     - no error
+   * - msg_coarse_upgrade
+     - as msg_coarse_one_line without flush, with the precise UPGRADE
+       rule, one thread
+     - 269,491
+     - 28 to 29 s
+     - unexpected UPG_ACK, as required
+
+The times are wall-clock times with 8 threads (one for
+msg_coarse_upgrade) on the shared 8-core machine at a load average of 7 to
+18, and most of each passing run is the liveness check.
+msg_coarse_upgrade passes in ``make model`` only when the verifier stops on
+an error and that error is the unexpected UPG_ACK, and fails otherwise.
+
+Three larger runs took too long and were cut to the two above. Two lines
+with GET_INSTR and atomics explored 2,141,772 states in 639 s with no
+error. Two lines with atomics and without GET_INSTR reached about 1.22
+million states, and one line with 3 agents active about 4.38 million, and
+neither had finished its liveness check when we stopped it after 900 s. The
+coarse runs therefore leave out the following:
+
+* atomics across two lines, and so the operand store's retries and grants
+  in the coarse mode (msg_coarse has none, msg_coarse_one_line has one
+  line)
+* three agents with requests outstanding at once
+* silent drops and flush across two lines
+* I/O writes and stashing, I/O reads and recovery. I/O writes send their
+  INV to the home like a flush and an atomic, which msg_coarse_one_line
+  has.
+* groups of 4 and ack counts above 2, so the 6-bit count and a wait for 64
+  replies are left to the 64-agent tests
+* everything that the precise runs leave out, listed in the design
+  document
+
+With the precise UPGRADE rule the shortest trace (19 steps) is the case
+for which the coarse build serves every UPGRADE in S as a GETX. Agent 1 gets DATA_S for GET_INSTR, so group
+{0, 1} is marked, and sends UPGRADE. Agent 0's GETX is allocated first,
+invalidates agent 1 and makes agent 0 the owner. Agent 2's GETS is
+forwarded to agent 0, which answers ACCEPTS, and the entry resolves to S
+with both groups marked. Agent 1's UPGRADE then finds its own group marked
+and gets UPG_ACK with 2 acks while it holds nothing.
+
+We also put two of the review's faults back, one at a time, and ran with
+one thread. With the atomic's INV leaving out its requester,
+msg_coarse_one_line fails directory coverage after 6 steps. Agent 1 holds S
+after GET_INSTR and sends ATOMIC, the INV goes to agent 0 alone, and the
+entry is I while agent 1 still holds S. With GETS in I recording
+S{group(req)}, msg_coarse and msg_coarse_one_line both fail the ownership
+check after 3 steps, because agent 1 gets DATA_E and holds E under an S
+entry.
+
+Decisions taken in the coarse model:
+
+* An INV can reach an agent that holds E and waits for the WB_ACK of a
+  served EJECT. The first coarse run stopped on this with the model's old
+  check that no INV reaches an agent in E. Agent 1 held E and sent EJECT,
+  the home served it, agent 0 of its group got DATA_S for GET_INSTR, and
+  agent 2's GETX sent INV to both. The agent drops its dead copy and sends
+  INV_ACK, as the agent rules allow. The interface and design documents
+  state the case, and coarse_inv_after_eject below tests it.
+* Every UPGRADE in S is served as GETX. An agent that still holds S when
+  DATA_E comes takes the data in place of its copy.
+* An EJECT or PUTX reply to FWD_GETS resolves PS to S{group(r)}, and
+  ACCEPTS or PUTS to S{group(o), group(r)}.
+* The ack count to a requester is the number of INV targets, which is the
+  marked agents other than the requester.
+* GET_INSTR to a line in P is forwarded as FWD_GETS, because owners answer
+  FWD_GET_INSTR in the same way.
+* Recovery is not modelled, as in the precise runs.
 
 Formal proofs
 -------------
@@ -1119,3 +1231,50 @@ test_stash_bench
    addr, a target with its own GETS held in its queue must drop
    although it is told to keep, and a held answer must stay in the agent
    for its cycles.
+
+The tests below run in the 64-agent build, where groups hold 4 agents
+(agent 5 is in group 1 with agents 4, 6 and 7, agent 9 in group 2). They
+come from the coarse runs of the messages model and are not written yet.
+The first two are the model's counterexamples, and the other two are its
+traces with a review fault put back. Besides these, coarse_getx_all_groups
+(a GETX to a line with all 16 groups marked gets DATA_E with 63 acks) and
+coarse_flush_all_groups (a flush of such a line waits for 64 INV_ACKs)
+cover the ack count, which no model run reaches. The reference model
+predicts every message, and no protocol error may be logged.
+
+coarse_inv_after_eject
+   Agent 4 gets DATA_E for a GETX to a line in I and sends EJECT, and the
+   agent model holds its WB_ACK back. Agent 5 sends GET_INSTR and gets
+   DATA_S. Agent 9 then sends GETX. INV goes to agents 4 to 7, and agent 4
+   gets it while it holds E with its EJECT outstanding. It must drop the
+   line and send INV_ACK to agent 9, which gets DATA_E with 4 acks and
+   completes. Agent 4's EJECT then ends with WB_ACK. Repeat with agent 4's
+   copy from a GETS to a line in I.
+
+coarse_upgrade_regained_group
+   Agent 5 gets DATA_S for a GET_INSTR to a line in I, and the agent model
+   holds its FWD input. Agent 4 sends GETX, agent 9 sends GETS 20 cycles
+   later, and 20 cycles after that agent 5 sends UPGRADE while it still
+   holds S. Then agent 5's INV is released. Agent 4 gets DATA_E with 3
+   acks, agent 9 gets OWNER_DATA from agent 4, and agent 4 answers
+   ACCEPTS, so groups 1 and 2 are marked. Agent 5's UPGRADE must get
+   DATA_E with 7 acks (INV to agents 4, 6, 7 and 8 to 11), never UPG_ACK,
+   and agent 5 ends in E with the line's current data. No UPG_ACK may
+   appear in any coarse test.
+
+coarse_atomic_sharer
+   Agents 4 and 5 get DATA_S for GET_INSTR, and agent 5 sends ATOMIC ADD
+   +1. INV goes to agents 4 to 7, agent 5 included, with acks to the home.
+   ATOMIC_RESULT returns the old value, memory holds the new one and the
+   line ends I. A GETX from agent 9 then gets DATA_E with 0 acks and the
+   new value, and a later GETS from agent 5 gets OWNER_DATA from agent 9.
+   No load of agent 5 may return the old value.
+
+coarse_gets_then_readers
+   Agent 5 gets DATA_E for a GETS to a line in I and stores to it. Agent 6
+   (of the same group) then sends GETS, which is forwarded to agent 5, and
+   agent 6 gets the stored value. Agent 5 answers PUTS with its data. A
+   GETS from agent 9 gets DATA_S with the stored value, and a GETX from
+   agent 12 gets DATA_E with 8 acks. The data checker sees agent 5's store
+   on every load. A random round with GETS to lines in I and later
+   readers follows, with the ownership checker on.
