@@ -275,3 +275,59 @@ test_* are top-level tests.
        already come from the build's agent count, and sharer bits above it
        are asserted zero.
      - dvr-ecc_double, dvr-ecc_neighbour
+
+Review of the coarse sharer vector
+----------------------------------
+
+A reader who had only the requirements and the plan worked cases through
+the coarse mode of the 64-agent build, where each sharer bit stands for a
+group of 4 agents. The plan was fixed for each finding. The 64-agent tests
+named here are planned in the verification plan and not written yet, so
+only the model runs have been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 32
+     - The atomic's INV went to every agent of the marked groups but the
+       requester. Agent 5 holds S with value 10 under S{group 1} and sends
+       ATOMIC ADD +1. Agents 4, 6 and 7 are invalidated, memory becomes 11
+       and the entry I, but agent 5 still reads 10, and a later GETX from
+       agent 9 gets DATA_E with 0 acks beside that stale copy.
+     - critical
+     - An atomic invalidates every agent of every marked group, the
+       requester included, with acks to the home, as in the precise build.
+       Only GETX and an UPGRADE served as GETX leave the requester out. I/O
+       writes, flushes and invalidates include everyone.
+     - coarse_atomic_sharer (not written), msg_coarse_one_line (with the
+       requester left out it breaks directory coverage in 6 steps)
+   * - 33
+     - The coarse row gave S + group(req) for a GETS in I too, which
+       answers DATA_E. Agent 5 gets E and stores silently to M, a GETS from
+       agent 9 is then served stale data from memory, and a GETX from agent
+       12 invalidates the dirty line without a write-back. Coverage in the
+       coarse sense alone does not catch it.
+     - major
+     - GET_INSTR in I and GETS or GET_INSTR in S give S + group(req). GETS
+       in I stays P(req). The checkers also require that an agent in E or
+       M is the recorded owner of a P or PS entry.
+     - coarse_gets_then_readers (not written), msg_coarse and
+       msg_coarse_one_line (with S recorded both fail the ownership check
+       in 3 steps)
+   * - 34
+     - The ack count stayed 5 bits wide while a GETX to a line with all 16
+       groups marked needs 63 acks in DATA_E. A flush, I/O write, atomic or
+       recovery there waits for 64 acks, which a 6-bit count wraps to 0, so
+       its tracker would complete with invalidations in flight.
+     - minor
+     - DATA_E and UPG_ACK carry a 6-bit count (at most 63). The home waits
+       on its tracker's 64-bit set of pending replies and never counts.
+     - coarse_getx_all_groups and coarse_flush_all_groups (not written).
+       The model's trackers wait on a set of replies, but no run has more
+       than 3 targets.
