@@ -1,4 +1,5 @@
-# pvh_fifo at depths 1, 3 and 4: count, order, nothing lost or duplicated
+# pvh_fifo at depths 1, 3 and 4, and 1 and 4 with the registered head: count,
+# order, nothing lost or duplicated
 [options]
 mode prove
 timeout 300

@@ -1,18 +1,20 @@
-// Formal harness of pvh_fifo at three depths. Each copy counts pushes and
-// pops in a model and follows one entry, chosen at its push, to the pop
-// that must return it, so nothing is lost, duplicated or reordered.
+// Formal harness of pvh_fifo at three depths, and at two of them with the
+// registered head. Each copy counts pushes and pops in a model and follows
+// one entry, chosen at its push, to the pop that must return it, so nothing
+// is lost, duplicated or reordered.
 module fv_fifo #(
     parameter int unsigned WIDTH = 4
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
-    input logic [2:0]            i_push,
-    input logic [2:0]            i_pop,
-    input logic [2:0][WIDTH-1:0] i_data,
-    input logic [2:0]            i_track
+    input logic [4:0]            i_push,
+    input logic [4:0]            i_pop,
+    input logic [4:0][WIDTH-1:0] i_data,
+    input logic [4:0]            i_track
 );
 
-  localparam int unsigned DEPTHS[3] = '{1, 3, 4};
+  localparam int unsigned DEPTHS[5] = '{1, 3, 4, 1, 4};
+  localparam bit OUT_REGS[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
 
   // Reset in the first cycle, and at any time later
   logic init_r = 1'b1;
@@ -27,7 +29,7 @@ module fv_fifo #(
     end
   end
 
-  for (genvar n = 0; n < 3; n++) begin : g_depth
+  for (genvar n = 0; n < 5; n++) begin : g_depth
     localparam int unsigned DEPTH = DEPTHS[n];
     localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
@@ -37,8 +39,9 @@ module fv_fifo #(
     logic [CNT_W-1:0] count;
 
     pvh_fifo #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH  (WIDTH),
+        .DEPTH  (DEPTH),
+        .OUT_REG(OUT_REGS[n])
     ) u_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),

@@ -578,9 +578,12 @@ module pvh_data_send
   assign out_push = send_ret_r || (cut_go != '0) || amo_go || hold_go;
   assign out_pop  = o_dat_out_valid && i_dat_out_ready;
 
+  // DATA out leaves a flop, because the read mux alone took the path to the
+  // port within a few picoseconds of its budget after global routing
   pvh_fifo #(
-      .WIDTH($bits(dat_msg_t)),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH  ($bits(dat_msg_t)),
+      .DEPTH  (OUT_DEPTH),
+      .OUT_REG(1'b1)
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

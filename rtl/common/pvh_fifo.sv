@@ -1,7 +1,11 @@
-// Synchronous FIFO in flops, with an optional bypass-free registered output.
+// Synchronous FIFO in flops. With OUT_REG the head entry is kept in a
+// register of its own, so o_data leaves a flop instead of the read mux. The
+// head is loaded in the cycle of the push or pop that makes it the head, so
+// the output shows the same entry in the same cycle as without it.
 module pvh_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH   = 8,
+    parameter int unsigned DEPTH   = 4,
+    parameter bit          OUT_REG = 1'b0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -49,7 +53,25 @@ module pvh_fifo #(
     end
   end
 
-  assign o_data  = store_r[rd_ptr_r];
+  // Head entry. A pop selects between two values formed from registers
+  // alone, so a late pop only steers the last multiplexer.
+  if (OUT_REG) begin : g_out_reg
+    logic [WIDTH-1:0] head_r;
+    logic [WIDTH-1:0] head_keep;
+    logic [WIDTH-1:0] head_next;
+
+    assign head_keep = (count_r == '0) ? i_data : head_r;
+    assign head_next = (count_r == CNT_W'(1)) ? i_data : store_r[advance(rd_ptr_r)];
+
+    always_ff @(posedge i_clk) begin
+      head_r <= i_pop ? head_next : head_keep;
+    end
+
+    assign o_data = head_r;
+  end else begin : g_out_mux
+    assign o_data = store_r[rd_ptr_r];
+  end
+
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == CNT_W'(DEPTH));
   assign o_count = count_r;
@@ -60,6 +82,11 @@ module pvh_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (!o_full || i_pop));
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  if (OUT_REG) begin : g_out_reg_check
+    a_head_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !o_empty |-> (o_data == store_r[rd_ptr_r]));
+  end
 `endif
 
 endmodule
