@@ -327,7 +327,7 @@ module pvh_dcache_decide
   // ---------------------------------------------------------------------
   localparam dir_entry_t REBUILT = '{
       recover: 1'b1,
-      sharers: agent_sharers(agent_mask(AGENTS)),
+      sharers: build_sharers(AGENTS),
       owner: '0,
       state: DIR_S
   };
@@ -452,11 +452,7 @@ module pvh_dcache_decide
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam agent_vec_t BUILD_AGENTS = agent_mask(AGENTS);
-
-  agent_vec_t proto_sharers;
-
-  assign proto_sharers = sharer_agents(i_proto_entry.sharers);
+  localparam sharer_vec_t BUILD_SHARERS = build_sharers(AGENTS);
 
   // Stall rule 1: one pass per set in D2 and D3
   a_sets_apart :
@@ -480,7 +476,7 @@ module pvh_dcache_decide
   a_proto_agents :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (served && i_proto_we) |->
-      ((proto_sharers & ~BUILD_AGENTS) == '0) && (32'(i_proto_entry.owner) < AGENTS));
+      ((i_proto_entry.sharers & ~BUILD_SHARERS) == '0) && (32'(i_proto_entry.owner) < AGENTS));
 
   a_post_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

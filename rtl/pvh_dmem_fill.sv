@@ -59,7 +59,7 @@ module pvh_dmem_fill
   // Entry installed for an uncorrectable one
   localparam dir_entry_t RECOVER_ENTRY = '{
       recover: 1'b1,
-      sharers: agent_sharers(agent_mask(AGENTS)),
+      sharers: build_sharers(AGENTS),
       owner: '0,
       state: DIR_S
   };

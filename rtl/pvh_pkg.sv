@@ -717,6 +717,56 @@ package pvh_pkg;
     return agents[SHARERS_W-1:0];
   endfunction
 
+  // Coarse sharer vector of a build above PRECISE_AGENTS_MAX agents: sharer
+  // bit g stands for the AGENT_GROUP agents from AGENT_GROUP * g up. The
+  // mode is fixed by the build.
+  localparam int unsigned AGENT_GROUP = 4;
+  localparam int unsigned AGENT_GROUP_W = 2;
+  localparam int unsigned MARKED_CNT_W = $clog2(SHARERS_W + 1);
+
+  function automatic logic coarse_build(int unsigned agents);
+    return agents > PRECISE_AGENTS_MAX;
+  endfunction
+
+  // Every agent of every marked group. Each group bit drives its agents'
+  // bits, so the expansion is wiring alone.
+  function automatic agent_vec_t group_agents(sharer_vec_t groups);
+    agent_vec_t agents;
+    for (int unsigned i = 0; i < AGENTS_MAX; i++) begin
+      agents[i] = groups[i>>AGENT_GROUP_W];
+    end
+    return agents;
+  endfunction
+
+  function automatic sharer_vec_t agent_group(agent_t agent);
+    return sharer_vec_t'(1) << agent[AGENT_W-1:AGENT_GROUP_W];
+  endfunction
+
+  // Sharer bits that a build can set: one an agent, or one a group
+  function automatic sharer_vec_t build_sharers(int unsigned agents);
+    sharer_vec_t sharers;
+    for (int unsigned index = 0; index < SHARERS_W; index++) begin
+      sharers[index] = coarse_build(agents) ?
+          ((index << AGENT_GROUP_W) < agents) : (index < agents);
+    end
+    return sharers;
+  endfunction
+
+  // Agents of the marked groups but the requester, counted from the 16 group
+  // bits instead of the 64 agent bits. Every marked group must lie wholly
+  // inside the build, so at most AGENTS_MAX - 1.
+  function automatic ack_cnt_t group_ack_count(sharer_vec_t groups, agent_t req);
+    logic [MARKED_CNT_W-1:0] marked;
+    logic [MARKED_CNT_W+AGENT_GROUP_W-1:0] agents;
+    marked = '0;
+    for (int unsigned index = 0; index < SHARERS_W; index++) begin
+      marked = marked + MARKED_CNT_W'(groups[index]);
+    end
+    agents = {marked, AGENT_GROUP_W'(0)} -
+        (MARKED_CNT_W + AGENT_GROUP_W)'((groups & agent_group(req)) != '0);
+    return ack_cnt_t'(agents);
+  endfunction
+
   // Acknowledgements owed for a set that leaves out the requester, so at
   // most AGENTS_MAX - 1
   function automatic ack_cnt_t ack_count(agent_vec_t vec);

@@ -4,7 +4,10 @@
 // table is combinational and decodes by event and state only, because its
 // outputs load the AR and FWD output registers in the same cycle. The final
 // pass of an I/O write with a stash hint records the target as owner and
-// sends it the line, unless the stash registers refuse the hint.
+// sends it the line, unless the stash registers refuse the hint. A build
+// above 16 agents reads each sharer bit as a group of four agents: reads
+// mark the requester's group, invalidations go to every agent of every
+// marked group, and an UPGRADE in S is always served as a GETX.
 module pvh_proto
   import pvh_pkg::*;
 #(
@@ -25,10 +28,13 @@ module pvh_proto
 );
 
   localparam agent_vec_t ALL_AGENTS = agent_mask(AGENTS);
+  localparam sharer_vec_t ALL_SHARERS = build_sharers(AGENTS);
+  localparam logic COARSE = coarse_build(AGENTS);
 
-  // The table reads sharer bit i as agent i
-  if (AGENTS > PRECISE_AGENTS_MAX) begin : g_coarse_build
-    $error("pvh_proto: no coarse sharer vector for %0d agents", AGENTS);
+  // The ack count takes every marked group as whole
+  if (COARSE && (((AGENTS % AGENT_GROUP) != 0) || (AGENTS > AGENT_GROUP * SHARERS_W)))
+  begin : g_bad_groups
+    $error("pvh_proto: %0d agents do not fill whole groups of %0d", AGENTS, AGENT_GROUP);
   end
 
   // Reasons in the protocol error info
@@ -44,20 +50,20 @@ module pvh_proto
     return '{recover: 1'b0, sharers: '0, owner: '0, state: DIR_I};
   endfunction
 
-  function automatic dir_entry_t entry_s(agent_vec_t holders);
-    return '{recover: 1'b0, sharers: agent_sharers(holders), owner: '0, state: DIR_S};
+  function automatic dir_entry_t entry_s(sharer_vec_t holders);
+    return '{recover: 1'b0, sharers: holders, owner: '0, state: DIR_S};
   endfunction
 
   function automatic dir_entry_t entry_p(agent_t holder);
     return '{recover: 1'b0, sharers: '0, owner: holder, state: DIR_P};
   endfunction
 
-  function automatic dir_entry_t entry_ps(agent_t holder, agent_vec_t waiting);
-    return '{recover: 1'b0, sharers: agent_sharers(waiting), owner: holder, state: DIR_PS};
+  function automatic dir_entry_t entry_ps(agent_t holder, sharer_vec_t waiting);
+    return '{recover: 1'b0, sharers: waiting, owner: holder, state: DIR_PS};
   endfunction
 
   function automatic dir_entry_t entry_recover();
-    return '{recover: 1'b1, sharers: agent_sharers(ALL_AGENTS), owner: '0, state: DIR_S};
+    return '{recover: 1'b1, sharers: ALL_SHARERS, owner: '0, state: DIR_S};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -69,7 +75,10 @@ module pvh_proto
   agent_vec_t owner_bit;
   agent_vec_t sharers;
   agent_vec_t others;
-  logic req_sharer;
+  sharer_vec_t marked;
+  sharer_vec_t req_mark;
+  sharer_vec_t replier_mark;
+  logic upgrade_kept;
   logic req_owner;
   ack_cnt_t others_acks;
   logic agent_op;
@@ -79,11 +88,29 @@ module pvh_proto
   assign owner = i_entry.owner;
   assign req_bit = agent_vec_t'(1) << req;
   assign owner_bit = agent_vec_t'(1) << owner;
-  assign sharers = sharer_agents(i_entry.sharers) & ALL_AGENTS;
   assign others = sharers & ~req_bit;
-  assign req_sharer = (sharers & req_bit) != '0;
   assign req_owner = (owner == req);
-  assign others_acks = ack_count(others);
+
+  // Sharer bits of the entry, the agents they stand for, the bits that the
+  // requester and a replying owner add, and the acks an INV to the others
+  // earns the requester
+  if (COARSE) begin : g_coarse
+    assign marked = i_entry.sharers & ALL_SHARERS;
+    assign sharers = group_agents(marked) & ALL_AGENTS;
+    assign req_mark = agent_group(req);
+    assign replier_mark = agent_group(i_pass.owner);
+    assign others_acks = group_ack_count(marked, req);
+    // A group bit can be set again after the requester lost its copy, so a
+    // marked group proves nothing and every UPGRADE in S gets data
+    assign upgrade_kept = 1'b0;
+  end else begin : g_precise
+    assign sharers = sharer_agents(i_entry.sharers) & ALL_AGENTS;
+    assign marked = agent_sharers(sharers);
+    assign req_mark = agent_sharers(req_bit);
+    assign replier_mark = agent_sharers(agent_vec_t'(1) << i_pass.owner);
+    assign others_acks = ack_count(others);
+    assign upgrade_kept = (sharers & req_bit) != '0;
+  end
 
   assign agent_op = (i_pass.op == OP_GETS) || (i_pass.op == OP_GET_INSTR) ||
       (i_pass.op == OP_GETX) || (i_pass.op == OP_UPGRADE) || (i_pass.op == OP_PUTX) ||
@@ -94,20 +121,18 @@ module pvh_proto
   assign start_recovery = (i_entry.state == DIR_PS) || i_entry.recover || i_entry_ue ||
       (i_pass.op == OP_RECOVER);
 
-  // RESOLVE: the agent that replied and what it replied
-  agent_vec_t replier_bit;
+  // RESOLVE: what the owner replied
   logic recalled;
   logic accepts;
   logic puts;
   logic ejected;
   logic putx;
 
-  assign replier_bit = agent_vec_t'(1) << i_pass.owner;
-  assign recalled    = (i_pass.reply == RSP_RECALL_ACK) || (i_pass.reply == RSP_RECALL_DATA);
-  assign accepts     = (i_pass.reply == RSP_ACCEPTS);
-  assign puts        = (i_pass.reply == RSP_PUTS);
-  assign ejected     = (i_pass.reply == RSP_EJECT);
-  assign putx        = (i_pass.reply == RSP_PUTX);
+  assign recalled = (i_pass.reply == RSP_RECALL_ACK) || (i_pass.reply == RSP_RECALL_DATA);
+  assign accepts  = (i_pass.reply == RSP_ACCEPTS);
+  assign puts     = (i_pass.reply == RSP_PUTS);
+  assign ejected  = (i_pass.reply == RSP_EJECT);
+  assign putx     = (i_pass.reply == RSP_PUTX);
 
   // Stash hint against the registers. A target beyond the build is refused
   // before its mask bit is looked at.
@@ -184,7 +209,7 @@ module pvh_proto
                     entry = entry_p(req);
                   end else begin
                     act.send_op = DAT_DATA_S;
-                    entry = entry_s(req_bit);
+                    entry = entry_s(req_mark);
                   end
                 end
                 DIR_S: begin
@@ -192,7 +217,7 @@ module pvh_proto
                   act.send_valid = 1'b1;
                   act.send_op = DAT_DATA_S;
                   act.need.comp_ack = 1'b1;
-                  entry = entry_s(sharers | req_bit);
+                  entry = entry_s(marked | req_mark);
                   entry_we = 1'b1;
                 end
                 DIR_P, DIR_PS: begin
@@ -208,7 +233,7 @@ module pvh_proto
                     act.need.replies = 1'b1;
                     act.reply_from = owner_bit;
                     act.need.comp_ack = 1'b1;
-                    entry = entry_ps(owner, req_bit);
+                    entry = entry_ps(owner, req_mark);
                     entry_we = 1'b1;
                   end
                 end
@@ -228,14 +253,15 @@ module pvh_proto
                 end
                 DIR_S: begin
                   // Acks go to the requester. An UPGRADE whose requester
-                  // was invalidated meanwhile is served as a GETX.
+                  // was invalidated meanwhile is served as a GETX, and so
+                  // is every UPGRADE of a coarse build.
                   act.fwd_valid = (others != '0);
                   act.fwd_op = FWD_INV;
                   act.fwd_targets = others;
                   act.need.comp_ack = 1'b1;
                   entry = entry_p(req);
                   entry_we = 1'b1;
-                  if ((i_pass.op == OP_UPGRADE) && req_sharer) begin
+                  if ((i_pass.op == OP_UPGRADE) && upgrade_kept) begin
                     act.rsp_valid = 1'b1;
                     act.rsp_op = RSP_UPG_ACK;
                     act.rsp_acks = others_acks;
@@ -428,15 +454,15 @@ module pvh_proto
           // Owner replies to FWD_GETS or FWD_GET_INSTR
           OP_GETS, OP_GET_INSTR: begin
             if (accepts) begin
-              entry = entry_s(replier_bit | req_bit);
+              entry = entry_s(replier_mark | req_mark);
             end else if (puts) begin
-              entry = entry_s(replier_bit | req_bit);
+              entry = entry_s(replier_mark | req_mark);
               act.wr_cond = WR_FULL;
               act.need.mem_wr = 1'b1;
             end else if (ejected) begin
-              entry = entry_s(req_bit);
+              entry = entry_s(req_mark);
             end else if (putx) begin
-              entry = entry_s(req_bit);
+              entry = entry_s(req_mark);
               act.wr_cond = WR_FULL;
               act.need.mem_wr = 1'b1;
             end else begin
@@ -449,9 +475,9 @@ module pvh_proto
           // The owner's reply to a forward from the home
           OP_IO_READ: begin
             if (accepts) begin
-              entry = entry_s(replier_bit);
+              entry = entry_s(replier_mark);
             end else if (puts) begin
-              entry = entry_s(replier_bit);
+              entry = entry_s(replier_mark);
               act.wr_cond = WR_FULL;
               act.need.mem_wr = 1'b1;
             end else if (putx) begin
@@ -574,13 +600,17 @@ module pvh_proto
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  agent_vec_t invalidated;
+
+  assign invalidated = (o_act.fwd_valid && (o_act.fwd_op == FWD_INV)) ? o_act.fwd_targets : '0;
+
   // The module has no clock, so the invariants are immediate assertions
   always_comb begin
     if (!i_valid) begin
       a_quiet : assert (!o_act.valid && !o_entry_we && !o_err.valid);
     end
     if (o_entry_we) begin
-      a_agents : assert ((sharer_agents(o_entry.sharers) & ~ALL_AGENTS) == '0);
+      a_agents : assert ((o_entry.sharers & ~ALL_SHARERS) == '0);
       a_owner : assert (32'(o_entry.owner) < AGENTS);
       a_i_clean :
       assert (o_entry.state != DIR_I || (o_entry.sharers == '0 && o_entry.owner == '0 &&
@@ -608,6 +638,24 @@ module pvh_proto
     end
     if (o_act.valid && o_act.stash_refused) begin
       a_stash_refused : assert (i_pass.hint.stash && !stash_ok && !o_act.need.stash);
+    end
+    // Acks to the requester never include its own, and the count it gets
+    // is the number of agents invalidated. Home operations invalidate every
+    // agent that the entry may name, the requester of an atomic included.
+    if (o_act.valid && o_act.fwd_valid && (o_act.fwd_op == FWD_INV) && !o_act.fwd_to_home) begin
+      a_inv_not_req : assert ((o_act.fwd_targets & req_bit) == '0);
+    end
+    if (o_act.valid && o_act.fwd_valid && (o_act.fwd_op == FWD_INV) && o_act.fwd_to_home) begin
+      a_inv_every_holder : assert (o_act.fwd_targets == sharers);
+    end
+    if (o_act.valid && o_act.send_valid && (o_act.send_op == DAT_DATA_E)) begin
+      a_ack_count : assert (int'(o_act.send_acks) == $countones(invalidated));
+    end
+    if (o_entry_we && (o_entry.state == DIR_PS)) begin
+      a_ps_one : assert ($onehot0(o_entry.sharers));
+    end
+    if (COARSE && o_act.valid && o_act.rsp_valid) begin
+      a_coarse_no_upg_ack : assert (o_act.rsp_op != RSP_UPG_ACK);
     end
     if (i_valid && i_pass.kind == PASS_RESOLVE) begin
       a_reply_data :
