@@ -507,6 +507,10 @@ module pvh_fwd
   ));
   a_fwd_has_targets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fwd_valid |-> o_fwd.targets != '0);
+  // One message takes one credit of every target it carries and of no other
+  a_fwd_take_targets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fwd_load_job || fwd_load_act |=> o_fwd_valid && (agent_vec_t'(fwd_took_r) == o_fwd.targets));
   a_fwd_targets_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       act_fwd |-> (i_act.fwd_targets & ~BUILD_AGENTS) == '0);

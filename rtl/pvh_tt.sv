@@ -653,6 +653,22 @@ module pvh_tt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_fire |-> $onehot0(
       blocked_v & chain_succ(comp_id)
   ));
+
+  // Replies are awaited as a set of agents, never as a count. A recovery
+  // waits for every agent of the build, and no tracker waits for an agent
+  // outside it.
+  a_recover_every_agent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act.valid && !i_act.park && !i_act.replay && i_act.recover |->
+      i_act.need.replies && (i_act.reply_from == AGENT_MASK));
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_pending_asserts
+    a_pending_in_build :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (ctl_r[t].pending & ~AGENT_MASK) == '0);
+    a_pending_in_phase :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !ctl_r[t].rphase |-> (ctl_r[t].pending == '0));
+  end
 `endif
 
 endmodule
