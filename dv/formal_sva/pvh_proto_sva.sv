@@ -21,15 +21,22 @@ module pvh_proto_sva
     input act_t       o_act
 );
 
-  localparam agent_vec_t ALL_AGENTS = agent_vec_t'((32'd1 << AGENTS) - 1);
+  localparam agent_vec_t ALL_AGENTS = agent_mask(AGENTS);
+  localparam sharer_vec_t ALL_SHARERS = build_sharers(AGENTS);
+  localparam logic COARSE = coarse_build(AGENTS);
+
+  // Agents that sharer bits stand for: one each, or every agent of a group
+  function automatic agent_vec_t marked_agents(sharer_vec_t sharers);
+    return (COARSE ? group_agents(sharers) : sharer_agents(sharers)) & ALL_AGENTS;
+  endfunction
 
   // Agents of the build that may hold the line by an entry
   function automatic agent_vec_t holders(dir_entry_t e);
     unique case (e.state)
       DIR_I:   return '0;
-      DIR_S:   return e.sharers & ALL_AGENTS;
+      DIR_S:   return marked_agents(e.sharers);
       DIR_P:   return (agent_vec_t'(1) << e.owner) & ALL_AGENTS;
-      default: return (e.sharers | (agent_vec_t'(1) << e.owner)) & ALL_AGENTS;
+      default: return marked_agents(e.sharers) | ((agent_vec_t'(1) << e.owner) & ALL_AGENTS);
     endcase
   endfunction
 
@@ -133,12 +140,13 @@ module pvh_proto_sva
   a_ps_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_entry_we && (o_entry.state == DIR_PS)
-      |-> (int'(o_entry.owner) < AGENTS) && ((o_entry.sharers & ~ALL_AGENTS) == '0) &&
-          one_waiter && ((o_entry.sharers & (agent_vec_t'(1) << o_entry.owner)) == '0));
+      |-> (int'(o_entry.owner) < AGENTS) && ((o_entry.sharers & ~ALL_SHARERS) == '0) &&
+          one_waiter && (COARSE || ((marked_agents(o_entry.sharers) &
+                                     (agent_vec_t'(1) << o_entry.owner)) == '0)));
   a_s_no_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_entry_we && (o_entry.state == DIR_S)
-      |-> (o_entry.owner == '0) && (o_entry.sharers != '0) && ((o_entry.sharers & ~ALL_AGENTS) == '0));
+      |-> (o_entry.owner == '0) && (o_entry.sharers != '0) && ((o_entry.sharers & ~ALL_SHARERS) == '0));
   a_i_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_entry_we && (o_entry.state == DIR_I) |-> (o_entry.owner == '0) && (o_entry.sharers == '0));
