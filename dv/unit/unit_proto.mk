@@ -1,5 +1,6 @@
 # pvh_proto unit test: the transition table against the expected table in
-# the testbench, for the full and the reduced agent count
+# the testbench, for the full and the reduced agent count and for the
+# 64-agent build with its coarse sharer vector
 
 UNIT_TESTS += unit_proto
 
@@ -17,8 +18,10 @@ unit_proto:
 	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_full.log 2>&1 || ok=0; \
 	verilator $(UNIT_PROTO_VFLAGS) -GAGENTS=4 -Mdir $(UNIT_PROTO_DIR)/small -o tb_proto \
 	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_small.log 2>&1 || ok=0; \
+	verilator $(UNIT_PROTO_VFLAGS) -GAGENTS=64 -Mdir $(UNIT_PROTO_DIR)/coarse -o tb_proto \
+	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_coarse.log 2>&1 || ok=0; \
 	if [ $$ok -eq 0 ]; then echo "build failed, see $(UNIT_PROTO_DIR)/build_*.log"; fi; \
-	for run in full:1 full:2 small:3; do \
+	for run in full:1 full:2 small:3 coarse:4 coarse:5; do \
 	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  b=$${run%%:*}; s=$${run##*:}; log=$(UNIT_PROTO_DIR)/run_$${b}_$$s.log; \
 	  cov=$(COV_DATA)/unit_proto-$$b-s$$s.dat; rm -f $$cov; \

@@ -1,6 +1,7 @@
 // Unit test of pvh_proto: every row of the home transition table and of the
 // stashing table, checked against an expected table kept here, over an
-// enumeration and random passes.
+// enumeration and random passes. A build of 64 agents is checked against the
+// coarse rows, with sharer bit g standing for agents 4g to 4g + 3.
 module tb_proto;
   import pvh_pkg::*;
 
@@ -39,7 +40,25 @@ module tb_proto;
   int errors = 0;
   int checks = 0;
 
-  localparam agent_vec_t EVERYONE = agent_vec_t'((32'd1 << AGENTS) - 1);
+  localparam agent_vec_t EVERYONE = agent_vec_t'((64'd1 << AGENTS) - 1);
+
+  // Sharer vector: one bit an agent, or above 16 agents one bit a group
+  localparam bit COARSE = (AGENTS > 16);
+  localparam int unsigned GROUP_SIZE = COARSE ? 4 : 1;
+  localparam sharer_vec_t ALL_MARKS = sharer_vec_t'((64'd1 << (AGENTS / GROUP_SIZE)) - 1);
+
+  // The sharer bit of an agent, and every agent that sharer bits stand for
+  function automatic sharer_vec_t mark_of(int a);
+    sharer_vec_t v = '0;
+    v[a/GROUP_SIZE] = 1'b1;
+    return v;
+  endfunction
+
+  function automatic agent_vec_t agents_of(sharer_vec_t marks);
+    agent_vec_t v = '0;
+    for (int a = 0; a < AGENTS; a++) v[a] = marks[a/GROUP_SIZE];
+    return v;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Rows of the table
@@ -56,6 +75,7 @@ module tb_proto;
     ROW_S_READ,
     ROW_S_GETX,
     ROW_S_UPG_SHARER,
+    ROW_S_UPG_MARKED,
     ROW_P_READ,
     ROW_P_WRITE,
     ROW_P_PUTX_OWNER,
@@ -141,7 +161,7 @@ module tb_proto;
     agent_t r = pass.src;
     dir_state_e st = entry_in.state;
     bit own = (entry_in.owner == r);
-    bit shr = entry_in.sharers[r];
+    bit shr = agents_of(entry_in.sharers) [r];
     bit owner_state = (st == DIR_P);
     if (!i_valid) return ROW_IDLE;
     if (pass.kind == PASS_LOOKUP) begin
@@ -156,7 +176,10 @@ module tb_proto;
         end
         OP_GETX, OP_UPGRADE: begin
           if (st == DIR_I) return ROW_I_GETX;
-          if (st == DIR_S) return (pass.op == OP_UPGRADE && shr) ? ROW_S_UPG_SHARER : ROW_S_GETX;
+          if (st == DIR_S && pass.op == OP_UPGRADE && shr) begin
+            return COARSE ? ROW_S_UPG_MARKED : ROW_S_UPG_SHARER;
+          end
+          if (st == DIR_S) return ROW_S_GETX;
           return own ? ROW_OWNER_REQ : ROW_P_WRITE;
         end
         OP_PUTX: return (owner_state && own) ? ROW_P_PUTX_OWNER : ROW_WB_NON_OWNER;
@@ -231,7 +254,7 @@ module tb_proto;
   endfunction
 
   function automatic bit target_masked_in();
-    return (pass.hint.target < 16) && stash_mask[pass.hint.target[3:0]];
+    return stash_mask[pass.hint.target];
   endfunction
 
   function automatic bit hint_taken();
@@ -295,12 +318,12 @@ module tb_proto;
     bit         stash_refused;
   } expect_t;
 
-  function automatic dir_entry_t mk(dir_state_e st, agent_t owner, agent_vec_t sharers,
+  function automatic dir_entry_t mk(dir_state_e st, agent_t owner, sharer_vec_t sharers,
                                     bit recover);
     dir_entry_t e = '0;
     e.state   = st;
     e.owner   = owner;
-    e.sharers = sharers;
+    e.sharers = sharer_vec_t'(sharers);
     e.recover = recover;
     return e;
   endfunction
@@ -330,7 +353,8 @@ module tb_proto;
     expect_t x;
     agent_t r = pass.src;
     agent_t o = entry_in.owner;
-    agent_vec_t sh = entry_in.sharers;
+    sharer_vec_t marks = entry_in.sharers;
+    agent_vec_t sh = agents_of(marks);
     agent_vec_t rest = sh & ~bit_of(r);
     agent_t replier = pass.owner;
     x = '0;
@@ -363,7 +387,7 @@ module tb_proto;
       ROW_RECOVERY: begin
         x.recover = 1;
         set_fwd(x, FWD_RECALL, EVERYONE, 1, 1);
-        x.result = mk(DIR_S, 0, EVERYONE, 1);
+        x.result = mk(DIR_S, 0, ALL_MARKS, 1);
       end
       ROW_I_GETS: begin
         x.mem_rd = 1;
@@ -377,7 +401,7 @@ module tb_proto;
         x.send = 1;
         x.send_op = DAT_DATA_S;
         x.need.comp_ack = 1;
-        x.result = mk(DIR_S, 0, bit_of(r), 0);
+        x.result = mk(DIR_S, 0, mark_of(r), 0);
       end
       ROW_I_GETX: begin
         x.mem_rd = 1;
@@ -391,9 +415,11 @@ module tb_proto;
         x.send = 1;
         x.send_op = DAT_DATA_S;
         x.need.comp_ack = 1;
-        x.result = mk(DIR_S, 0, sh | bit_of(r), 0);
+        x.result = mk(DIR_S, 0, marks | mark_of(r), 0);
       end
-      ROW_S_GETX: begin
+      // An UPGRADE whose group is marked gets data like a GETX, because
+      // the mark does not show that the requester still holds the line
+      ROW_S_GETX, ROW_S_UPG_MARKED: begin
         set_fwd(x, FWD_INV, rest, 0, 0);
         x.mem_rd = 1;
         x.send = 1;
@@ -413,7 +439,7 @@ module tb_proto;
       ROW_P_READ: begin
         set_fwd(x, (pass.op == OP_GETS) ? FWD_GETS : FWD_GET_INSTR, bit_of(o), 0, 1);
         x.need.comp_ack = 1;
-        x.result = mk(DIR_PS, o, bit_of(r), 0);
+        x.result = mk(DIR_PS, o, mark_of(r), 0);
       end
       ROW_P_WRITE: begin
         set_fwd(x, FWD_GETX, bit_of(o), 0, 0);
@@ -491,31 +517,31 @@ module tb_proto;
       // RESOLVE and RECOVER write blind
       ROW_RS_READ_ACCEPTS: begin
         x.blind  = 1;
-        x.result = mk(DIR_S, 0, bit_of(replier) | bit_of(r), 0);
+        x.result = mk(DIR_S, 0, mark_of(replier) | mark_of(r), 0);
       end
       ROW_RS_READ_PUTS: begin
         x.blind = 1;
-        x.result = mk(DIR_S, 0, bit_of(replier) | bit_of(r), 0);
+        x.result = mk(DIR_S, 0, mark_of(replier) | mark_of(r), 0);
         x.wr_cond = WR_FULL;
         x.need.mem_wr = 1;
       end
       ROW_RS_READ_EJECT: begin
         x.blind  = 1;
-        x.result = mk(DIR_S, 0, bit_of(r), 0);
+        x.result = mk(DIR_S, 0, mark_of(r), 0);
       end
       ROW_RS_READ_PUTX: begin
         x.blind = 1;
-        x.result = mk(DIR_S, 0, bit_of(r), 0);
+        x.result = mk(DIR_S, 0, mark_of(r), 0);
         x.wr_cond = WR_FULL;
         x.need.mem_wr = 1;
       end
       ROW_RS_IOR_ACCEPTS: begin
         x.blind  = 1;
-        x.result = mk(DIR_S, 0, bit_of(replier), 0);
+        x.result = mk(DIR_S, 0, mark_of(replier), 0);
       end
       ROW_RS_IOR_PUTS: begin
         x.blind = 1;
-        x.result = mk(DIR_S, 0, bit_of(replier), 0);
+        x.result = mk(DIR_S, 0, mark_of(replier), 0);
         x.wr_cond = WR_FULL;
         x.need.mem_wr = 1;
       end
@@ -698,7 +724,12 @@ module tb_proto;
   endfunction
 
   function automatic agent_vec_t rand_sharers();
-    return agent_vec_t'($urandom) & EVERYONE;
+    return agent_vec_t'({$urandom, $urandom}) & EVERYONE;
+  endfunction
+
+  // Sharer bits of the build, as an entry holds them
+  function automatic sharer_vec_t rand_marks();
+    return sharer_vec_t'($urandom) & ALL_MARKS;
   endfunction
 
   // A hint on every pass, which only I/O writes may act on, and stash
@@ -708,7 +739,7 @@ module tb_proto;
     pass.hint.target = ($urandom_range(3, 0) == 0) ? STASH_TGT_W'($urandom) :
         STASH_TGT_W'(rand_agent());
     stash_en = ($urandom_range(5, 0) != 0);
-    stash_mask = ($urandom_range(3, 0) == 0) ? agent_vec_t'($urandom) : '1;
+    stash_mask = ($urandom_range(3, 0) == 0) ? agent_vec_t'({$urandom, $urandom}) : '1;
   endtask
 
   task automatic base_pass(pass_kind_e kind, trk_op_e op);
@@ -725,17 +756,18 @@ module tb_proto;
     rand_stash();
   endtask
 
-  // Sharer patterns around the requester
-  function automatic agent_vec_t pattern(int k, agent_t r);
-    agent_t a = agent_t'((r + 1) % AGENTS);
-    agent_t b = agent_t'((r + AGENTS - 1) % AGENTS);
+  // Sharer patterns around the requester: its own bit, the neighbouring
+  // agents' (or groups') bits, everyone
+  function automatic sharer_vec_t pattern(int k, agent_t r);
+    int a = (r + GROUP_SIZE) % AGENTS;
+    int b = (r + AGENTS - GROUP_SIZE) % AGENTS;
     case (k)
       0: return '0;
-      1: return bit_of(r);
-      2: return bit_of(r) | bit_of(a) | bit_of(b);
-      3: return bit_of(a) | bit_of(b);
-      4: return EVERYONE;
-      default: return EVERYONE & ~bit_of(r);
+      1: return mark_of(r);
+      2: return mark_of(r) | mark_of(a) | mark_of(b);
+      3: return mark_of(a) | mark_of(b);
+      4: return ALL_MARKS;
+      default: return ALL_MARKS & ~mark_of(r);
     endcase
   endfunction
 
@@ -762,7 +794,7 @@ module tb_proto;
                       agent_t'((pass.src + 1 + $urandom_range(AGENTS - 2, 0)) % AGENTS);
                 end
                 if (st == DIR_S || st == DIR_PS) entry_in.sharers = pattern(k, pass.src);
-                if (st == DIR_PS && entry_in.sharers == '0) entry_in.sharers = bit_of(pass.src);
+                if (st == DIR_PS && entry_in.sharers == '0) entry_in.sharers = mark_of(pass.src);
                 apply_and_check();
               end
             end
@@ -796,7 +828,7 @@ module tb_proto;
           ue = $urandom_range(1, 0);
           // Whatever the entry holds, the pass writes blind
           entry_in = dir_entry_t'($urandom);
-          entry_in.sharers &= EVERYONE;
+          entry_in.sharers &= ALL_MARKS;
           apply_and_check();
         end
       end
@@ -811,7 +843,7 @@ module tb_proto;
         hit = $urandom_range(1, 0);
         ue = 1'b0;
         entry_in = dir_entry_t'($urandom);
-        entry_in.sharers &= EVERYONE;
+        entry_in.sharers &= ALL_MARKS;
         apply_and_check();
       end
     end
@@ -832,7 +864,7 @@ module tb_proto;
       if (entry_in.state inside {DIR_P, DIR_PS}) begin
         entry_in.owner = ($urandom_range(3, 0) == 0) ? pass.src : rand_agent();
       end
-      if (entry_in.state inside {DIR_S, DIR_PS}) entry_in.sharers = rand_sharers();
+      if (entry_in.state inside {DIR_S, DIR_PS}) entry_in.sharers = rand_marks();
       if (pass.kind != PASS_LOOKUP) begin
         pass.bad_addr = 1'b0;
         pass.owner = rand_agent();
@@ -872,18 +904,18 @@ module tb_proto;
         1: begin
           entry_in.state   = DIR_PS;
           entry_in.owner   = rand_agent();
-          entry_in.sharers = rand_sharers() | bit_of(rand_agent());
+          entry_in.sharers = rand_marks() | mark_of(rand_agent());
         end
         2: begin
           entry_in.state   = DIR_S;
           entry_in.recover = 1'b1;
-          entry_in.sharers = EVERYONE;
+          entry_in.sharers = ALL_MARKS;
         end
         default: begin
           st = dir_state_e'($urandom_range(2, 0));
           entry_in.state = st;
           if (st == DIR_P) entry_in.owner = rand_agent();
-          if (st == DIR_S) entry_in.sharers = rand_sharers() | bit_of(src);
+          if (st == DIR_S) entry_in.sharers = rand_marks() | mark_of(src);
           ue = 1'b1;
         end
       endcase
@@ -904,7 +936,7 @@ module tb_proto;
       hit = $urandom_range(1, 0);
       ue = 1'b0;
       entry_in = dir_entry_t'($urandom);
-      entry_in.sharers &= EVERYONE;
+      entry_in.sharers &= ALL_MARKS;
       apply_and_check();
       if (act.rsp_valid && act.rsp_op == RSP_DBID) dbids++;
       if (act.need.operand) operands++;
@@ -936,14 +968,15 @@ module tb_proto;
     stash_mask = '1;
     case (variant)
       1: stash_en = 1'b0;
-      2: pass.hint.target = STASH_TGT_W'($urandom_range(63, AGENTS));
+      // Every target is an agent of a 64-agent build
+      2: if (AGENTS < 64) pass.hint.target = STASH_TGT_W'($urandom_range(63, AGENTS));
       3: stash_mask[tgt] = 1'b0;
       4: stash_mask = '0;
       default: ;
     endcase
     // Mask bits of the other agents must not matter
     if (variant != 4 && $urandom_range(1, 0) == 1) begin
-      stash_mask = stash_mask & (agent_vec_t'($urandom) | bit_of(tgt));
+      stash_mask = stash_mask & (agent_vec_t'({$urandom, $urandom}) | bit_of(tgt));
     end
   endtask
 
@@ -967,12 +1000,12 @@ module tb_proto;
               0: ;
               1: begin
                 entry_in.state   = DIR_S;
-                entry_in.sharers = rand_sharers() | bit_of(tgt);
+                entry_in.sharers = rand_marks() | mark_of(tgt);
               end
               2: begin
                 entry_in.state = DIR_S;
-                entry_in.sharers = (rand_sharers() & ~bit_of(tgt)) |
-                    bit_of(agent_t'((tgt + 1) % AGENTS));
+                entry_in.sharers = (rand_marks() & ~mark_of(tgt)) |
+                    mark_of((tgt + GROUP_SIZE) % AGENTS);
               end
               3: entry_in.state = DIR_S;
               4: begin
@@ -996,7 +1029,7 @@ module tb_proto;
               pass.acked = rand_sharers();
               hit = $urandom_range(1, 0);
               entry_in = (scene >= 9) ? mk(DIR_P, tgt, 0, 0) : dir_entry_t'($urandom);
-              entry_in.sharers &= EVERYONE;
+              entry_in.sharers &= ALL_MARKS;
             end else begin
               // A look-up has no reply, whatever its reply fields hold
               pass.reply_data = $urandom_range(1, 0);
@@ -1018,7 +1051,7 @@ module tb_proto;
       ue = 1'b0;
       entry_in = '0;
       entry_in.state = dir_state_e'($urandom_range(2, 0));
-      if (entry_in.state == DIR_S) entry_in.sharers = rand_sharers() | bit_of(rand_agent());
+      if (entry_in.state == DIR_S) entry_in.sharers = rand_marks() | mark_of(rand_agent());
       if (entry_in.state == DIR_P) entry_in.owner = rand_agent();
       if (pass.kind == PASS_RESOLVE) begin
         pass.reply = ($urandom_range(1, 0) == 0) ? RSP_RECALL_ACK : RSP_RECALL_DATA;
@@ -1029,6 +1062,127 @@ module tb_proto;
       expect_eq(!act.stash_refused && !act.need.stash && act.send_op != DAT_DATA_STASH,
                 "stash without a hint", ROW_IO_WR_I);
     end
+  endtask
+
+  // Cases of the coarse rows worked by hand, group g being agents 4g to
+  // 4g + 3. The expected values are literals.
+  task automatic coarse_case(string name, trk_op_e op, agent_t src, dir_state_e st, agent_t owner,
+                             sharer_vec_t marks, bit x_fwd, fwd_op_e x_fwd_op,
+                             agent_vec_t x_targets, bit x_to_home, bit x_send, dat_op_e x_send_op,
+                             ack_cnt_t x_acks, dir_state_e x_st, agent_t x_owner,
+                             sharer_vec_t x_marks);
+    base_pass(PASS_LOOKUP, op);
+    pass.src = src;
+    pass.hint = '0;
+    i_valid = 1'b1;
+    hit = 1'b1;
+    ue = 1'b0;
+    entry_in = '0;
+    entry_in.state = st;
+    entry_in.owner = owner;
+    entry_in.sharers = marks;
+    #1;
+    expect_eq(
+        act.valid && act.fwd_valid == x_fwd && (!x_fwd || (act.fwd_op == x_fwd_op &&
+              act.fwd_targets == x_targets && act.fwd_to_home == x_to_home)),
+        $sformatf(
+        "%s: fwd %0d %s %h home %0d",
+        name,
+        act.fwd_valid,
+        act.fwd_op.name(),
+        act.fwd_targets,
+        act.fwd_to_home
+        ), ROW_S_GETX);
+    expect_eq(
+        act.send_valid == x_send && (!x_send || (act.send_op == x_send_op &&
+              act.send_acks == x_acks)),
+        $sformatf(
+        "%s: send %0d %s acks %0d", name, act.send_valid, act.send_op.name(), act.send_acks),
+        ROW_S_GETX);
+    expect_eq(!(act.rsp_valid && act.rsp_op == RSP_UPG_ACK), $sformatf("%s: UPG_ACK", name),
+              ROW_S_GETX);
+    expect_eq(
+        entry_we && entry_out.state == x_st && entry_out.owner == x_owner &&
+              entry_out.sharers == x_marks && !entry_out.recover,
+        $sformatf(
+        "%s: entry %s o%0d sh %h", name, entry_out.state.name(), entry_out.owner, entry_out.sharers
+        ), ROW_S_GETX);
+  endtask
+
+  task automatic coarse_resolve(string name, trk_op_e op, agent_t src, agent_t replier,
+                                rsp_op_e reply, sharer_vec_t x_marks);
+    base_pass(PASS_RESOLVE, op);
+    pass.src = src;
+    pass.hint = '0;
+    pass.owner = replier;
+    pass.reply = reply;
+    pass.reply_data = (reply inside {RSP_PUTS, RSP_PUTX});
+    i_valid = 1'b1;
+    hit = 1'b1;
+    ue = 1'b0;
+    entry_in = '0;
+    #1;
+    expect_eq(
+        entry_we && entry_out.state == DIR_S && entry_out.owner == 0 &&
+              entry_out.sharers == x_marks,
+        $sformatf("%s: entry %s sh %h", name, entry_out.state.name(), entry_out.sharers),
+        ROW_RS_READ_ACCEPTS);
+  endtask
+
+  task automatic run_coarse_cases();
+    // The upgrade of the coarse mode's own example: agent 1 lost its copy
+    // and group 0 was marked again by agent 2
+    coarse_case("upgrade, own group re-marked", OP_UPGRADE, 1, DIR_S, 0, 16'h0005, 1, FWD_INV,
+                64'h0000_0000_0000_0F0D, 0, 1, DAT_DATA_E, 7, DIR_P, 1, 16'h0000);
+    coarse_case("upgrade, own group alone", OP_UPGRADE, 0, DIR_S, 0, 16'h0001, 1, FWD_INV,
+                64'h0000_0000_0000_000E, 0, 1, DAT_DATA_E, 3, DIR_P, 0, 16'h0000);
+    coarse_case("GETX, every group", OP_GETX, 9, DIR_S, 0, 16'hFFFF, 1, FWD_INV,
+                64'hFFFF_FFFF_FFFF_FDFF, 0, 1, DAT_DATA_E, 63, DIR_P, 9, 16'h0000);
+    coarse_case("GETX, last group", OP_GETX, 60, DIR_S, 0, 16'h8000, 1, FWD_INV,
+                64'hE000_0000_0000_0000, 0, 1, DAT_DATA_E, 3, DIR_P, 60, 16'h0000);
+    coarse_case("GETX, other groups", OP_GETX, 60, DIR_S, 0, 16'h0011, 1, FWD_INV,
+                64'h0000_0000_000F_000F, 0, 1, DAT_DATA_E, 8, DIR_P, 60, 16'h0000);
+    coarse_case("atomic from a marked agent", OP_ATOMIC, 5, DIR_S, 0, 16'h0002, 1, FWD_INV,
+                64'h0000_0000_0000_00F0, 1, 0, DAT_DATA_S, 0, DIR_I, 0, 16'h0000);
+    coarse_case("flush, every group", OP_FLUSH, 0, DIR_S, 0, 16'hFFFF, 1, FWD_INV,
+                64'hFFFF_FFFF_FFFF_FFFF, 1, 0, DAT_DATA_S, 0, DIR_I, 0, 16'h0000);
+    coarse_case("I/O write, two groups", OP_IO_WR_FULL, 0, DIR_S, 0, 16'h4002, 1, FWD_INV,
+                64'h0F00_0000_0000_00F0, 1, 0, DAT_DATA_S, 0, DIR_I, 0, 16'h0000);
+    coarse_case("GETS in I", OP_GETS, 5, DIR_I, 0, 16'h0000, 0, FWD_GETS, 0, 0, 1, DAT_DATA_E, 0,
+                DIR_P, 5, 16'h0000);
+    coarse_case("GET_INSTR in I", OP_GET_INSTR, 5, DIR_I, 0, 16'h0000, 0, FWD_GETS, 0, 0, 1,
+                DAT_DATA_S, 0, DIR_S, 0, 16'h0002);
+    coarse_case("GETS in S", OP_GETS, 5, DIR_S, 0, 16'h0008, 0, FWD_GETS, 0, 0, 1, DAT_DATA_S, 0,
+                DIR_S, 0, 16'h000A);
+    coarse_case("GET_INSTR in S, own group", OP_GET_INSTR, 63, DIR_S, 0, 16'h8000, 0, FWD_GETS, 0,
+                0, 1, DAT_DATA_S, 0, DIR_S, 0, 16'h8000);
+    coarse_case("GETS in P", OP_GETS, 5, DIR_P, 12, 16'h0000, 1, FWD_GETS, 64'h0000_0000_0000_1000,
+                0, 0, DAT_DATA_S, 0, DIR_PS, 12, 16'h0002);
+    coarse_case("GETS in P, owner's group", OP_GETS, 5, DIR_P, 4, 16'h0000, 1, FWD_GETS,
+                64'h0000_0000_0000_0010, 0, 0, DAT_DATA_S, 0, DIR_PS, 4, 16'h0002);
+    coarse_case("GETX in P", OP_GETX, 5, DIR_P, 47, 16'h0000, 1, FWD_GETX, 64'h0000_8000_0000_0000,
+                0, 0, DAT_DATA_S, 0, DIR_P, 5, 16'h0000);
+    coarse_resolve("ACCEPTS", OP_GETS, 5, 12, RSP_ACCEPTS, 16'h000A);
+    coarse_resolve("PUTS", OP_GET_INSTR, 5, 12, RSP_PUTS, 16'h000A);
+    coarse_resolve("EJECT", OP_GETS, 5, 12, RSP_EJECT, 16'h0002);
+    coarse_resolve("PUTX", OP_GETS, 5, 12, RSP_PUTX, 16'h0002);
+    coarse_resolve("ACCEPTS, one group", OP_GETS, 5, 4, RSP_ACCEPTS, 16'h0002);
+    coarse_resolve("I/O read ACCEPTS", OP_IO_READ, 0, 62, RSP_ACCEPTS, 16'h8000);
+
+    // Recovery: every group marked, RECALL to all 64 agents
+    base_pass(PASS_LOOKUP, OP_GETS);
+    pass.hint = '0;
+    i_valid = 1'b1;
+    hit = 1'b1;
+    ue = 1'b1;
+    entry_in = '0;
+    #1;
+    expect_eq(
+        act.recover && act.fwd_valid && act.fwd_op == FWD_RECALL && act.fwd_to_home &&
+              act.fwd_targets == 64'hFFFF_FFFF_FFFF_FFFF &&
+              act.reply_from == 64'hFFFF_FFFF_FFFF_FFFF && entry_we &&
+              entry_out.state == DIR_S && entry_out.sharers == 16'hFFFF && entry_out.recover,
+        "recovery of an uncorrectable entry", ROW_RECOVERY);
   endtask
 
   initial begin
@@ -1048,6 +1202,7 @@ module tb_proto;
     stash_mask = '1;
     apply_and_check();
 
+    if (COARSE) run_coarse_cases();
     run_lookups();
     run_resolves();
     run_atomic_recovery();
@@ -1056,15 +1211,24 @@ module tb_proto;
 
     // Every row of the table must have been seen
     missing = 0;
+    // A coarse build never answers an UPGRADE in S with UPG_ACK
     for (int r = 0; r < ROW_COUNT; r++) begin
-      if (row_hits[r] == 0) begin
+      bit possible;
+      possible = (r != (COARSE ? ROW_S_UPG_SHARER : ROW_S_UPG_MARKED));
+      if (possible && row_hits[r] == 0) begin
         missing++;
         $display("ERROR row %s never exercised", row_e'(r));
       end
+      if (!possible && row_hits[r] != 0) begin
+        missing++;
+        $display("ERROR row %s exercised in this build", row_e'(r));
+      end
     end
     for (int r = 1; r < SR_COUNT; r++) begin
-      // Only a reduced build has mask bits of absent agents
-      if (stash_hits[r] == 0 && !(r == SR_REFUSED_ABSENT_MASKED_IN && AGENTS == 16)) begin
+      // Only a reduced build has mask bits of absent agents, and a build of
+      // 64 agents has no target outside it
+      if (stash_hits[r] == 0 && !(r == SR_REFUSED_ABSENT_MASKED_IN && AGENTS >= 16) &&
+          !(r == SR_REFUSED_AGENT && AGENTS == 64)) begin
         missing++;
         $display("ERROR stashing row %s never exercised", stash_row_e'(r));
       end
