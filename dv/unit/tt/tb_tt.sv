@@ -5,7 +5,9 @@
 // allocation register drives the trackers in the next cycle. Stashing I/O
 // writes get the target's STASH_KEPT or STASH_DROPPED or a cancel from the
 // data buffer, and stray stash replies from wrong agents and for wrong
-// trackers.
+// trackers. At 64 agents the decisions follow the coarse sharer vector:
+// invalidations go to every agent of whole groups of four, the requester of
+// an atomic among them, and a recovery waits for all 64 agents.
 module tb_tt;
   import pvh_pkg::*;
 
@@ -19,6 +21,11 @@ module tb_tt;
   localparam int RK_OWNER = 0;
   localparam int RK_INV = 1;
   localparam int RK_RECALL = 2;
+
+  // Every agent of the build, and the sharer groups of a 64-agent build
+  localparam agent_vec_t ALL_AGENTS = agent_vec_t'((65'd1 << AGENTS) - 1);
+  localparam bit COARSE = (AGENTS > 16);
+  localparam int unsigned GROUPS = AGENTS / 4;
 
   // -----------------------------------------------------------------------
   // Design
@@ -297,6 +304,9 @@ module tb_tt;
   int n_stash_reply_last = 0;  // completion held by the reply after the memory write
   int n_stash_chain = 0;  // a chained request woken by a stash tracker's completion
   int n_phase14 = 0;
+  int n_recover_all = 0;  // RECOVER passes after a reply from every agent
+  int n_group_inv = 0;  // home INV to every agent of several groups
+  int n_inv_requester = 0;  // INV_ACK of an atomic's own requester taken
 
   function automatic longint tick_at(longint c);
     return (c - rst_cycle) / longint'(PRESCALE);
@@ -589,6 +599,30 @@ module tb_tt;
     return v;
   endfunction
 
+  // Every agent of some groups of four, now and then of all of them, and
+  // for an atomic the requester's group now and then
+  function automatic agent_vec_t some_groups(int max_n, int req);
+    agent_vec_t v;
+    int n;
+    v = '0;
+    if ($urandom_range(99) < 10) return ALL_AGENTS;
+    n = $urandom_range(max_n, 1);
+    for (int i = 0; i < n; i++) begin
+      int g;
+      g = $urandom_range(GROUPS - 1);
+      for (int a = 4 * g; a < 4 * g + 4; a++) v[a] = 1;
+    end
+    if (req >= 0 && $urandom_range(1) == 0) begin
+      for (int a = 4 * (req / 4); a < 4 * (req / 4) + 4; a++) v[a] = 1;
+    end
+    return v;
+  endfunction
+
+  // The agents a home INV goes to
+  function automatic agent_vec_t inv_targets(int req);
+    return COARSE ? some_groups(3, req) : some_agents(4);
+  endfunction
+
   // Replies to a forward that wants them, and some of their WB_DATA beats
   // ahead of the reply. Now and then one agent breaks the rules with a
   // clean reply after one or both of its beats, and the other agents then
@@ -719,7 +753,10 @@ module tb_tt;
     end
     // It writes I and asks for nothing
     if (drop_pass) return a;
-    if (p.kind == PASS_LOOKUP && !w_recovered[k] && (r == 100 || (r >= 20 && r < 24))) begin
+    // At 64 agents a recovery brings 64 replies, so fewer of them leave RSP
+    // in room for the other replies
+    if (p.kind == PASS_LOOKUP && !w_recovered[k] &&
+        (r == 100 || (r >= 20 && r < (COARSE ? 21 : 24)))) begin
       // Broadcast recovery: RECALL to every agent. Recalled dirty data
       // fills the slot before the RECOVER pass.
       w_recovered[k] = 1;
@@ -729,7 +766,7 @@ module tb_tt;
       end
       a.recover = 1;
       a.need.replies = 1;
-      a.reply_from = agent_vec_t'((32'd1 << AGENTS) - 1);
+      a.reply_from = ALL_AGENTS;
       a.fwd_valid = 1;
       a.fwd_op = FWD_RECALL;
       a.fwd_to_home = 1;
@@ -754,6 +791,10 @@ module tb_tt;
             a.fwd_valid = 1;
             a.fwd_op = ($urandom_range(1) == 0) ? FWD_INV : FWD_GETX;
             a.fwd_targets = some_agents(3);
+            // A GETX's INV goes to whole groups but the requester
+            if (COARSE && a.fwd_op == FWD_INV) begin
+              a.fwd_targets = some_groups(3, -1) & ~(agent_vec_t'(1) << p.src);
+            end
           end
         end
         OP_PUTX: begin
@@ -775,7 +816,7 @@ module tb_tt;
             a.need.replies = 1;
             if ($urandom_range(1) == 0) begin
               a.fwd_op = FWD_INV;
-              a.reply_from = some_agents(4);
+              a.reply_from = inv_targets(int'(p.src));
             end else begin
               a.fwd_op = FWD_RECALL;
               a.reply_from = '0;
@@ -807,7 +848,7 @@ module tb_tt;
             a.need.replies = 1;
             if ($urandom_range(1) == 0) begin
               a.fwd_op = FWD_INV;
-              a.reply_from = some_agents(4);
+              a.reply_from = inv_targets(-1);
             end else begin
               a.fwd_op = FWD_RECALL;
               a.reply_from = '0;
@@ -1519,6 +1560,7 @@ module tb_tt;
           end
           m[k].pending[s] = 0;
           m[k].acked[s] = 1;
+          if (op == RSP_INV_ACK && m[k].op == OP_ATOMIC && s == int'(m[k].src)) n_inv_requester++;
           if (op != RSP_INV_ACK && (data || !m[k].rdata)) begin
             m[k].owner = rsp_in.src;
             m[k].reply = op;
@@ -1615,6 +1657,11 @@ module tb_tt;
               pass.reply_data != m[k].rdata || pass.acked != m[k].acked)) begin
             fail("resolve fields");
           end
+          // A recovery recalls every agent of the build and waits for each
+          if (pass.kind == PASS_RECOVER) begin
+            if (pass.acked != ALL_AGENTS) fail($sformatf("RECOVER pass after acks %h", pass.acked));
+            else n_recover_all++;
+          end
           m[k].first_open = 0;
           m[k].due = 0;
           m[k].flight = 1;
@@ -1670,7 +1717,8 @@ module tb_tt;
         end
         if (act.need.replies || act.recover) begin
           m[k].rphase = 1;
-          m[k].pending = act.reply_from & agent_vec_t'((32'd1 << AGENTS) - 1);
+          m[k].pending = act.reply_from & ALL_AGENTS;
+          if (act.fwd_op == FWD_INV && $countones(act.reply_from) > 4) n_group_inv++;
           m[k].acked = '0;
           m[k].owner = '0;
           m[k].reply = RSP_RETRY;
@@ -1927,7 +1975,8 @@ module tb_tt;
         n_stash_second == 0 ||
         n_io_before_stash == 0 || n_io_during_drop == 0 || n_stash_wr_late_kept == 0 ||
         n_stash_wr_late_dropped == 0 || n_stash_reply_last == 0 || n_stash_chain == 0 ||
-        n_phase14 == 0) begin
+        n_phase14 == 0 || n_recover_all == 0 ||
+        (COARSE && (n_group_inv == 0 || n_inv_requester == 0))) begin
       fail("coverage goal missed");
     end
     $display(
@@ -1955,6 +2004,8 @@ module tb_tt;
     $display("stash completions held by the memory write: kept %0d dropped %0d, by the reply %0d",
              n_stash_wr_late_kept, n_stash_wr_late_dropped, n_stash_reply_last);
     $display("chained requests woken by a stash tracker %0d", n_stash_chain);
+    $display("RECOVER passes after every agent %0d, home INV to groups %0d, atomic's own INV_ACK %0d",
+             n_recover_all, n_group_inv, n_inv_requester);
     if (errors == 0) $display("PASS tb_tt (%0d cycles)", cycle);
     else $display("FAIL tb_tt: %0d errors", errors);
     $finish;
