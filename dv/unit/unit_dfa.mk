@@ -1,5 +1,6 @@
 # Unit tests of pvh_data, pvh_fwd and pvh_atomic. Each testbench is built
-# at the full and the reduced sizes and run on fixed seeds.
+# at the full and the reduced sizes and run on fixed seeds, and the data
+# buffer and the forward sender also at 64 agents.
 
 UNIT_TESTS += unit_data unit_fwd unit_atomic
 
@@ -10,8 +11,12 @@ UNIT_DFA_RAM := rtl/ram/models/fakeregfile_32x46.sv rtl/ram/models/fakeregfile_6
 UNIT_DFA_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_DFA_SMALL := -GAGENTS=4 -GTRACKERS=16
 
+UNIT_DFA_COARSE := -GAGENTS=64
+
 # Build and seed of every run
 UNIT_DFA_RUNS := full:1 full:2 full:3 small:4 small:5
+UNIT_DFA_COARSE_RUNS :=
+unit_data unit_fwd: UNIT_DFA_COARSE_RUNS := coarse:6 coarse:7
 
 unit_data: TB_TOP := tb_data
 UNIT_DATA_SRC := $(UNIT_DFA_COMMON) $(UNIT_DFA_RAM) rtl/pvh_data_in.sv rtl/pvh_data_bank.sv \
@@ -30,8 +35,12 @@ unit_data unit_fwd unit_atomic:
 	  $(TB_SRC) > $$dir/build_full.log 2>&1 || ok=0; \
 	verilator $(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) $(UNIT_DFA_SMALL) -Mdir $$dir/small \
 	  -o $(TB_TOP) $(TB_SRC) > $$dir/build_small.log 2>&1 || ok=0; \
+	if [ -n "$(UNIT_DFA_COARSE_RUNS)" ]; then \
+	  verilator $(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) $(UNIT_DFA_COARSE) -Mdir $$dir/coarse \
+	    -o $(TB_TOP) $(TB_SRC) > $$dir/build_coarse.log 2>&1 || ok=0; \
+	fi; \
 	if [ $$ok -eq 0 ]; then echo "build failed, see $$dir/build_*.log"; fi; \
-	for run in $(UNIT_DFA_RUNS); do \
+	for run in $(UNIT_DFA_RUNS) $(UNIT_DFA_COARSE_RUNS); do \
 	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  size=$${run%%:*}; seed=$${run##*:}; log=$$dir/run_$${size}_$${seed}.log; \
 	  cov=$(COV_DATA)/$@-$$size-s$$seed.dat; rm -f $$cov; rc=1; \

@@ -1,11 +1,15 @@
 // Unit test of pvh_fwd against a cycle-level model of the job tables, the
-// round-robin candidates, the credit counters and the output registers.
+// round-robin candidates, the credit counters and the output registers. At
+// 64 agents the forwards include the coarse mode's multicasts: every agent
+// of whole groups of four, less the requester, and all 64 agents.
 module tb_fwd;
   import pvh_pkg::*;
 
   parameter int unsigned AGENTS = FULL_AGENTS;
   parameter int unsigned TRACKERS = FULL_TRACKERS;
   parameter int unsigned CYCLES = 30000;
+
+  localparam bit COARSE = (AGENTS > 16);
 
   // xorshift64, the same sequence for a seed on every simulator
   class rng_t;
@@ -130,12 +134,12 @@ module tb_fwd;
   int       f_cand;
   int       f_rr_last;
   int       f_rr_next;
-  bit       f_ready_last    [TRACKERS];
+  bit       f_ready_last                                       [TRACKERS];
   bit       r_cand_valid;
   int       r_cand;
   int       r_rr_last;
   int       r_rr_next;
-  bit       r_ready_last    [TRACKERS];
+  bit       r_ready_last                                       [TRACKERS];
   bit       r_rin_turn;
   bit       rin_taken;
   bit       fwd_last_in_reg;
@@ -145,6 +149,7 @@ module tb_fwd;
   int       cycle;
   int       n_fwd_msgs;
   int       n_fwd_split;
+  int       n_fwd_all;  // messages to every agent of the build
   int       n_fwd_bypass;
   int       n_rsp_msgs;
   int       n_rsp_bypass;
@@ -226,6 +231,20 @@ module tb_fwd;
   // ---------------------------------------------------------------------
   // Stimulus for one cycle, driven after the falling edge
   // ---------------------------------------------------------------------
+  // Every agent of some groups, without the requester half of the time, or
+  // every agent of the build
+  function automatic targets_t group_targets(agent_t req);
+    targets_t targets = '0;
+    int groups = 1 + int'(rng.below(4));
+    if (rng.chance(15)) return '1;
+    for (int i = 0; i < groups; i++) begin
+      int g = int'(rng.below(AGENTS / 4));
+      for (int a = 4 * g; a < 4 * g + 4; a++) targets[a] = 1'b1;
+    end
+    if (rng.chance(50)) targets[req] = 1'b0;
+    return targets;
+  endfunction
+
   task automatic drive();
     act = act_t'({$bits(act_t) / 64 + 1{rng.next()}});
     act.valid = 0;
@@ -270,6 +289,7 @@ module tb_fwd;
       if (want_fwd && !fjob[trk].active) begin
         targets_t targets = targets_t'(rng.next());
         if (rng.chance(40)) targets = targets_t'(1) << rng.below(AGENTS);
+        if (COARSE && rng.chance(40)) targets = group_targets(act.src);
         if (rng.chance(3)) targets = '0;
         act.valid = 1;
         act.fwd_valid = 1;
@@ -386,6 +406,7 @@ module tb_fwd;
     // Handshakes: agents receive, and check that they had a credit out
     if (fwd_valid && fwd_ready) begin
       n_fwd_msgs++;
+      if (targets_t'(fwd.targets) == '1) n_fwd_all++;
       for (int a = 0; a < AGENTS; a++) begin
         if (fwd.targets[a]) begin
           if (fwd_agent_out[a] == 0) fail($sformatf("FWD to agent %0d without credit", a));
@@ -598,9 +619,45 @@ module tb_fwd;
     end
     check_latency = 0;
 
+    // The coarse mode's multicasts from an idle table with every credit in:
+    // one message to all 64 agents, and one to the agents of groups 2 and 9
+    // but the requester, agent 9. Each takes every target's credit at once.
+    if (COARSE) begin
+      targets_t wide[2] = '{'1, targets_t'(64'h0000_00F0_0000_0D00)};
+      for (int i = 0; i < 2; i++) begin
+        for (int c = 0; c < 40; c++) begin
+          for (int a = 0; a < AGENTS; a++) fwd_hold[a] = 0;
+          one_cycle();
+        end
+        @(negedge clk);
+        cycle++;
+        rin_taken = 0;
+        drive();
+        fwd_ready = 1;
+        rsp_ready = 1;
+        act = '0;
+        act.valid = 1;
+        act.trk = trk_t'(8 + i);
+        act.src = agent_t'(9);
+        act.fwd_valid = 1;
+        act.fwd_op = (i == 0) ? FWD_RECALL : FWD_INV;
+        act.fwd_to_home = (i == 0);
+        act.fwd_targets = agent_vec_t'(wide[i]);
+        act_cycle = cycle;
+        act_trk_seen = act.trk;
+        check_latency = 1;
+        #4;
+        check_cycle();
+        one_cycle();
+      end
+      repeat (30) one_cycle();
+      check_latency = 0;
+      if (n_fwd_all == 0) fail("no message to every agent at zero load");
+    end
+
     // Random traffic with one reset in the middle
     traffic_on = 1;
-    reset_at = CYCLES / 2 + int'(rng.below(CYCLES / 4));
+    reset_at   = CYCLES / 2 + int'(rng.below(CYCLES / 4));
     for (int i = 0; i < CYCLES; i++) begin
       if (i == reset_at) begin
         run_reset(2 + rng.below(3));
@@ -630,8 +687,9 @@ module tb_fwd;
     if (n_fwd_split == 0) fail("no multicast was split");
     if (n_fwd_bypass == 0 || n_rsp_bypass == 0) fail("the idle bypass never ran");
 
-    $display("fwd: seed %0d, %0d forward jobs, %0d FWD messages (%0d split, %0d bypass)", seed,
-             n_fwd_jobs, n_fwd_msgs, n_fwd_split, n_fwd_bypass);
+    $display(
+        "fwd: seed %0d, %0d forward jobs, %0d FWD messages (%0d split, %0d bypass, %0d to all)",
+        seed, n_fwd_jobs, n_fwd_msgs, n_fwd_split, n_fwd_bypass, n_fwd_all);
     $display(
         "fwd: %0d response jobs, %0d RSP messages (%0d bypass, %0d from pvh_req_in), %0d resets",
         n_rsp_jobs, n_rsp_msgs, n_rsp_bypass, n_rin, n_resets);
