@@ -1829,6 +1829,112 @@ counter two cycles after it reaches pvh_ras, and a write to a counter acts
 before the events that reach the counter in the write's cycle. The counters
 are added in two 16-bit halves like ERR_COUNT.
 
+Coarse sharer vector
+--------------------
+
+A build of 64 agents keeps the 25-bit entry and reads each of its 16 sharer
+bits as a group of four agents, so bit g stands for agents 4g to 4g + 3. The
+owner field stays exact, so P, PS, forwards and owner replies work as in the
+precise builds. The mode follows from AGENTS when the design is elaborated
+(``coarse_build`` in the package is true above 16 agents), and the interface
+specification gives the rows that change.
+
+All of the mode sits in pvh_proto. Two generate branches, ``g_precise`` and
+``g_coarse``, produce the same few signals, and the table below them is
+shared by both modes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Signal
+     - Precise build
+     - Coarse build
+   * - ``marked``
+     - sharer bits of agents of the build
+     - sharer bits of groups of the build
+   * - ``sharers``
+     - the agents of the marked bits
+     - every agent of every marked group (``group_agents``)
+   * - ``req_mark``, ``replier_mark``
+     - the agent's own bit
+     - the agent's group bit (``agent_group``)
+   * - ``others_acks``
+     - population count of the INV targets
+     - four times the marked groups, less one if the requester's group is
+       marked (``group_ack_count``)
+   * - ``upgrade_kept``
+     - the requester's bit is set
+     - zero, so every UPGRADE in S gets a memory read and DATA_E
+
+The precise branch computes exactly what the table computed before, so a
+build of 16 or fewer agents has the same logic and the same latency
+(``dv-latency-s1`` still gives 6 and 6 cycles). Every row that invalidates
+uses ``sharers``: a GETX or an UPGRADE masks out the requester's bit and
+sends the rest one INV with acks to the requester, and atomics, I/O writes,
+flushes and invalidates send INV to all of it with acks to the home. A read
+adds ``req_mark``. A PS entry records ``req_mark`` as its waiter, and its
+RESOLVE writes ``replier_mark | req_mark`` after ACCEPTS or PUTS and
+``req_mark`` alone after EJECT or PUTX. The tracker needs nothing new for
+that, because the pass already carries the requester (``src``) and the agent
+that replied (``owner``). A recovery marks every group of the build
+(``build_sharers``, also used for the entries that D3 and the fill path
+rebuild) and recalls every agent.
+
+The group expansion is wiring. Each group bit drives the bits of its four
+agents, so an INV set costs the same AND with the requester's decoded id as
+in a precise build, only 64 bits wide. It reads the entry and the pass from
+the D3 registers, which D2 loaded with the corrected entry. The ack count
+never counts 64 bits: it adds the 16 group bits, shifts the sum by two and
+subtracts the requester's own mark. That is exact because every marked group
+lies wholly inside the build, and an assertion compares it with the number of
+INV targets. The largest count is 63, a GETX with all 16 groups marked.
+
+Every 64-bit set that D3 produces is registered by the unit that keeps it,
+in the D3 cycle, and the wide checks that follow start from those
+registers. pvh_tt loads the set into the tracker's pending set, which
+every reply on RSP in is checked against and which must empty before the
+RESOLVE or RECOVER pass. A recovery therefore waits for 64 replies as a set,
+never as a count. pvh_fwd loads the targets into its job table or straight
+into the FWD output register, and the send takes one credit of each target
+at once. pvh_data keeps DATA_E's ack count in its send job. The one wide
+check inside the D3 cycle is pvh_fwd's direct load, which needs a credit for
+every target of the decision. It is an AND over 64 targets where a precise
+build has 16, and we have not measured its timing at 64 agents.
+
+The per-agent state grows with AGENTS as below. The pending and replied
+sets of pvh_tt are 64 bits in every build, but in a precise build the bits
+above AGENTS are loaded with zero and never change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Flops
+     - 16 agents
+     - 64 agents
+   * - pvh_tt pending sets, 64 trackers
+     - 1,024
+     - 4,096
+   * - pvh_tt replied sets (``acked``), 64 trackers
+     - 1,024
+     - 4,096
+   * - pvh_fwd FWD job targets, 64 trackers
+     - 1,024
+     - 4,096
+   * - pvh_fwd FWD and RSP credit counters (4 bits) and their input and
+       take registers
+     - 192
+     - 768
+   * - pvh_data DATA out credit counters (4 bits) and their return and take
+       registers
+     - 96
+     - 384
+
+The replied set only travels in the RESOLVE and RECOVER passes, which
+pvh_proto does not read. pvh_proto itself keeps no state and adds a
+16-input population count and a 7-bit subtract.
+
 Protocol models
 ---------------
 
