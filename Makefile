@@ -5,6 +5,8 @@ TOP := pvh_top
 RTL_F := rtl/pvh.f
 SIM_F := rtl/pvh_sim.f
 PNR_PARAMS := -GAGENTS=4 -GTRACKERS=16 -GSETS=16 -GAXI_READS=16 -GAXI_WRITES=16
+# The 64-agent build, with its coarse sharer vector
+COARSE_PARAMS := -GAGENTS=64
 
 # Every Verilator test build carries line and branch coverage, and each run
 # writes its own coverage file into COV_DATA for `make coverage`. COV=0
@@ -73,6 +75,7 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall lint/verilator.vlt -f $(SIM_F) --top-module $(TOP)
 	verilator --lint-only -Wall lint/verilator.vlt -f $(SIM_F) --top-module $(TOP) $(PNR_PARAMS)
+	verilator --lint-only -Wall lint/verilator.vlt -f $(SIM_F) --top-module $(TOP) $(COARSE_PARAMS)
 
 # Waived: package constants and types that one build or the testbench
 # alone uses; flip_bit in the macro models, which only the testbench calls;
@@ -85,6 +88,7 @@ SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef \
 lint-slang:
 	slang --quiet -Weverything $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP)
 	slang --quiet -Weverything $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP) $(PNR_PARAMS)
+	slang --quiet -Weverything $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP) $(COARSE_PARAMS)
 
 # The standalone test of the C reference model
 UNIT_TESTS += model_c

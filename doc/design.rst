@@ -138,7 +138,8 @@ inverted so that unswept memory (all zeros) decodes as uncorrectable rather
 than as a valid I entry. Fields that a state does not use are zero. The
 sharer vector is a superset, because agents drop S lines silently. The
 owner is 6 bits in every build, like every agent id, and in a build of up
-to 16 agents sharer bit i stands for agent i.
+to 16 agents sharer bit i stands for agent i. In the 64-agent build bit g
+stands for agents 4g to 4g + 3 (see Coarse sharer vector).
 
 Protocol
 --------
