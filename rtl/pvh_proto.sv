@@ -4,10 +4,8 @@
 // table is combinational and decodes by event and state only, because its
 // outputs load the AR and FWD output registers in the same cycle. The final
 // pass of an I/O write with a stash hint records the target as owner and
-// sends it the line, unless the stash registers refuse the hint. A build
-// above 16 agents reads each sharer bit as a group of four agents: reads
-// mark the requester's group, invalidations go to every agent of every
-// marked group, and an UPGRADE in S is always served as a GETX.
+// sends it the line, unless the stash registers refuse the hint. Above 16
+// agents each sharer bit stands for a group of four agents.
 module pvh_proto
   import pvh_pkg::*;
 #(
