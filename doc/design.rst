@@ -316,13 +316,13 @@ RECALL are acknowledged to the home, and RECALL works in every agent state.
      - I
 
 A lookup that finds PS without a tracker, an entry with the recover bit, or
-an uncorrectable entry first runs the recovery. The entry becomes S with all
-16 sharers and recover set, RECALL goes to every agent, and once every reply
-is in a RECOVER pass writes I and the original request looks up again. The
-recovery's own look-up sends nothing to the requester. Before the second
-look-up the tracker empties its slot and forgets the recalled data and its
-memory write, so an ATOMIC gets its one DBID from the second look-up and its
-ALU waits for the line that this look-up reads.
+an uncorrectable entry first runs the recovery. The entry becomes S with
+every sharer bit of the build and recover set, RECALL goes to every agent,
+and once every reply is in a RECOVER pass writes I and the original request
+looks up again. The recovery's own look-up sends nothing to the requester.
+Before the second look-up the tracker empties its slot and forgets the
+recalled data and its memory write, so an ATOMIC gets its one DBID from the
+second look-up and its ALU waits for the line that this look-up reads.
 
 An I/O write cannot give up its slot in the same way, because the I/O port
 copies the write's data into the slot once, at allocation. Its slot is cut
