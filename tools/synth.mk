@@ -63,19 +63,27 @@ sed -n 's/.*\[FLOW-040\] /layout estimate: /p' $(1)/synth.log
 python3 tools/synth_units.py $(1) $(or $(2),$(TOP)) > $(1)/units.rpt && echo "per unit: $(1)/units.rpt"
 endef
 
-# Full-size synthesis at the slow corner
+# Full-size synthesis at the slow corner. SYNTH_AGENTS=64 takes the
+# 64-agent build instead, into $(BUILD)/synth64.
 
+SYNTH_AGENTS ?= 16
+ifeq ($(SYNTH_AGENTS),64)
+SYNTH_PARAMS := AGENTS=64
+SYNTH_DIR := $(BUILD)/synth64
+else
+SYNTH_PARAMS :=
 SYNTH_DIR := $(BUILD)/synth
+endif
 SYNTH_NET := $(SYNTH_DIR)/$(TOP).v
 
 $(SYNTH_DIR)/inputs.txt: FORCE
-	$(call inputs_stamp,$@,$(SYNTH_INPUTS))
+	$(call inputs_stamp,$@,$(SYNTH_INPUTS) $(SYNTH_PARAMS))
 
 $(SYNTH_NET): $(SYNTH_DIR)/inputs.txt $(RTL_SRCS) $(RTL_F) $(SYNTH_SDC) tools/synth.tcl
-	$(call run_synth,$(SYNTH_DIR),,$(RTL_F))
+	$(call run_synth,$(SYNTH_DIR),$(SYNTH_PARAMS),$(RTL_F))
 
 synth: $(SYNTH_NET)
-	@echo "synthesis of $(TOP), full size ($(SYNTH_DIR))"
+	@echo "synthesis of $(TOP), full size, $(SYNTH_AGENTS) agents ($(SYNTH_DIR))"
 	@$(call synth_summary,$(SYNTH_DIR))
 
 # One unit at full size as its own top, into $(BUILD)/synth_<unit>, for a
