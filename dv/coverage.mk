@@ -19,15 +19,18 @@ cov_unit_runs = $(foreach r,$(2),$(1)-$(subst :,-s,$(r)):$(1))
 
 COV_AIR_RUNS := full:1 full:2 full:3 small:11 small:12
 COV_RT_RUNS := $(foreach s,$(UNIT_RT_SEEDS_FULL),full:$(s)) $(foreach s,$(UNIT_RT_SEEDS_PNR),pnr:$(s))
+COV_TT_RUNS := $(COV_RT_RUNS) $(foreach s,$(UNIT_RT_SEEDS_COARSE),coarse:$(s))
 
 COV_RUNS := $(foreach t,$(DV_TESTS),$(t):$(t)) \
   $(foreach t,unit_axim unit_iocoh unit_ras,$(call cov_unit_runs,$(t),$(COV_AIR_RUNS))) \
-  $(foreach t,unit_req_in unit_tt,$(call cov_unit_runs,$(t),$(COV_RT_RUNS))) \
+  $(call cov_unit_runs,unit_req_in,$(COV_RT_RUNS)) \
+  $(call cov_unit_runs,unit_tt,$(COV_TT_RUNS)) \
   $(call cov_unit_runs,unit_dcache,$(UNIT_DCACHE_RUNS)) \
   $(call cov_unit_runs,unit_dmem,full:1 full:2 full:3 small:4) \
-  $(call cov_unit_runs,unit_proto,full:1 full:2 small:3) \
+  $(call cov_unit_runs,unit_proto,$(UNIT_PROTO_RUNS)) \
   $(call cov_unit_runs,unit_data,$(UNIT_DATA_RUNS)) \
-  $(foreach t,unit_fwd unit_atomic,$(call cov_unit_runs,$(t),$(UNIT_DFA_RUNS)))
+  $(call cov_unit_runs,unit_fwd,$(UNIT_FWD_RUNS)) \
+  $(call cov_unit_runs,unit_atomic,$(UNIT_DFA_RUNS))
 
 .PHONY: coverage
 coverage:

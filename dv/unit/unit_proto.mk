@@ -7,6 +7,7 @@ UNIT_TESTS += unit_proto
 UNIT_PROTO_DIR := $(BUILD)/unit_proto
 UNIT_PROTO_RTL := rtl/pvh_pkg.sv rtl/pvh_proto.sv
 UNIT_PROTO_TB := dv/unit/proto/tb_proto.sv
+UNIT_PROTO_RUNS := full:1 full:2 small:3 coarse:4 coarse:5
 UNIT_PROTO_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_proto \
   $(UNIT_VL_OPT) $(COV_VFLAGS)
 
@@ -21,7 +22,7 @@ unit_proto:
 	verilator $(UNIT_PROTO_VFLAGS) -GAGENTS=64 -Mdir $(UNIT_PROTO_DIR)/coarse -o tb_proto \
 	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_coarse.log 2>&1 || ok=0; \
 	if [ $$ok -eq 0 ]; then echo "build failed, see $(UNIT_PROTO_DIR)/build_*.log"; fi; \
-	for run in full:1 full:2 small:3 coarse:4 coarse:5; do \
+	for run in $(UNIT_PROTO_RUNS); do \
 	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  b=$${run%%:*}; s=$${run##*:}; log=$(UNIT_PROTO_DIR)/run_$${b}_$$s.log; \
 	  cov=$(COV_DATA)/unit_proto-$$b-s$$s.dat; rm -f $$cov; \
