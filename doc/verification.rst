@@ -1026,7 +1026,7 @@ would need the same check.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 35 deliberate one-line faults, each with
+``dv/mutants/mutants.tsv`` holds 40 deliberate one-line faults, each with
 its file, line, old text, new text and the test that should catch it.
 ``dv/mutants/draw.py`` draws lines with shuf from a fixed seed, half from
 control logic and half from data logic, and gives each the first operator
@@ -1058,6 +1058,31 @@ that do not name stash (a row of the transition table, for example), but
 nobody picks the lines. The pool held 47 lines, only two of them data
 logic, so the draw of five gave four rows, and a draw of one more took M39
 from the control lines.
+
+Five more rows, M40 to M44, come from the lines of the coarse sharer
+vector. Its RTL was built on top of b81e53b, and since that revision
+pvh_proto, pvh_dcache, pvh_dmem, pvh_tt and pvh_fwd have changed only for
+the coarse mode. We take a line of these units as a coarse line when it
+was added or changed since b81e53b and its own text names a sharer, a
+mark, a group, an upgrade or the coarse mode, because those are what the
+mode changes: the meaning of a sharer bit, the bits that a requester or a
+replying owner marks, and the UPGRADE rule. The draw was::
+
+   python3 dv/mutants/draw.py --count 5 --since b81e53b \
+     --match 'shar|mark|group|upgrade|coarse' --units pvh_proto=unit_proto \
+     pvh_dcache=unit_dcache pvh_dmem=unit_dmem pvh_tt=unit_tt pvh_fwd=unit_fwd
+
+The match leaves out the five reply decodes of the RESOLVE pass, which the
+same change only realigned. The pool held 13 lines, all in pvh_proto, two
+of them control logic. pvh_tt and pvh_fwd changed only in assertions,
+pvh_dcache and pvh_dmem only in their recovered-entry constants (and
+pvh_dcache in an assertion), and the group functions of
+pvh_pkg (group_agents, group_ack_count) are outside any module body, which
+draw.py never draws from. Two data lines of the pool, M43's among them,
+sit in the precise branch that the change rewrote. Every row names
+unit_proto, which runs its 16-, 4- and 64-agent builds in turn. In the
+64-agent build upgrade_kept is a constant 0, so M41 and M43 can only show
+in the precise builds.
 
 .. list-table::
    :header-rows: 1
@@ -1091,6 +1116,30 @@ from the control lines.
      - ``pvh_tt_done.sv`` 164
      - a tracker's stash taken as met before the target replies
      - ``unit_tt`` (85 s)
+   * - M40
+     - ``pvh_proto.sv`` 103
+     - an UPGRADE in S of the coarse build answered with UPG_ACK, as if its
+       group proved the copy
+     - ``unit_proto`` (assertion ``a_coarse_no_upg_ack``, 64 agents, 52 s)
+   * - M41
+     - ``pvh_proto.sv`` 262
+     - in a precise build, a GETX in S from a sharer answered with UPG_ACK
+       and an UPGRADE from a sharer sent data
+     - ``unit_proto`` (16 agents, 41 s)
+   * - M42
+     - ``pvh_proto.sv`` 457
+     - after a PUTS to a forwarded GETS, only the bits common to owner and
+       requester marked
+     - ``unit_proto`` (16 agents, 46 s)
+   * - M43
+     - ``pvh_proto.sv`` 110
+     - a precise build's UPGRADE in S kept when the requester is no longer
+       a sharer, and turned into a GETX when it is
+     - ``unit_proto`` (16 agents, 48 s)
+   * - M44
+     - ``pvh_proto.sv`` 96
+     - every group of the 64-agent build taken as marked
+     - ``unit_proto`` (64 agents, 57 s)
 
 ``make mutants`` (``dv/mutants/run.py``) applies each fault to a copy of
 the tree, builds the test without coverage and runs it, with a unit test
@@ -1101,8 +1150,11 @@ cycle watchdog kills a mutant. A build error or the 900-second wall-clock
 limit does not. One row is waived with its reason in
 ``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass that the
 transition table reads only in RESOLVE and RECOVER passes. In the last
-``make check`` of this tree every other row was killed, none by the
-wall-clock limit, and the 35 rows took 767 seconds with four at a time.
+``make check`` before the coarse rows every other row was killed, none by
+the wall-clock limit, and the 35 rows took 767 seconds with four at a
+time. M40 to M44 were then run one at a time with
+``make mutants MUTANTS=<id>``, and each was killed with the time in the
+table above.
 
 Status
 ------
