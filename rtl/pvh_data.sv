@@ -42,6 +42,9 @@ module pvh_data
     input dat_msg_t                i_dat_in,
     // verilator lint_on UNUSEDSIGNAL
     input logic     [TRACKERS-1:0] i_dat_expect,
+    // The beat taken in the cycle before came with the clean reply that
+    // ended its tracker's wait for data
+    input logic                    i_dat_drop,
 
     // I/O write data into a slot
     input logic  i_io_wr_valid,
@@ -224,6 +227,28 @@ module pvh_data
       i_dat_expect[dat_slot];
   assign dat_bad = i_rst_n && i_dat_in_valid && !dat_ok;
 
+  // A beat taken at the port waits in pvh_data_in's port register for a
+  // cycle, where the trackers' late drop finds it
+  logic        dat_take_r;
+  logic [15:0] dat_info_r;
+  logic        dat_late;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dat_take_r <= 1'b0;
+    end else begin
+      dat_take_r <= i_dat_in_valid && dat_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dat_in_valid) begin
+      dat_info_r <= 16'({i_dat_in.op, i_dat_in.src, i_dat_in.trk});
+    end
+  end
+
+  assign dat_late = dat_take_r && i_dat_drop;
+
   pvh_data_in #(
       .TRACKERS(TRACKERS)
   ) u_in (
@@ -236,6 +261,7 @@ module pvh_data
       .i_lr_poison (i_lr.poison),
       .i_lr_data   (i_lr.data),
       .i_dat_valid (i_dat_in_valid && dat_ok),
+      .i_dat_drop  (dat_late),
       .i_dat_slot  (dat_slot),
       .i_dat_beat  (i_dat_in.beat),
       .i_dat_poison(i_dat_in.poison),
@@ -868,6 +894,8 @@ module pvh_data
       .i_rd_addr      (rd_addr),
       .i_dat_bad      (dat_bad),
       .i_dat_info     (16'({i_dat_in.op, i_dat_in.src, i_dat_in.trk})),
+      .i_dat_late     (dat_late),
+      .i_dat_late_info(dat_info_r),
       .o_err          (o_err),
       .o_err_cnt      (o_err_cnt)
   );

@@ -18,9 +18,12 @@ module pvh_data_err
     input logic       [BEATS-1:0][15:0] i_rd_info,
     input line_addr_t [BEATS-1:0]       i_rd_addr,
 
-    // DATA in beat refused at the port
+    // DATA in beat refused at the port, and one taken in the cycle before
+    // and dropped from the port register
     input logic        i_dat_bad,
     input logic [15:0] i_dat_info,
+    input logic        i_dat_late,
+    input logic [15:0] i_dat_late_info,
 
     output err_evt_t o_err,
     output err_cnt_t o_err_cnt
@@ -51,7 +54,7 @@ module pvh_data_err
       cnt_nxt[ERR_CORRECTED] = cnt_nxt[ERR_CORRECTED] + ERR_CNT_W'(i_rd_corr_words[bank]);
       cnt_nxt[ERR_UNCORR] = cnt_nxt[ERR_UNCORR] + ERR_CNT_W'(i_rd_unc_words[bank]);
     end
-    cnt_nxt[ERR_PROTOCOL] = ERR_CNT_W'(i_dat_bad);
+    cnt_nxt[ERR_PROTOCOL] = ERR_CNT_W'(i_dat_bad) + ERR_CNT_W'(i_dat_late);
   end
 
   always_ff @(posedge i_clk) begin
@@ -76,9 +79,10 @@ module pvh_data_err
       err_new[EIN_BANK0+bank].addr  = i_rd_addr[bank];
       err_new[EIN_BANK0+bank].info  = i_rd_info[bank];
     end
-    err_new[EIN_PROTO].valid = i_dat_bad;
+    // The dropped beat came a cycle earlier, so its details win
+    err_new[EIN_PROTO].valid = i_dat_bad || i_dat_late;
     err_new[EIN_PROTO].kind = ERR_PROTOCOL;
-    err_new[EIN_PROTO].info = i_dat_info;
+    err_new[EIN_PROTO].info = i_dat_late ? i_dat_late_info : i_dat_info;
 
     err_pick = '0;
     for (int unsigned src = ERR_INS; src > 0; src--) begin

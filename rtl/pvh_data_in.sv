@@ -21,8 +21,10 @@ module pvh_data_in
     input logic                         i_lr_poison,
     input beat_t                        i_lr_data,
 
-    // DATA in, already checked against the trackers that expect it
+    // DATA in, already checked against the trackers that expect it, and
+    // the drop of the beat in the port register
     input logic                         i_dat_valid,
+    input logic                         i_dat_drop,
     input logic  [$clog2(TRACKERS)-1:0] i_dat_slot,
     input logic                         i_dat_beat,
     input logic                         i_dat_poison,
@@ -132,7 +134,7 @@ module pvh_data_in
   end
 
   assign in_valid[SRC_LR] = i_rst_n && i_lr_valid;
-  assign in_valid[SRC_DAT] = i_rst_n && dat_valid_r;
+  assign in_valid[SRC_DAT] = i_rst_n && dat_valid_r && !i_dat_drop;
 
   assign in_wr[SRC_LR] = '{
           slot: i_lr_slot,
@@ -381,6 +383,8 @@ module pvh_data_in
       !(i_pop[0][SRC_IO] && i_pop[1][SRC_IO]) && !(i_pop[0][SRC_AMO] && i_pop[1][SRC_AMO]));
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow == '0);
+  a_drop_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dat_drop |-> dat_valid_r);
 `endif
 
 endmodule

@@ -622,6 +622,7 @@ module pvh_top
       .i_dat_in_valid     (dat_in_fire && !dat_in_is_operand),
       .i_dat_in           (i_dat_in),
       .i_dat_expect       (dat_expect),
+      .i_dat_drop         (1'b0),
       .i_io_wr_valid      (io_wr_valid),
       .i_io_wr_trk        (io_wr_trk),
       .i_io_wr_beat       (io_wr_beat),

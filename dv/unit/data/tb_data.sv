@@ -61,6 +61,7 @@ module tb_data;
   logic                      dat_in_valid;
   dat_msg_t                  dat_in;
   logic       [TRACKERS-1:0] dat_expect;
+  logic                      dat_drop;
   logic                      io_wr_valid;
   trk_t                      io_wr_trk;
   logic                      io_wr_beat;
@@ -118,6 +119,7 @@ module tb_data;
       .i_dat_in_valid     (dat_in_valid),
       .i_dat_in           (dat_in),
       .i_dat_expect       (dat_expect),
+      .i_dat_drop         (dat_drop),
       .i_io_wr_valid      (io_wr_valid),
       .i_io_wr_trk        (io_wr_trk),
       .i_io_wr_beat       (io_wr_beat),
@@ -338,6 +340,16 @@ module tb_data;
   int                exp_protocol;
   int                last_bad_cycle;
   int                n_protocol_made;
+
+  // A beat the trackers drop a cycle after it was taken, as one beside the
+  // clean reply that ended its tracker's wait, and a refused beat in the
+  // cycle of the drop, counted with it
+  bit                drop_on;
+  bit                drop_due;
+  bit                pair_due;
+  int                pair_at;
+  int                n_drop;
+  int                n_drop_pair;
   int                cnt_total       [ERR_TYPES];
   int                n_detail        [ERR_TYPES];
 
@@ -854,6 +866,9 @@ module tb_data;
     amo_res_owner = -1;
     io_ret = -1;
     amo_ret = -1;
+    drop_due = 0;
+    pair_due = 0;
+    pair_at = -1;
   endtask
 
   // ---------------------------------------------------------------------
@@ -880,6 +895,8 @@ module tb_data;
     out_ready = !rng.chance(pct_out_stall);
     lw_ready = !rng.chance(pct_lw_stall);
     out_crd = '0;
+    dat_drop = drop_due;
+    drop_due = 0;
 
     // Agents grant DATA credits
     for (int a = 0; a < n_agents; a++) begin
@@ -977,6 +994,32 @@ module tb_data;
     s = stray_dat ? -1 : pick(S_DAT);
     if (stray_dat) begin
       stray_dat = 0;
+      pair_due  = 0;
+    end else if (pair_due) begin
+      int t = int'(rng.below(TRACKERS));
+      pair_due = 0;
+      for (int i = 0; i < n_trk && dat_expect[t]; i++) t = (t + 1) % TRACKERS;
+      if (!dat_expect[t]) begin
+        dat_in_valid = 1;
+        dat_in.op = DAT_WB_DATA;
+        dat_in.trk = trk_t'(t);
+        n_protocol_made++;
+        pair_at = cycle;
+        n_drop_pair++;
+      end
+    end else if (s >= 0 && drop_on && dat_expect[s] && cycle - last_bad_cycle > 8 &&
+                 rng.chance(30)) begin
+      // Taken at the port and dropped in the next cycle, so the slot never
+      // sees it. Its details win the log over a refused beat of that cycle.
+      dat_in_valid = 1;
+      dat_in.op = DAT_WB_DATA;
+      dat_in.trk = trk_t'(s);
+      drop_due = 1;
+      exp_protocol++;
+      n_protocol_made++;
+      n_drop++;
+      pair_due = rng.chance(50);
+      last_bad_cycle = cycle;
     end else if (s >= 0) begin
       step_t st = steps[s][0];
       dat_in_valid = 1;
@@ -1320,6 +1363,9 @@ module tb_data;
              ));
       count_checked = 1;
     end
+    if (pair_at > 0 && cycle == pair_at + 1 && err_cnt[ERR_PROTOCOL] != 2)
+      fail($sformatf("dropped and refused beats of one cycle counted as %0d protocol errors",
+                     err_cnt[ERR_PROTOCOL]));
     if (err.valid) n_detail[err.kind]++;
 
     // Error log
@@ -1390,14 +1436,22 @@ module tb_data;
     P_STASH_RELEASE,
     P_RANDOM,
     P_DRAIN,
+    P_DROP,  // write-back beats dropped a cycle after the port took them
     P_DONE
   } phase_e;
 
   phase_e phase;
   int     phase_cycles;
   int     cut_round;
+  int     drop_round;
   int     reset_at;
   int     reset_left;
+
+  // Write-backs and owner data merged under I/O writes, whose beats the
+  // port takes and the trackers may drop in the next cycle
+  task automatic start_drop_lives();
+    for (int s = 0; s < 12; s++) start_life(s, (s % 2 == 0) ? K_PUTX : K_IO_MERGE);
+  endtask
 
   task automatic start_cut_life();
     int s = cut_round * 3 % TRACKERS;
@@ -1701,7 +1755,28 @@ module tb_data;
         end
       end
       P_DRAIN: begin
-        if ((live_count() == 0 && phase_cycles > 50) || phase_cycles > DEADLINE) phase = P_DONE;
+        if ((live_count() == 0 && phase_cycles > 50) || phase_cycles > DEADLINE) begin
+          phase = P_DROP;
+          phase_cycles = 0;
+          drop_round = 0;
+          drop_on = 1;
+          start_drop_lives();
+        end
+      end
+      P_DROP: begin
+        if (live_count() == 0 && phase_cycles > 20) begin
+          drop_round++;
+          phase_cycles = 0;
+          if (drop_round < 4) start_drop_lives();
+          else begin
+            drop_on = 0;
+            phase   = P_DONE;
+          end
+        end else if (phase_cycles > 2000) begin
+          fail("write-backs with dropped beats did not finish");
+          drop_on = 0;
+          phase   = P_DONE;
+        end
       end
       default: ;
     endcase
@@ -1718,6 +1793,7 @@ module tb_data;
     amo_rd_valid = 1;
     amo_res_valid = 1;
     act.valid = 1;
+    dat_drop = 1;
     #4;
     if (io_rd_ready || amo_rd_ready || amo_res_ready) fail("a read port is ready in reset");
     @(posedge clk);
@@ -1734,6 +1810,7 @@ module tb_data;
     errors = 0;
     cycle = 0;
     traffic_on = 0;
+    drop_on = 0;
     check_cut_latency = 0;
     pct_out_stall = 0;
     pct_lw_stall = 0;
@@ -1783,6 +1860,9 @@ module tb_data;
     if (exp_protocol != 0) fail("a refused DATA in beat was not logged");
     if (n_corr == 0 || n_unc == 0) fail("corrected or uncorrectable errors never seen");
     if (n_resets == 0) fail("no reset in mid-traffic");
+    if (n_drop == 0 || n_drop_pair == 0)
+      fail($sformatf("%0d beats dropped after the port, %0d beside a refused beat", n_drop,
+                     n_drop_pair));
     if (n_stash_sent == 0 || n_stash_cancel == 0) fail("stashes never sent or never cancelled");
     if (n_copy_first == 0 || n_write_first == 0 || n_copy_merge == 0)
       fail($sformatf(
@@ -1804,6 +1884,8 @@ module tb_data;
     $display("data: %0d flips, %0d corrected and %0d uncorrectable logged, %0d resets",
              inj_addr.size(), n_corr, n_unc, n_resets);
     $display("data: %0d line writes took a racing beat", n_late);
+    $display("data: %0d beats dropped after the port, %0d beside a refused beat", n_drop,
+             n_drop_pair);
     $display("data: %0d stashes sent, %0d cancelled; copy before the memory write %0d, after %0d",
              n_stash_sent, n_stash_cancel, n_copy_first, n_write_first);
     $display("data: counted %0d corrected, %0d uncorrectable and %0d protocol errors",

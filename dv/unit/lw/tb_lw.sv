@@ -109,6 +109,7 @@ module tb_lw
       .i_dat_in_valid     (dat_in_valid),
       .i_dat_in           (dat_in),
       .i_dat_expect       (dat_expect),
+      .i_dat_drop         (1'b0),
       .i_io_wr_valid      (io_wr_valid),
       .i_io_wr_trk        (io_wr_trk),
       .i_io_wr_beat       (io_wr_beat),
