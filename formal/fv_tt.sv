@@ -132,6 +132,8 @@ module fv_tt
   amo_go_t amo_go;
   logic stash_kept;
   logic stash_dropped;
+  logic [TRACKERS-1:0] dat_expect;
+  logic beat_drop;
 
   pvh_tt #(
       .AGENTS  (AGENTS),
@@ -176,7 +178,8 @@ module fv_tt
       .i_evt_dat_beat    (i_evt_dat_beat),
       .i_dat_beat_src    (i_dat_beat_src),
       .i_evt_stash_cancel(i_evt_stash_cancel),
-      .o_dat_expect      (),
+      .o_dat_expect      (dat_expect),
+      .o_beat_drop       (beat_drop),
       .o_amo_go_valid    (amo_go_valid),
       .o_amo_go          (amo_go),
       .o_io_done_valid   (io_done_valid),
@@ -1057,6 +1060,26 @@ module fv_tt
 
   c_park_replay :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) served && replay_r[take_trk_r]);
+
+  // A WB_DATA beat dropped beside a clean reply was for the reply's
+  // tracker, which takes no data in the cycle of the drop
+  logic [TRACKERS-1:0] beat_r;
+  id_t                 rsp_id_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+    end else begin
+      beat_r <= i_evt_dat_beat;
+    end
+    rsp_id_r <= i_rsp_in.trk[ID_W-1:0];
+  end
+
+  a_beat_drop_unwaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !beat_drop || (beat_r[rsp_id_r] && !dat_expect[rsp_id_r]));
+  c_beat_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) beat_drop);
 
   // Every step of the progress is reached
   c_done_resolve :

@@ -197,6 +197,7 @@ module pvh_top
   logic [TRACKERS-1:0] evt_dat_in;
   logic [TRACKERS-1:0] evt_dat_beat;
   logic [TRACKERS-1:0] dat_expect;
+  logic beat_drop;
 
   // Stashing: cancels from pvh_data, accepted replies from pvh_tt
   logic [TRACKERS-1:0] stash_cancel;
@@ -405,6 +406,7 @@ module pvh_top
       .i_dat_beat_src    (i_dat_in.src),
       .i_evt_stash_cancel(stash_cancel),
       .o_dat_expect      (dat_expect),
+      .o_beat_drop       (beat_drop),
       .o_amo_go_valid    (amo_go_valid),
       .o_amo_go          (amo_go),
       .o_io_done_valid   (io_done_valid),
@@ -622,7 +624,7 @@ module pvh_top
       .i_dat_in_valid     (dat_in_fire && !dat_in_is_operand),
       .i_dat_in           (i_dat_in),
       .i_dat_expect       (dat_expect),
-      .i_dat_drop         (1'b0),
+      .i_dat_drop         (beat_drop),
       .i_io_wr_valid      (io_wr_valid),
       .i_io_wr_trk        (io_wr_trk),
       .i_io_wr_beat       (io_wr_beat),

@@ -74,8 +74,10 @@ module pvh_tt
     input logic   [TRACKERS-1:0] i_evt_dat_beat,
     input agent_t                i_dat_beat_src,
 
-    // Trackers that accept DATA in beats
+    // Trackers that accept DATA in beats, and the beat taken in the cycle
+    // before dropped after all
     output logic [TRACKERS-1:0] o_dat_expect,
+    output logic                o_beat_drop,
 
     // Atomic execution
     output logic    o_amo_go_valid,
@@ -253,6 +255,9 @@ module pvh_tt
       .o_rsp_line     (rsp_line),
       .o_stash_kept   (o_stash_kept),
       .o_stash_dropped(o_stash_dropped),
+      .i_evt_dat_beat (i_evt_dat_beat),
+      .i_evt_full     (i_evt_full),
+      .o_beat_drop    (o_beat_drop),
       .o_relook_pick  (relook_pick),
       .o_clear_valid  (o_clear_valid),
       .o_keep_valid   (o_keep_valid),
@@ -534,14 +539,16 @@ module pvh_tt
 
   // ---------------------------------------------------------------------
   // DATA in accepted while owner or recall replies are due, after a reply
-  // that carried data, while the slot waits for a line, and for the
-  // write-back of a PUTX
+  // that carried data, while an I/O read's slot waits for its line, and for
+  // the write-back of a PUTX. An atomic's slot also waits for a line, but
+  // after a clean RECALL_ACK that line comes from memory, so owner beats
+  // are refused then.
   // ---------------------------------------------------------------------
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       o_dat_expect[t] = ctl_r[t].valid &&
           ((ctl_r[t].rphase && (ctl_r[t].rkind != RK_INV)) || ctl_r[t].rdata ||
-           (ctl_r[t].need.data && !ctl_r[t].full) ||
+           ((info[t].op == OP_IO_READ) && ctl_r[t].need.data && !ctl_r[t].full) ||
            ((info[t].op == OP_PUTX) && ctl_r[t].need.mem_wr && !ctl_r[t].full));
     end
   end
@@ -651,6 +658,15 @@ module pvh_tt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_fire |-> $onehot0(
       blocked_v & chain_succ(comp_id)
   ));
+
+  // A beat dropped beside a clean reply names a tracker that no longer
+  // takes data
+  a_beat_drop_unwaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_drop |-> $past(
+      i_rsp_in_valid
+  ) && (($past(
+      i_evt_dat_beat
+  ) & o_dat_expect) == '0));
 `endif
 
 endmodule

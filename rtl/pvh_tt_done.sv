@@ -32,6 +32,13 @@ module pvh_tt_done
     output logic                      o_stash_kept,
     output logic                      o_stash_dropped,
 
+    // WB_DATA beats and full slots of this cycle, by tracker, and the beat
+    // of the cycle before dropped because the clean reply beside it ended
+    // its tracker's wait for data
+    input  logic [TRACKERS-1:0] i_evt_dat_beat,
+    input  logic [TRACKERS-1:0] i_evt_full,
+    output logic                o_beat_drop,
+
     // Look-up after a recovery: the slot is emptied, or an I/O write's
     // slot is cut back to its own bytes
     output logic [TRACKERS-1:0] o_relook_pick,
@@ -85,13 +92,19 @@ module pvh_tt_done
     assign rsp_trk_ok = 1'b1;
   end
 
+  // Clean replies that end the wait for data
+  tvec_t      rsp_ends_v;
+  logic       rsp_ends;
+  agent_vec_t rsp_src_bit;
+
   // A clean reply from an agent whose WB_DATA is already in broke the agent
   // rules. We take it as the reply that carries data, so the data is used
   // and not lost, and log it. The forward of an I/O read brings data with
-  // every reply, so it is exempt. A beat of the reply's own cycle is left
-  // out, because its source compare from the ports misses the clock.
+  // every reply, so it is exempt. A beat of the reply's own cycle counts as
+  // one after the reply, so it is not compared here.
   assign rsp_clean = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_EJECT) ||
       (i_rsp_in.op == RSP_RECALL_ACK);
+  assign rsp_src_bit = agent_vec_t'(1) << i_rsp_in.src;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
@@ -116,11 +129,21 @@ module pvh_tt_done
       rsp_expected_v[t] = expected && i_ctl[t].valid;
       rsp_as_data_v[t] = rsp_clean && i_ctl[t].beat_in &&
           (i_ctl[t].beat_src == i_rsp_in.src) && (i_info[t].op != OP_IO_READ);
+      // A clean reply taken as clean that leaves the tracker taking no
+      // data: it was the last reply due, no reply of the phase carried
+      // data, and the slot does not wait for an I/O read's line or a
+      // write-back
+      rsp_ends_v[t] = !rsp_as_data_v[t] && !i_ctl[t].rdata &&
+          ((i_ctl[t].pending & ~rsp_src_bit) == '0) && !i_ctl[t].flight && !i_ctl[t].preq &&
+          !((((i_info[t].op == OP_IO_READ) && i_ctl[t].need.data) ||
+             ((i_info[t].op == OP_PUTX) && i_ctl[t].need.mem_wr)) &&
+            !i_ctl[t].full && !i_evt_full[t]);
     end
   end
 
   assign rsp_expected = ((rsp_sel & rsp_expected_v) != '0);
   assign rsp_as_data = ((rsp_sel & rsp_as_data_v) != '0);
+  assign rsp_ends = rsp_clean && ((rsp_sel & rsp_expected_v & rsp_ends_v) != '0);
 
   assign o_rsp_hit = i_rsp_in_valid ? (rsp_sel & rsp_expected_v) : '0;
   assign o_rsp_as_data = rsp_as_data_v;
@@ -140,6 +163,26 @@ module pvh_tt_done
       o_stash_dropped <= i_rsp_in_valid && rsp_expected && (i_rsp_in.op == RSP_STASH_DROPPED);
     end
   end
+
+  // A WB_DATA beat in the cycle of a clean reply for its tracker counts as
+  // arriving after the reply. When the reply ends the tracker's wait for
+  // data, pvh_data drops the beat from its port register a cycle later.
+  // The reply's outcome and the pairing of the two ports' tracker ids are
+  // registered apart, so neither port reaches the other's decision.
+  logic rsp_ends_r;
+  logic beat_pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_ends_r  <= 1'b0;
+      beat_pair_r <= 1'b0;
+    end else begin
+      rsp_ends_r  <= i_rsp_in_valid && rsp_ends;
+      beat_pair_r <= rsp_trk_ok && i_evt_dat_beat[rsp_id];
+    end
+  end
+
+  assign o_beat_drop = rsp_ends_r && beat_pair_r;
 
   // ---------------------------------------------------------------------
   // Per-tracker readiness

@@ -54,10 +54,16 @@ module pvh_tt_sva
     input logic                    i_rsp_in_valid,
     input rsp_msg_t                i_rsp_in,
     input logic     [TRACKERS-1:0] i_relook_pick,
-    input logic     [TRACKERS-1:0] i_comp_grant
+    input logic     [TRACKERS-1:0] i_comp_grant,
+
+    // WB_DATA beats and the drop of one beside a clean reply
+    input logic [TRACKERS-1:0] i_evt_dat_beat,
+    input logic                o_beat_drop,
+    input logic [TRACKERS-1:0] o_dat_expect
 );
 
   localparam int unsigned OFFER_BOUND = TRACKERS + 2;
+  localparam int unsigned ID_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
 
   typedef logic [TRACKERS-1:0] tvec_t;
 
@@ -474,6 +480,24 @@ module pvh_tt_sva
         woken[t] |=> i_ctl[t].preq && !i_ctl[t].parked);
   end
 
+  // A beat dropped beside a clean reply was for the reply's tracker, which
+  // takes no data in the cycle of the drop
+  tvec_t           beat_r;
+  logic [ID_W-1:0] rsp_id_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+    end else begin
+      beat_r <= i_evt_dat_beat;
+    end
+    rsp_id_r <= i_rsp_in.trk[ID_W-1:0];
+  end
+
+  a_beat_drop_unwaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_drop |-> beat_r[rsp_id_r] && !o_dat_expect[rsp_id_r]);
+
 endmodule
 
 bind pvh_tt pvh_tt_sva #(
@@ -520,5 +544,8 @@ bind pvh_tt pvh_tt_sva #(
     .i_rsp_in_valid  (i_rsp_in_valid),
     .i_rsp_in        (i_rsp_in),
     .i_relook_pick   (relook_pick),
-    .i_comp_grant    (comp_grant)
+    .i_comp_grant    (comp_grant),
+    .i_evt_dat_beat  (i_evt_dat_beat),
+    .o_beat_drop     (o_beat_drop),
+    .o_dat_expect    (o_dat_expect)
 );

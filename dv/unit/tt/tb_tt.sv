@@ -65,6 +65,7 @@ module tb_tt;
   logic stash_kept;
   logic stash_dropped;
   logic [TRACKERS-1:0] dat_expect;
+  logic beat_drop;
   logic amo_go_valid;
   amo_go_t amo_go;
   logic io_done_valid;
@@ -120,6 +121,7 @@ module tb_tt;
     .i_dat_beat_src  (dat_beat_src),
     .i_evt_stash_cancel(evt_stash_cancel),
     .o_dat_expect    (dat_expect),
+    .o_beat_drop     (beat_drop),
     .o_amo_go_valid  (amo_go_valid),
     .o_amo_go        (amo_go),
     .o_io_done_valid (io_done_valid),
@@ -238,6 +240,9 @@ module tb_tt;
   bit exp_rsp_rec = 0;
   line_addr_t exp_rsp_rec_addr = '0;
   bit exp_kill = 0;
+  // A WB_DATA beat that came with a clean reply for its tracker last cycle
+  int beat_with_reply = -1;
+  int beat_with_kind = 0;
   // Timeouts: one group of trackers read a cycle and checked in the next,
   // counted a cycle later, the lowest of them recorded a cycle after that
   localparam int unsigned TO_GROUP = (TRACKERS < 8) ? TRACKERS : 8;
@@ -282,6 +287,9 @@ module tb_tt;
   int n_late_recall_one = 0;
   int n_late_recall_both = 0;
   int n_io_data_clean = 0;
+  int n_beat_drop_owner = 0;  // beat beside the clean reply that ended the wait, dropped
+  int n_beat_drop_recall = 0;
+  int n_beat_with_kept = 0;  // beat beside a clean reply while the tracker still waits
   int n_stash_final = 0;  // final passes that stash
   int n_stash_kept = 0;
   int n_stash_dropped = 0;
@@ -459,6 +467,15 @@ module tb_tt;
     exp_to_count = 0;
     to_pend = -1;
     exp_to_rec = -1;
+    beat_with_reply = -1;
+  endfunction
+
+  // Trackers that take WB_DATA: owner or recall replies due, a reply with
+  // data in, an I/O read's slot waiting for its line, a PUTX's write-back
+  function automatic bit takes_data(int k);
+    return m[k].live && ((m[k].rphase && m[k].rkind != RK_INV) || m[k].rdata ||
+        (m[k].op == OP_IO_READ && m[k].need.data && !m[k].full) ||
+        (m[k].op == OP_PUTX && m[k].need.mem_wr && !m[k].full));
   endfunction
 
   // -----------------------------------------------------------------------
@@ -489,6 +506,7 @@ module tb_tt;
   typedef struct {
     longint   at;
     rsp_msg_t msg;
+    bit       with_beat;  // goes out in the cycle of its agent's first beat
   } rsp_ev_t;
 
   typedef struct {
@@ -503,6 +521,7 @@ module tb_tt;
     int     trk;
     int     src;
     bit     last;
+    bit     with_rsp;  // held for the cycle of its agent's clean reply
   } beat_ev_t;
 
   ev_t ev_q[$];
@@ -556,18 +575,31 @@ module tb_tt;
     return 0;
   endfunction
 
-  function automatic void sched_rsp(longint at, rsp_op_e op, int src, int trk);
+  // Clean replies planned between their agent's beats
+  int n_bad_between = 0;
+
+  // The held first beat of a reply that goes out with it, or -1
+  function automatic int held_beat(int trk, int src);
+    foreach (beat_q[i]) begin
+      if (beat_q[i].trk == trk && beat_q[i].src == src && beat_q[i].with_rsp) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void sched_rsp(longint at, rsp_op_e op, int src, int trk,
+                                   bit with_beat = 0);
     rsp_msg_t r;
     r = '0;
     r.op = op;
     r.src = agent_t'(src);
     r.trk = trk_t'(trk);
-    rsp_q.push_back('{at: at, msg: r});
+    rsp_q.push_back('{at: at, msg: r, with_beat: with_beat});
   endfunction
 
-  function automatic void sched_beats(longint first, longint second, int src, int trk);
-    beat_q.push_back('{at: first, trk: trk, src: src, last: 0});
-    beat_q.push_back('{at: second, trk: trk, src: src, last: 1});
+  function automatic void sched_beats(longint first, longint second, int src, int trk,
+                                      bit with_rsp = 0);
+    beat_q.push_back('{at: first, trk: trk, src: src, last: 0, with_rsp: with_rsp});
+    beat_q.push_back('{at: second, trk: trk, src: src, last: 1, with_rsp: 0});
     w_beats[trk][src] = 1;
   endfunction
 
@@ -624,18 +656,27 @@ module tb_tt;
           op = rsp_op_e'(4'(RSP_ACCEPTS) + 4'($urandom_range(3)));
         end
         if (s == bad) begin
+          bit with_beat;
+          with_beat = 0;
           at = sent + longint'($urandom_range(25, 8));
           if ($urandom_range(1) == 0) begin
-            // Between the beats. A first beat in the reply's own cycle is
-            // not caught by the trackers, so it is not sent.
+            // Between the beats, or every other time in the cycle of the
+            // first beat
             first  = at - longint'($urandom_range(4, 1));
             second = at + longint'($urandom_range(10, 1));
+            n_bad_between++;
+            if (n_bad_between % 2 == 0) begin
+              with_beat = 1;
+              first = at;
+            end
           end else begin
             // After both beats, or with the second in the reply's cycle
             second = at - longint'($urandom_range(3));
             first  = second - longint'($urandom_range(3, 1));
           end
-          sched_beats(first, second, s, k);
+          sched_beats(first, second, s, k, with_beat);
+          sched_rsp(at, op, s, k, with_beat);
+          continue;
         end else if ((io_read || op inside {RSP_PUTS, RSP_PUTX, RSP_RECALL_DATA}) &&
                      $urandom_range(99) < 50) begin
           first  = sent + 1 + longint'($urandom_range(int'(at - sent - 1)));
@@ -991,7 +1032,9 @@ module tb_tt;
       int oldest;
       oldest = -1;
       for (int i = 0; i < beat_q.size(); i++) begin
-        if (beat_q[i].at <= cycle && (oldest < 0 || beat_q[i].at < beat_q[oldest].at)) oldest = i;
+        if (beat_q[i].at <= cycle && !beat_q[i].with_rsp &&
+            (oldest < 0 || beat_q[i].at < beat_q[oldest].at))
+          oldest = i;
       end
       if (oldest >= 0) begin
         evt_dat_beat[beat_q[oldest].trk] = 1;
@@ -1018,10 +1061,13 @@ module tb_tt;
       int chosen;
       chosen = -1;
       for (int i = 0; i < rsp_q.size(); i++) begin
-        // A clean reply meant to follow its agent's first beat waits for it,
-        // since a beat in the reply's own cycle is not compared
-        if (rsp_q[i].msg.op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} &&
-            first_beat_pending(int'(rsp_q[i].msg.trk), int'(rsp_q[i].msg.src))) begin
+        // A clean reply meant to follow its agent's first beat waits for
+        // it, and one meant to come with it waits for a cycle with DATA in
+        // free
+        if (rsp_q[i].with_beat) begin
+          if (evt_dat_beat != '0) continue;
+        end else if (rsp_q[i].msg.op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} &&
+                     first_beat_pending(int'(rsp_q[i].msg.trk), int'(rsp_q[i].msg.src))) begin
           continue;
         end
         if (rsp_q[i].at <= cycle && (chosen < 0 || rsp_q[i].at < rsp_q[chosen].at)) chosen = i;
@@ -1029,6 +1075,16 @@ module tb_tt;
       if (chosen >= 0) begin
         rsp_in_valid = 1;
         rsp_in = rsp_q[chosen].msg;
+        if (rsp_q[chosen].with_beat) begin
+          int h;
+          h = held_beat(int'(rsp_in.trk), int'(rsp_in.src));
+          if (h >= 0) begin
+            evt_dat_beat[beat_q[h].trk] = 1;
+            evt_dat_in[beat_q[h].trk] = beat_q[h].last;
+            dat_beat_src = agent_t'(beat_q[h].src);
+            beat_q.delete(h);
+          end
+        end
         rsp_q.delete(chosen);
       end else if ($urandom_range(99) < bad_rsp_pct) begin
         int k;
@@ -1183,6 +1239,23 @@ module tb_tt;
       return;
     end
     for (int k = 0; k < TRACKERS; k++) stash_drop_before[k] = m[k].stash_drop;
+
+    // A beat taken beside a clean reply for its tracker counts as one after
+    // the reply, so it is dropped when the tracker takes no data now
+    begin
+      bit want;
+      want = (beat_with_reply >= 0) && !takes_data(beat_with_reply);
+      if (beat_drop != want) begin
+        fail($sformatf("beat drop %0d, expected %0d (tracker %0d)", beat_drop, want,
+                       beat_with_reply));
+      end
+      if (beat_with_reply >= 0) begin
+        if (!want) n_beat_with_kept++;
+        else if (beat_with_kind == RK_RECALL) n_beat_drop_recall++;
+        else n_beat_drop_owner++;
+      end
+      beat_with_reply = -1;
+    end
 
     // A. Registered reports of decisions taken last cycle
     if (err.valid) begin
@@ -1386,9 +1459,7 @@ module tb_tt;
         m[k].amo_for = 0;
       end
       // Data accepted exactly in the phases that can send it
-      if (dat_expect[k] != (m[k].live && ((m[k].rphase && m[k].rkind != RK_INV) || m[k].rdata ||
-          (m[k].need.data && !m[k].full) ||
-          (m[k].op == OP_PUTX && m[k].need.mem_wr && !m[k].full)))) begin
+      if (dat_expect[k] != takes_data(k)) begin
         fail($sformatf("DATA in expectation of tracker %0d", k));
       end
     end
@@ -1516,6 +1587,10 @@ module tb_tt;
                 else n_late_owner_one++;
               end
             end
+          end
+          if (op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} && evt_dat_beat[k]) begin
+            beat_with_reply = k;
+            beat_with_kind  = m[k].rkind;
           end
           m[k].pending[s] = 0;
           m[k].acked[s] = 1;
@@ -1921,6 +1996,7 @@ module tb_tt;
         n_rsp_err == 0 || n_timeout == 0 || n_bad == 0 || n_doomed == 0 || n_relook == 0 ||
         n_timeout_multi == 0 || n_late_owner_one == 0 || n_late_owner_both == 0 ||
         n_late_recall_one == 0 || n_late_recall_both == 0 || n_io_data_clean == 0 ||
+        n_beat_drop_owner == 0 || n_beat_drop_recall == 0 || n_beat_with_kept == 0 ||
         n_direct == 0 || n_back_to_back == 0 || n_bad_alone == 0 || n_stash_final == 0 ||
         n_stash_kept == 0 || n_stash_dropped == 0 || n_stash_cancel == 0 ||
         n_stash_wrong_agent == 0 || n_stash_not_waiting == 0 || n_stash_wrong_trk == 0 ||
@@ -1945,6 +2021,8 @@ module tb_tt;
     $display("clean replies taken as data: owner %0d after one beat, %0d after both, recall %0d, %0d",
              n_late_owner_one, n_late_owner_both, n_late_recall_one, n_late_recall_both);
     $display("I/O read replies with data ahead %0d", n_io_data_clean);
+    $display("beats beside a clean reply: dropped owner %0d recall %0d, kept %0d",
+             n_beat_drop_owner, n_beat_drop_recall, n_beat_with_kept);
     $display("stashes %0d: kept %0d dropped %0d cancelled %0d, phase 14 records %0d",
              n_stash_final, n_stash_kept, n_stash_dropped, n_stash_cancel, n_phase14);
     $display(
