@@ -40,6 +40,7 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   atomic_recovery:1 io_recovery:1 io_recovery_dirty:1 err_count:1 maint_hash:1 timeout_phase:1 \
   resolve_error:1 cover_io:1 cover_split:1 cover_recovery:1 cover_reset:1 cover_saturation:1 \
   clean_between_beats:1 recall_ack_after_data:1 bad_addr_chain:1 clean_with_first_beat:1 \
+  recall_ack_before_data:1 \
   stash:1 stash_target_pending:1 stash_sharer_target:1 stash_chained_request:1 \
   stash_dropped_then_read:1 stash_wstall:1 stash_wstall:2 stash_partial_bad_read:1 \
   stash_recovery:1 stash_reset_mid:1 random_stash:1 random_stash:2 random_stash:3 stash_bench:1

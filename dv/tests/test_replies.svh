@@ -5,7 +5,8 @@ class hn_test_replies extends hn_test_errors;
   endfunction
 
   function bit knows(string name);
-    return name inside {"clean_between_beats", "recall_ack_after_data", "clean_with_first_beat"};
+    return name inside {"clean_between_beats", "recall_ack_after_data", "clean_with_first_beat",
+                        "recall_ack_before_data"};
   endfunction
 
   int bad_base;
@@ -387,11 +388,131 @@ class hn_test_replies extends hn_test_errors;
     finish_test();
   endtask
 
+  // ---------------------------------------------------------------------
+  // RECALL_ACK a cycle ahead of both beats of a recalled owner in M
+  // ---------------------------------------------------------------------
+  // Agent a's reply op was taken before both of its WB_DATA beats
+  function void expect_reply_first(int a, rsp_op_e op, string what);
+    longint reply_t;
+    longint beat_t[BEATS];
+    int beats;
+    trk_t trk;
+    reply_t = -1;
+    beats   = 0;
+    foreach (env.rsp_in_log[i]) begin
+      if (int'(env.rsp_in_log[i].src) == a && env.rsp_in_log[i].op == op && reply_t < 0) begin
+        reply_t = env.rsp_in_log_t[i];
+        trk = env.rsp_in_log[i].trk;
+      end
+    end
+    foreach (env.dat_in_log[i]) begin
+      if (int'(env.dat_in_log[i].src) == a && env.dat_in_log[i].op == DAT_WB_DATA &&
+          env.dat_in_log[i].trk == trk) begin
+        beat_t[int'(env.dat_in_log[i].beat)] = env.dat_in_log_t[i];
+        beats++;
+      end
+    end
+    env.log_inbound = 0;
+    expect_that(reply_t >= 0 && beats == BEATS && beat_t[0] == reply_t + 1 &&
+                beat_t[1] > beat_t[0], $sformatf(
+                "%s: %s taken at cycle %0d, %0d beats, beat 0 at %0d, beat 1 at %0d",
+                what,
+                op.name(),
+                reply_t,
+                beats,
+                beat_t[0],
+                beat_t[1]
+                ));
+  endfunction
+
+  // Taken as clean, so neither beat is waited for and the owner's dirty
+  // data is lost: memory keeps its line for a flush, an atomic acts on it
+  // and a partial I/O write merges with it
+  task reply_first_recall(string kind, line_addr_t x);
+    hn_op op;
+    hn_agent own;
+    line_data_t old;
+    string what;
+    int gap;
+    what = $sformatf("%s, RECALL_ACK ahead of the beats", kind);
+    own  = env.ag[ag(0)];
+    store(ag(0), x, op);
+    old = env.mem.read_line(line_byte_addr(x));
+    mark_all();
+    start_log();
+    own.recall_ack_after = 0;
+    gap = own.order_gap;
+    own.order_gap = 0;
+
+    env.chk.put(line_index(x), old);
+    case (kind)
+      "flush": begin
+        maint(0, x, x, 0, what);
+        expect_in_memory(x, old, what);
+      end
+      "I/O partial write": begin
+        hn_io_op io;
+        longint  t0;
+        io = new();
+        io.write = 1;
+        io.id = 3;
+        io.beats = 1;
+        io.addr = {x, 6'd0};
+        io.addr[5] = 1'b1;
+        for (int k = 0; k < 8; k++) io.wdata[k*64+:64] = mix64(64'(x) + 64'(k));
+        io.wstrb = PARTIAL_STRB;
+        env.io.push(io);
+        t0 = env.now;
+        while (!io.done && env.now - t0 < longint'(cfg.watchdog)) @(posedge vif.clk);
+        expect_that(io.done && io.resp == AXI_RESP_OKAY, $sformatf("%s: write answered OKAY", what
+                    ));
+        wait_idle();
+        expect_in_memory(x, env.chk.get(line_index(x)), what);
+      end
+      default: begin
+        hn_op amo;
+        amo = mk(AOP_ATOMIC, ag(1), x);
+        amo.amo = AMO_ADD;
+        amo.dword = dword_idx_t'(op.dword);
+        amo.value = 64'h0000_0100_0000_0001;
+        do_op(amo);
+        expect_that(amo.done && !amo.error && !amo.poison, $sformatf("%s: completed", what));
+        expect_that(amo.result == old[int'(op.dword)*64+:64], $sformatf(
+                    "%s: old value %h, want memory's %h", what, amo.result, old[int'(op.dword)*64+:64]
+                    ));
+        wait_idle();
+        expect_in_memory(x, env.chk.get(line_index(x)), what);
+      end
+    endcase
+    wait_idle();
+    own.order_gap = gap;
+    expect_that(own.recall_ack_after < 0 && own.ordered.size() == 0, $sformatf(
+                "%s: the owner sent RECALL_ACK ahead of its beats", what));
+    expect_reply_first(ag(0), RSP_RECALL_ACK, what);
+    expect_uncached(x, what);
+    expect_protocol(x, BEATS, 0, what);
+    expect_model_entry(x, int'(DIR_I), '0, what);
+
+    // the line is served from memory as I
+    load(ag(2), x, op);
+    expect_op(op, "DATA_E", CS_E, $sformatf("%s: GETS after it", what));
+  endtask
+
+  task test_recall_ack_before_data();
+    bring_up();
+    hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+    reply_first_recall("flush", ln(3500));
+    reply_first_recall("atomic", ln(3501));
+    reply_first_recall("I/O partial write", ln(3502));
+    finish_test();
+  endtask
+
   task run_named(string name);
     case (name)
       "clean_between_beats": test_clean_between_beats();
       "recall_ack_after_data": test_recall_ack_after_data();
       "clean_with_first_beat": test_clean_with_first_beat();
+      "recall_ack_before_data": test_recall_ack_before_data();
       default: ;
     endcase
   endtask
