@@ -93,9 +93,8 @@ module pvh_tt_done
   end
 
   // Clean replies that end the wait for data
-  tvec_t      rsp_ends_v;
-  logic       rsp_ends;
-  agent_vec_t rsp_src_bit;
+  tvec_t rsp_ends_v;
+  logic  rsp_ends;
 
   // A clean reply from an agent whose WB_DATA is already in broke the agent
   // rules. We take it as the reply that carries data, so the data is used
@@ -104,12 +103,13 @@ module pvh_tt_done
   // one after the reply, so it is not compared here.
   assign rsp_clean = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_EJECT) ||
       (i_rsp_in.op == RSP_RECALL_ACK);
-  assign rsp_src_bit = agent_vec_t'(1) << i_rsp_in.src;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       logic from_pending;
       logic expected;
+      logic line_wait;
+      logic last_due;
       rsp_sel[t] = rsp_trk_ok && (rsp_id == id_t'(t));
       from_pending = i_ctl[t].rphase && i_ctl[t].pending[i_rsp_in.src];
       case (i_rsp_in.op)
@@ -129,21 +129,22 @@ module pvh_tt_done
       rsp_expected_v[t] = expected && i_ctl[t].valid;
       rsp_as_data_v[t] = rsp_clean && i_ctl[t].beat_in &&
           (i_ctl[t].beat_src == i_rsp_in.src) && (i_info[t].op != OP_IO_READ);
-      // A clean reply taken as clean that leaves the tracker taking no
-      // data: it was the last reply due, no reply of the phase carried
-      // data, and the slot does not wait for an I/O read's line or a
-      // write-back
-      rsp_ends_v[t] = !rsp_as_data_v[t] && !i_ctl[t].rdata &&
-          ((i_ctl[t].pending & ~rsp_src_bit) == '0) && !i_ctl[t].flight && !i_ctl[t].preq &&
-          !((((i_info[t].op == OP_IO_READ) && i_ctl[t].need.data) ||
-             ((i_info[t].op == OP_PUTX) && i_ctl[t].need.mem_wr)) &&
-            !i_ctl[t].full && !i_evt_full[t]);
+      // An expected clean reply taken as clean leaves the tracker taking
+      // no data when it is the one reply still due, no reply of the phase
+      // carried data, and the slot does not wait for an I/O read's line or
+      // a write-back. This reads registers alone, so the reply only
+      // selects it.
+      last_due = ((PICK_W'(i_ctl[t].pending) & ~lowest_onehot(PICK_W'(i_ctl[t].pending))) == '0);
+      line_wait = ((i_info[t].op == OP_IO_READ) && i_ctl[t].need.data) ||
+          ((i_info[t].op == OP_PUTX) && i_ctl[t].need.mem_wr);
+      rsp_ends_v[t] = last_due && !i_ctl[t].rdata && !i_ctl[t].flight && !i_ctl[t].preq &&
+          !(line_wait && !i_ctl[t].full && !i_evt_full[t]);
     end
   end
 
   assign rsp_expected = ((rsp_sel & rsp_expected_v) != '0);
   assign rsp_as_data = ((rsp_sel & rsp_as_data_v) != '0);
-  assign rsp_ends = rsp_clean && ((rsp_sel & rsp_expected_v & rsp_ends_v) != '0);
+  assign rsp_ends = rsp_clean && !rsp_as_data && ((rsp_sel & rsp_expected_v & rsp_ends_v) != '0);
 
   assign o_rsp_hit = i_rsp_in_valid ? (rsp_sel & rsp_expected_v) : '0;
   assign o_rsp_as_data = rsp_as_data_v;
