@@ -574,7 +574,14 @@ reply as the one that carries data, ACCEPTS as PUTS, EJECT as PUTX and
 RECALL_ACK as RECALL_DATA. One PROTOCOL error is logged with the line
 address, the tracker waits for the second beat if it has not come yet, and
 the operation ends exactly as after the reply that it is taken as. A clean
-reply in the same cycle as the first beat is taken as clean.
+reply in the same cycle as the first beat is taken as clean, and that beat
+counts as one that comes after the reply. When the reply leaves the
+tracker waiting for no data (it is the last reply due, no other reply of
+the phase carried data, and the forward is not an I/O read's), each of the
+two beats is dropped and logged as above (two PROTOCOL errors), and the
+operation ends as after the clean reply. For example, an atomic whose
+recalled owner sends RECALL_ACK with its first beat acts on the line read
+from memory.
 
 After FWD_GETS or FWD_GET_INSTR the line is written to memory and the entry
 resolves to S{o, r} after ACCEPTS and to S{r} after EJECT. The requester
