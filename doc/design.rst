@@ -413,7 +413,20 @@ data in one phase, only a clean reply from the agent of the latest beat is
 caught. A beat in the reply's own cycle is not compared, because the source
 compare from the DATA in port into the tracker state missed the clock by
 about 300 ps, so a clean reply in the cycle of the first beat is taken as
-clean.
+clean and the beat counts as one after it.
+
+Such a beat has already passed the port check, which reads the tracker
+state before the reply. pvh_tt_done therefore registers two things in the
+reply's cycle: whether the reply left its tracker taking no data (the last
+reply due, no reply of the phase with data, no I/O read or write-back slot
+waiting for its line), and whether a WB_DATA beat for the reply's tracker
+came in the same cycle. pvh_data holds every accepted beat in its DATA in
+port register for a cycle before the bank queues, and the AND of the two
+registers drops the beat there and counts it as a PROTOCOL error. The
+second beat finds the tracker taking no data and is refused at the port
+like any other. An atomic's slot also waits for a line, but only an I/O
+read's slot takes WB_DATA for it, so an atomic refuses owner beats after a
+clean RECALL_ACK and reads its line from memory.
 
 A stashing write keeps its hint with the other request fields and puts it
 into every pass. Its final pass adds the stash need. The tracker then takes
@@ -1355,6 +1368,14 @@ loads of the AR and FWD registers keep their one cycle.
      - The PROTOCOL record of a reply error reaches the log a cycle after
        its count, and ERR_LOST counts the event until then. A reply error
        takes the record from a timeout of that later cycle.
+   * - pvh_tt, pvh_data
+     - A clean reply that ends its tracker's wait for data, and a WB_DATA
+       beat for the reply's tracker in the same cycle, are registered apart
+       in pvh_tt_done. Their AND drops the beat from pvh_data's DATA in port
+       register ahead of the bank queues, so neither port reaches the
+       other's tracker check or the slot write.
+     - None at the ports. The PROTOCOL error of such a beat is counted a
+       cycle after that of a beat refused at the port.
    * - pvh_tt
      - The completion grant is registered after its arbiter, which picks
        from the current readiness less the registered grant.
@@ -1546,6 +1567,50 @@ clock with 26 ps to spare at its room flags, from the free input, and with
 57 ps from a source queue's read pointer, so the unit run does not show the
 intake's path of the full synthesis, and the intake was left unchanged.
 The full synthesis of this tree has not been run.
+
+The drop of a beat beside a clean reply adds two registers to pvh_tt_done
+(see "Registered paths"). pvh_tt alone, synthesized with ``make
+synth-unit`` before and after the change, gives these slacks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Endpoint
+     - Before (ps)
+     - After (ps)
+     - Start
+   * - the reply's outcome register (rsp_ends_r)
+     - none
+     - +242
+     - RSP in
+   * - the pairing register (beat_pair_r)
+     - none
+     - +689
+     - RSP in
+   * - tracker control, worst from RSP in
+     - +78
+     - +34
+     - RSP in
+   * - tracker control, worst from the allocation register
+     - +27
+     - -65
+     - i_alloc
+   * - worst of the unit
+     - +27
+     - -65
+     -
+
+The reply's outcome reads only registers for each tracker, and the reply
+selects it like the reply check, so it adds no load on the RSP in fields
+beyond the selected AND and its OR tree. The worst path after the change
+is the allocation register's line compare into the tracker control, which
+the change does not touch (before it, the candidate register to
+o_clear_valid had the same +27 ps). It starts at a port with the
+constraints' input delay (see above), and its 92 ps move between the two
+runs is within the spread that unrelated logic gives. An earlier form of
+the outcome that compared every tracker's pending agents with the reply's
+source left RSP in to the tracker control at -8 ps.
 
 RAMs
 ----

@@ -130,6 +130,12 @@ Tests
        cycles later: the reply is taken as clean, both beats are dropped
        with one PROTOCOL error each, memory keeps its old line, the atomic
        acts on that line, and the entry is that of the clean reply
+   * - test_recall_ack_before_data
+     - a recalled owner in M sends RECALL_ACK and then both WB_DATA beats,
+       the first one cycle after the reply, for a flush, an atomic and an
+       I/O partial write: both beats are dropped with one PROTOCOL error
+       each, memory keeps its line for the flush, the atomic acts on it and
+       the write merges with it
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data
@@ -477,34 +483,36 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        chain tail; a stash reply is taken only from the target of a tracker
        that waits for one and is reported once; a tracker is freed only
        after its stash reply, the RESOLVE after a drop and its memory write
-       hand-off
+       hand-off; a WB_DATA beat dropped beside a clean reply was for the
+       reply's tracker, which takes no data in the cycle of the drop
      - unbounded (k-induction)
-     - pass, 32 s
+     - pass, 8 s
    * - tt_offer
      - as tt
      - a tracker at the head of its line is offered to D0 within
        TRACKERS + 2 cycles in which D0 is ready
      - bounded, depth 22
-     - pass, 15 s
+     - pass, 7 s
    * - tt_done
      - as tt
      - any pass request is offered to D0 within TRACKERS + 2 cycles in which
        D0 is ready; a tracker whose needs are all met is granted completion
        within TRACKERS cycles and freed in the next
      - bounded, depth 22
-     - pass, 10 s
+     - pass, 4 s
    * - tt_cover
      - as tt
      - a chained tracker served, a killed pass, a reused tracker, a woken
-       tracker's replay let through D1, a last reply
+       tracker's replay let through D1, a last reply, a beat dropped beside
+       a clean reply
      - cover, depth 16
-     - pass, 32 s
+     - pass, 8 s
    * - tt_stash_cover
      - as tt
      - a stash kept and one dropped up to the completion, a cancel, an I/O
        release while the stash reply is awaited
      - cover, depth 20
-     - pass, 126 s
+     - pass, 18 s
    * - proto
      - pvh_proto, 4 agents
      - every entry written: P has one owner inside the build and no sharer,
@@ -569,9 +577,9 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
 
 The times come from one ``make formal`` with three runs at a time, in the
 ``make check`` of a clean clone of this tree, which took 149 s in all. The
-pvh_tt rows were changed for stashing since, and their times come from
-single runs of ``make -f formal/formal.mk formal-<proof>`` on the shared
-machine at a load average of about 45.
+pvh_tt rows were changed for stashing and for the beat dropped beside a
+clean reply since, and their times come from one run of those five proofs
+with ``make -f formal/formal.mk -j2`` on the shared machine.
 
 The write-data FIFO changed pvh_axim after that run. The three axim runs
 then passed on their own on a machine shared with other jobs: axim_order
@@ -662,7 +670,7 @@ counts twice.
      - 65 harness assertions, ``h_*`` invariants included
      - all, unbounded
    * - tt
-     - 40 harness assertions (without ``a_head_offered`` and ``a_done_*``)
+     - 41 harness assertions (without ``a_head_offered`` and ``a_done_*``)
      - all, unbounded
    * - tt_offer, tt_done
      - 4 (``a_head_offered``) and 8 (``a_done_*``) harness assertions
@@ -678,7 +686,7 @@ counts twice.
      - all, unbounded
    * - cover runs
      - the assertions of their proof run's harness (19 for axim_cover,
-       65 for req_in_cover, 52 for tt_cover and tt_stash_cover, 42 for
+       65 for req_in_cover, 53 for tt_cover and tt_stash_cover, 42 for
        proto_cover, 36 and 17 for the dcache covers) and their covers
      - that each cover is reached
 
@@ -689,7 +697,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 ``formal/faults.tsv`` lists one-line faults, at least one for each
-property the proof runs check (96 rows), and ``formal/faults.py`` plants
+property the proof runs check (97 rows), and ``formal/faults.py`` plants
 each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
 the named proof once, two at a time (``make formal-faults``, or the script
 with row ids or run names). A fault passes the check when its proof fails,
@@ -708,7 +716,8 @@ proof. Two faults were not caught: R10 raises the atomic cap of the
 intake's pool by one and R11 raises its I/O cap by one, and the req_in
 proof still passed on each, so ``a_amo_cap`` and ``a_io_cap`` as written
 do not see a cap that is one too high. ``make formal-faults`` therefore
-fails on this tree.
+fails on this tree. T20, added with ``a_beat_drop_unwaited``, was run on
+its own and ends the tt proof undecided at that assertion.
 
 Gate level
 ----------
@@ -876,14 +885,17 @@ test_resolve_error first failed, because the home
 dropped owner data that came before a clean reply and logged no error for
 it; the trackers now take such a reply as the one that carries data.
 
-test_clean_with_first_beat fails at both sizes and is listed there. For
-ACCEPTS, EJECT and a flush's RECALL_ACK the home takes the reply as clean,
-as specified, but keeps the first beat without an error and logs one
-PROTOCOL error where the model expects two. The round with the second beat
-200 cycles late shows that no error is logged for the first beat and one
-for the second. For an atomic's RECALL_ACK the home uses both beats as the
-line, so the atomic returns the owner's data rather than memory's, no
-memory read goes out and no error is logged.
+test_clean_with_first_beat first failed at both sizes. For ACCEPTS, EJECT
+and a flush's RECALL_ACK the home took the reply as clean, as specified,
+but kept the first beat without an error and logged one PROTOCOL error
+where the model expects two. For an atomic's RECALL_ACK the home used both
+beats as the line, so the atomic returned the owner's data rather than
+memory's, no memory read went out and no error was logged. A beat taken
+beside the clean reply that ends its tracker's wait is now dropped from
+the data buffer's port register a cycle later, and an atomic's slot takes
+no owner beats after a clean RECALL_ACK. test_recall_ack_before_data,
+added then, failed on the atomic with that slot rule as it was, and passes
+now.
 
 Directed tests from the model findings
 --------------------------------------
