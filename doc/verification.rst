@@ -697,7 +697,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 ``formal/faults.tsv`` lists one-line faults, at least one for each
-property the proof runs check (97 rows), and ``formal/faults.py`` plants
+property the proof runs check (92 rows), and ``formal/faults.py`` plants
 each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
 the named proof once, two at a time (``make formal-faults``, or the script
 with row ids or run names). A fault passes the check when its proof fails,
