@@ -86,9 +86,9 @@ SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef \
   -Wno-unused-subroutine -Wno-unused-but-set-variable -Wno-useless-cast
 
 lint-slang:
-	slang --quiet -Weverything $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP)
-	slang --quiet -Weverything $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP) $(PNR_PARAMS)
-	slang --quiet -Weverything $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP) $(COARSE_PARAMS)
+	slang --quiet -Weverything -Werror $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP)
+	slang --quiet -Weverything -Werror $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP) $(PNR_PARAMS)
+	slang --quiet -Weverything -Werror $(SLANG_WAIVERS) -f $(SIM_F) --top $(TOP) $(COARSE_PARAMS)
 
 # The standalone test of the C reference model
 UNIT_TESTS += model_c

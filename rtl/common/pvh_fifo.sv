@@ -61,7 +61,7 @@ module pvh_fifo #(
     logic [WIDTH-1:0] head_next;
 
     assign head_keep = (count_r == '0) ? i_data : head_r;
-    assign head_next = (count_r == CNT_W'(1)) ? i_data : store_r[advance(rd_ptr_r)];
+    assign head_next = (count_r == CNT_W'(1'b1)) ? i_data : store_r[advance(rd_ptr_r)];
 
     always_ff @(posedge i_clk) begin
       head_r <= i_pop ? head_next : head_keep;
