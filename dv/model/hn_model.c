@@ -486,7 +486,8 @@ void hn_retry_window(void) {
 
 int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
   int r = x->src;
-  int rb = 1 << r;
+  int rb = (int)hn_sharer_bit(r);
+  int holders = (int)hn_sharer_agents((uint64_t)st->sharers);
   int o = st->owner;
   int owned = st->state == HN_DIR_P || st->state == HN_DIR_PS;
 
@@ -529,7 +530,7 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
           p->next = (dstate_t){HN_DIR_P, r, 0, 0};
         }
       } else if (st->state == HN_DIR_S) {
-        int others = st->sharers & ~rb;
+        int others = holders & ~(1 << r);
         if (read) {
           p->mem_rd = 1;
           p->dat_op = HN_DAT_DATA_S;
@@ -541,7 +542,9 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
           p->fwd_op = HN_FWD_INV;
           p->fwd_targets = others;
         }
-        if (x->kind == OP_UPGRADE && (st->sharers & rb)) {
+        /* A group bit can be set again after the requester lost its copy,
+           so a coarse build serves every UPGRADE in S with data */
+        if (x->kind == OP_UPGRADE && !hn.coarse && (st->sharers & rb)) {
           p->rsp_op = HN_RSP_UPG_ACK;
           p->rsp_acks = popcount16(others);
         } else {
@@ -599,9 +602,9 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
         p->mem_rd = 1;
       } else if (st->state == HN_DIR_S) {
         p->fwd_op = HN_FWD_INV;
-        p->fwd_targets = st->sharers;
+        p->fwd_targets = holders;
         p->fwd_to_home = 1;
-        p->reply_from = st->sharers;
+        p->reply_from = holders;
         p->reply_kind = RK_INV;
         p->mem_rd = 1;
       } else {
@@ -644,9 +647,9 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
         }
       } else if (st->state == HN_DIR_S) {
         p->fwd_op = HN_FWD_INV;
-        p->fwd_targets = st->sharers;
+        p->fwd_targets = holders;
         p->fwd_to_home = 1;
-        p->reply_from = st->sharers;
+        p->reply_from = holders;
         p->reply_kind = RK_INV;
         p->wr = 1;
         p->wr_cond = WR_IO;
@@ -669,9 +672,9 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
     case OP_INVAL:
       if (st->state == HN_DIR_S) {
         p->fwd_op = HN_FWD_INV;
-        p->fwd_targets = st->sharers;
+        p->fwd_targets = holders;
         p->fwd_to_home = 1;
-        p->reply_from = st->sharers;
+        p->reply_from = holders;
         p->reply_kind = RK_INV;
       } else if (owned) {
         p->fwd_op = HN_FWD_RECALL;
@@ -691,7 +694,7 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
       p->reply_from = hn.all_agents;
       p->reply_kind = RK_RECALL;
       p->wb_ok = 1;
-      p->next = (dstate_t){HN_DIR_S, 0, hn.all_agents, 1};
+      p->next = (dstate_t){HN_DIR_S, 0, (int)hn.all_sharers, 1};
       break;
 
     default:
@@ -1129,6 +1132,8 @@ void hn_model_init(int agents, int trackers) {
   hn.agents = agents < 1 ? 1 : (agents > AGENTS_MAX ? AGENTS_MAX : agents);
   hn.trackers = trackers < 1 ? 1 : (trackers > TRK_MAX ? TRK_MAX : trackers);
   hn.all_agents = (1 << hn.agents) - 1;
+  hn.coarse = hn.agents > PRECISE_AGENTS_MAX;
+  for (int a = 0; a < hn.agents; a++) hn.all_sharers |= hn_sharer_bit(a);
   hn.max_print = 20;
   hn.opt_retry_check = 1;
   hn.free_slack = 16;
@@ -1198,6 +1203,25 @@ int hn_agent_ok(int a, const char *what) {
   if (a >= 0 && a < hn.agents) return 1;
   hn_err(NULL, 0, "%s names agent %d, outside the build", what, a);
   return 0;
+}
+
+/* ------------------------------------------------------------------ */
+/* Sharer groups */
+
+/* The entry's sharer bit for agent a */
+uint64_t hn_sharer_bit(int a) {
+  return 1ULL << (hn.coarse ? a / GROUP_AGENTS : a);
+}
+
+/* Every agent that a sharer vector stands for */
+uint64_t hn_sharer_agents(uint64_t sharers) {
+  const uint64_t group = (1ULL << GROUP_AGENTS) - 1;
+  uint64_t agents = 0;
+
+  if (!hn.coarse) return sharers;
+  for (int g = 0; g * GROUP_AGENTS < hn.agents; g++)
+    if ((sharers >> g) & 1) agents |= group << (g * GROUP_AGENTS);
+  return agents;
 }
 
 /* Inbound transfer: 0 when the home must drop it for want of a credit */
@@ -1609,7 +1633,7 @@ static void resolve_owner(txn_t *x, int op, int o) {
            NAME(state_name, ln->st.state));
   if (x->kind == OP_IO_READ) {
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
-      st = (dstate_t){HN_DIR_S, 0, 1 << o, 0};
+      st = (dstate_t){HN_DIR_S, 0, (int)hn_sharer_bit(o), 0};
   } else {
     /* A clean reply after one or both beats of write-back data breaks the
        agent rules. The home logs it and keeps the data, as if the reply had
@@ -1620,9 +1644,9 @@ static void resolve_owner(txn_t *x, int op, int o) {
       data = 1;
     }
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
-      st = (dstate_t){HN_DIR_S, 0, (1 << o) | (1 << r), 0};
+      st = (dstate_t){HN_DIR_S, 0, (int)(hn_sharer_bit(o) | hn_sharer_bit(r)), 0};
     else
-      st = (dstate_t){HN_DIR_S, 0, 1 << r, 0};
+      st = (dstate_t){HN_DIR_S, 0, (int)hn_sharer_bit(r), 0};
     if (data)
       x->wb_need = 1;
     else
@@ -1863,6 +1887,12 @@ int hn_model_dir_sharers(long long line_addr) {
   line_t *ln = query_line(line_addr);
   if (!ln || (ln->st.state != HN_DIR_S && ln->st.state != HN_DIR_PS)) return 0;
   return ln->st.sharers;
+}
+
+long long hn_model_dir_holders(long long line_addr) {
+  line_t *ln = query_line(line_addr);
+  if (!ln || ln->st.state != HN_DIR_S) return 0;
+  return (long long)hn_sharer_agents((uint64_t)ln->st.sharers);
 }
 
 int hn_model_line_busy(long long line_addr) {

@@ -229,6 +229,9 @@ int hn_model_errors(void);
 int hn_model_dir_state(long long line_addr);   /* HN_DIR_* */
 int hn_model_dir_owner(long long line_addr);   /* -1 unless P or PS */
 int hn_model_dir_sharers(long long line_addr); /* mask, S and PS */
+/* Every agent an S entry stands for: its sharers, or in a build of more
+ * than 16 agents every agent of each marked group of four */
+long long hn_model_dir_holders(long long line_addr);
 int hn_model_line_busy(long long line_addr);   /* 1: requests open on it */
 int hn_model_open(void);                       /* requests not finished */
 long long hn_model_oldest_age(long long cycle); /* cycles, 0 if none */

@@ -18,6 +18,10 @@
 #define OUT_CREDIT_MAX 15
 #define LINE_MASK_ALL (~(uint64_t)0)
 #define STASH_MASK_RESET 0xffff
+/* Builds above PRECISE_AGENTS_MAX agents keep one sharer bit for each group
+ * of GROUP_AGENTS consecutive agents */
+#define PRECISE_AGENTS_MAX 16
+#define GROUP_AGENTS 4
 /* A final pass may come this many cycles after the reply the model takes
  * as its cue, and a register write reaches the model this many cycles
  * after it took effect */
@@ -261,6 +265,8 @@ typedef struct {
   int agents;
   int trackers;
   int all_agents;
+  int coarse;
+  uint64_t all_sharers;
 
   /* configuration */
   int cfg_valid;
@@ -364,6 +370,8 @@ int hn_bad_line(uint64_t line);
 const char *hn_kind_name(int kind);
 
 int hn_agent_ok(int a, const char *what);
+uint64_t hn_sharer_bit(int a);
+uint64_t hn_sharer_agents(uint64_t sharers);
 void hn_take_out_credit(int ch, int vec, const char *what);
 void hn_resolve_recall(txn_t *x);
 
