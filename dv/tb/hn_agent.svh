@@ -703,6 +703,7 @@ class hn_agent;
       end
     end
     chk.check($sformatf("%s fill (%s)", name(), how), line, d);
+    if (cfg.coarse() && (ns == CS_E || ns == CS_M)) chk.owner_check(id, line, how);
     n_fills++;
     fill_slot_cycles += now - r.t_start;
     dat[line] = d;
@@ -1089,7 +1090,9 @@ class hn_agent;
         set_st(line, CS_I);
       end
       FWD_INV: begin
-        if (owner) begin
+        // A group's INV in a coarse build can reach an agent whose EJECT the
+        // home has already finished while its WB_ACK is still on the way
+        if (owner && !(cfg.coarse() && cs == CS_EVICT_E)) begin
           chk.error($sformatf("%s: INV for line %h held in %s", name(), line, cs_name(cs)));
         end
         if (cs == CS_S) set_st(line, CS_I);

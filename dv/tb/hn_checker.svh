@@ -181,6 +181,25 @@ class hn_checker;
     end
   endfunction
 
+  // An agent that fills E or M must be the owner the model records, because
+  // no later request of the line can be served before its COMP_ACK
+  function void owner_check(int agent, line_addr_t line, string how);
+    int ds;
+    int own;
+    ds  = hn_model_dir_state(longint'(line));
+    own = hn_model_dir_owner(longint'(line));
+    if ((ds != int'(DIR_P) && ds != int'(DIR_PS)) || own != agent) begin
+      error($sformatf(
+            "line %h: agent %0d fills E or M (%s), directory state %0d owner %0d",
+            line,
+            agent,
+            how,
+            ds,
+            own
+            ));
+    end
+  endfunction
+
   // Reset of the whole system: every copy is gone and memory is the truth
   function void resync(line_data_t mem_lines[lidx_t]);
     golden.delete();

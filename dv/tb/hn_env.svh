@@ -137,6 +137,10 @@ class hn_env;
   longint rsp_in_log_t[$];
   dat_msg_t dat_in_log[$];
   longint dat_in_log_t[$];
+  // FWD handshakes, kept for tests that check their targets
+  bit log_fwd;
+  fwd_msg_t fwd_log[$];
+  longint fwd_log_t[$];
 
   // Counters
   longint n_req_hs;
@@ -352,6 +356,10 @@ class hn_env;
                             s.fwd.addr));
       for (int i = 0; i < cfg.agents; i++) if (s.fwd.targets[i]) ag[i].recv_fwd(s.fwd);
       stash_fwd_check(s.fwd);
+      if (log_fwd) begin
+        fwd_log.push_back(s.fwd);
+        fwd_log_t.push_back(now);
+      end
       n_fwd++;
     end
     if (s.rsp_out_valid && d.rsp_out_ready) begin

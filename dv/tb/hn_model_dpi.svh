@@ -187,6 +187,7 @@ import "DPI-C" function int hn_model_errors();
 import "DPI-C" function int hn_model_dir_state(longint line_addr);
 import "DPI-C" function int hn_model_dir_owner(longint line_addr);
 import "DPI-C" function int hn_model_dir_sharers(longint line_addr);
+import "DPI-C" function longint hn_model_dir_holders(longint line_addr);
 import "DPI-C" function int hn_model_line_busy(longint line_addr);
 import "DPI-C" function int hn_model_open();
 import "DPI-C" function longint hn_model_oldest_age(longint cycle);

@@ -1,5 +1,8 @@
 // Shared testbench types, random numbers, memory pattern and settings
 
+// Agents of the 64-agent build, which has the coarse sharer vector
+localparam int unsigned COARSE_BUILD_AGENTS = 64;
+
 typedef logic [BEATS*BEAT_W-1:0] line_data_t;
 typedef logic [BEATS*STRB_W-1:0] line_strb_t;
 
@@ -147,8 +150,19 @@ class hn_cfg;
   int watchdog = 20000;
   bit trace = 0;
 
+  // A build above the full one's agents has one sharer bit for each group
+  localparam int GROUP_AGENTS = 4;
+
   function new();
     foreach (out_delay[i]) out_delay[i] = 0;
+  endfunction
+
+  function bit coarse();
+    return agents > FULL_AGENTS;
+  endfunction
+
+  function int group_of(int agent);
+    return agent / GROUP_AGENTS;
   endfunction
 
   function cfg_t regs();

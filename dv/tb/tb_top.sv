@@ -11,6 +11,12 @@ module tb_top
     parameter int unsigned SETS = PNR_SETS,
     parameter int unsigned AXI_READS = PNR_AXI_READS,
     parameter int unsigned AXI_WRITES = PNR_AXI_WRITES
+`elsif PVH_AGENTS64
+    parameter int unsigned AGENTS = COARSE_BUILD_AGENTS,
+    parameter int unsigned TRACKERS = FULL_TRACKERS,
+    parameter int unsigned SETS = FULL_SETS,
+    parameter int unsigned AXI_READS = FULL_AXI_READS,
+    parameter int unsigned AXI_WRITES = FULL_AXI_WRITES
 `else
     parameter int unsigned AGENTS = FULL_AGENTS,
     parameter int unsigned TRACKERS = FULL_TRACKERS,

@@ -313,7 +313,7 @@ class hn_test_base;
       agent_vec_t s;
       ds  = hn_model_dir_state(longint'(line));
       own = hn_model_dir_owner(longint'(line));
-      sh  = agent_vec_t'(hn_model_dir_sharers(longint'(line)));
+      sh  = agent_vec_t'(hn_model_dir_holders(longint'(line)));
       em  = '0;
       s   = '0;
       foreach (env.ag[a]) begin
@@ -329,7 +329,7 @@ class hn_test_base;
       end
       if (s != 0 && (ds != int'(DIR_S) || (s & ~sh) != 0)) begin
         env.chk.error($sformatf(
-                      "line %h: agents %h hold S, directory state %0d sharers %h", line, s, ds, sh
+                      "line %h: agents %h hold S, directory state %0d covers %h", line, s, ds, sh
                       ));
       end
       if (ds == int'(DIR_P) && (own < 0 || !em[own])) begin
