@@ -25,5 +25,6 @@ package hn_tb_pkg;
   `include "test_bad_addr.svh"
   `include "test_replies.svh"
   `include "test_stash.svh"
+  `include "test_coarse.svh"
   `include "hn_tests.svh"
 endpackage
