@@ -104,7 +104,7 @@ COV_STAMP := $(COV_DATA)/test.stamp
 test:
 	@mkdir -p $(BUILD)/logs; rm -f $(BUILD)/logs/*.rc
 	@rm -rf $(COV_DATA); mkdir -p $(COV_DATA); touch $(COV_DATA)/test.started
-	@( $(MAKE) --no-print-directory -j2 dv-build dv-build-reduced > $(BUILD)/logs/dv-build.log 2>&1 || \
+	@( $(MAKE) --no-print-directory -j2 dv-build dv-build-reduced dv-build-64 > $(BUILD)/logs/dv-build.log 2>&1 || \
 	  echo "top-level testbench build failed, see $(BUILD)/logs/dv-build.log" ) & build=$$!; \
 	printf '%s\n' $(UNIT_TESTS) | nice -n 10 xargs -P $(TEST_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'; \

@@ -1,6 +1,7 @@
 # Top-level testbench: build with Verilator and run the named tests.
-# Each test target is dv-<test>-s<seed> (full build) or dvr-<test>-s<seed>
-# (reduced build); `make dv` runs the whole list.
+# Each test target is dv-<test>-s<seed> (full build), dvr-<test>-s<seed>
+# (reduced build) or dv64-<test>-s<seed> (64-agent build with the coarse
+# sharer vector); `make dv` runs the whole list.
 
 BUILD ?= build
 DV_TB_F := dv/tb/tb.f
@@ -22,8 +23,10 @@ DV_RUN_FLAGS := +verilator+rand+reset+2
 DV_COV_SUFFIX := $(if $(filter 1,$(COV)),,_nocov)
 DV_BUILD := $(BUILD)/dv_vl$(DV_COV_SUFFIX)
 DV_BUILD_R := $(BUILD)/dv_vl_reduced$(DV_COV_SUFFIX)
+DV_BUILD_64 := $(BUILD)/dv_vl_agents64$(DV_COV_SUFFIX)
 DV_BIN := $(DV_BUILD)/Vtb_top
 DV_BIN_R := $(DV_BUILD_R)/Vtb_top
+DV_BIN_64 := $(DV_BUILD_64)/Vtb_top
 DV_LOG := $(BUILD)/dv
 
 # test:seed, full build
@@ -50,13 +53,18 @@ DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conf
   posted_write_stall:1 fill_behind_writeback:1 random_wstall:15 clean_between_beats:1 \
   bad_addr_chain:1 clean_with_first_beat:1 stash:1 stash_target_pending:1 stash_sharer_target:1 stash_wstall:1 \
   random_stash:1 stash_bench:1
+# test:seed, 64-agent build
+DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic_sharer:1 \
+  coarse_gets_then_readers:1 coarse_getx_all_groups:1 coarse_flush_all_groups:1 coarse_recovery:1 \
+  coarse_stash_63:1 coarse_saturation:1
 
 dv_name = $(firstword $(subst :, ,$(1)))-s$(lastword $(subst :, ,$(1)))
 DV_FULL := $(foreach t,$(DV_LIST),dv-$(call dv_name,$(t)))
 DV_REDUCED := $(foreach t,$(DV_LIST_R),dvr-$(call dv_name,$(t)))
-DV_TESTS += $(DV_FULL) $(DV_REDUCED)
+DV_64 := $(foreach t,$(DV_LIST_64),dv64-$(call dv_name,$(t)))
+DV_TESTS += $(DV_FULL) $(DV_REDUCED) $(DV_64)
 
-.PHONY: dv dv-build dv-build-reduced $(DV_FULL) $(DV_REDUCED)
+.PHONY: dv dv-build dv-build-reduced dv-build-64 $(DV_FULL) $(DV_REDUCED) $(DV_64)
 
 # C reference model, compiled once per build folder
 $(DV_BUILD)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
@@ -64,6 +72,10 @@ $(DV_BUILD)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
 	$(CC) -O2 -std=gnu11 -c $< -o $@
 
 $(DV_BUILD_R)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
+	@mkdir -p $(dir $@)
+	$(CC) -O2 -std=gnu11 -c $< -o $@
+
+$(DV_BUILD_64)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -std=gnu11 -c $< -o $@
 
@@ -78,8 +90,13 @@ $(DV_BIN_R): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_R
 	verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_REDUCED --Mdir $(DV_BUILD_R) $(DV_RTL) -f $(DV_TB_F) \
 	  $(abspath $(call dv_objs,$(DV_BUILD_R))) -o Vtb_top || { rm -f $@; exit 1; }
 
+$(DV_BIN_64): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_64))
+	verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_AGENTS64 --Mdir $(DV_BUILD_64) $(DV_RTL) -f $(DV_TB_F) \
+	  $(abspath $(call dv_objs,$(DV_BUILD_64))) -o Vtb_top || { rm -f $@; exit 1; }
+
 dv-build: $(DV_BIN)
 dv-build-reduced: $(DV_BIN_R)
+dv-build-64: $(DV_BIN_64)
 
 # One test: PASS only with a zero exit and the test's own PASS line. The
 # build is attempted first; a build that fails makes the test fail. A run
@@ -103,10 +120,13 @@ $(DV_FULL): dv-%:
 $(DV_REDUCED): dvr-%:
 	$(call dv_run,$(DV_BIN_R),build_reduced)
 
+$(DV_64): dv64-%:
+	$(call dv_run,$(DV_BIN_64),build_agents64)
+
 # The whole list, one line a test and a count at the end
 dv:
 	@pass=0; fail=0; \
-	for t in $(DV_FULL) $(DV_REDUCED); do \
+	for t in $(DV_FULL) $(DV_REDUCED) $(DV_64); do \
 	  if $(MAKE) --no-print-directory $$t 2>/dev/null; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
