@@ -196,11 +196,6 @@ class hn_test_coarse extends hn_test_stash;
     foreach (env.ag[a]) expect_state(a, x, CS_I, what);
   endfunction
 
-  function void expect_in_memory(line_addr_t x, string what);
-    expect_that(env.mem.read_line(line_byte_addr(x)) == env.chk.get(line_index(x)), $sformatf(
-                "%s: memory holds line %h's last value", what, x));
-  endfunction
-
   // ---------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------
@@ -502,7 +497,7 @@ class hn_test_coarse extends hn_test_stash;
     trk = expect_fwd(x, FWD_INV, 1, every_agent(), what);
     expect_replies(trk, RSP_INV_ACK, RSP_INV_ACK, every_agent(), what);
     expect_uncached(x, what);
-    expect_in_memory(x, what);
+    expect_memory(x, what);
     load(holders[1], x, op);
     expect_op(op, "DATA_E", CS_E, {what, ", then a read"});
     wait_idle();
@@ -552,8 +547,7 @@ class hn_test_coarse extends hn_test_stash;
     expect_op(op, "DATA_E", write ? CS_M : CS_E, what);
     expect_acks(op, 0, what);
     $display("METRIC coarse_recovery_request_cycles_%0d=%0d", round, op.t_done - t0);
-    wait_idle();
-    expect_in_memory(x, what);
+    expect_memory(x, what);
     trk = expect_fwd(x, FWD_RECALL, 1, every_agent(), what);
     expect_replies(trk, RSP_RECALL_ACK, RSP_RECALL_DATA, every_agent(), what);
     foreach (holders[i]) if (holders[i] != req) expect_state(holders[i], x, CS_I, what);
