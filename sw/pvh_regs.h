@@ -35,7 +35,8 @@
 #define PVH_REG_MAINT_END_HI  0x090u
 #define PVH_REG_SCRUB_RATE    0x094u
 #define PVH_REG_STASH_CTRL    0x0A0u
-#define PVH_REG_STASH_MASK    0x0A4u
+#define PVH_REG_STASH_MASK    0x0A4u /* agents 0 to 31 */
+#define PVH_REG_STASH_MASK_HI 0x0A8u /* agents 32 to 63 */
 #define PVH_REG_STASH_KEPT    0x0B0u
 #define PVH_REG_STASH_DROPPED 0x0B4u
 
@@ -109,10 +110,13 @@
 /* MAINT_ADDR and MAINT_END hold line addresses PA[47:6], END inclusive */
 #define PVH_MAINT_ADDR_HI_MASK 0x3FFu
 
-/* STASH_CTRL and STASH_MASK, one bit per agent */
-#define PVH_STASH_CTRL_ENABLE (1u << 0)
-#define PVH_STASH_MASK_MASK   0x0000FFFFu
-#define PVH_STASH_MASK_RESET  0x0000FFFFu
+/* STASH_CTRL, and the stash mask with one bit per agent. A build of up to
+ * 16 agents keeps STASH_MASK[15:0] and reads STASH_MASK_HI as zero. */
+#define PVH_STASH_CTRL_ENABLE  (1u << 0)
+#define PVH_STASH_MASK_MASK    0x0000FFFFu
+#define PVH_STASH_MASK_RESET   0x0000FFFFu
+#define PVH_STASH_MASK_REG(a)  ((unsigned)(a) < 32u ? PVH_REG_STASH_MASK : PVH_REG_STASH_MASK_HI)
+#define PVH_STASH_MASK_BIT(a)  (1u << ((unsigned)(a) & 31u))
 
 /* STASH_KEPT and STASH_DROPPED saturate, any write clears them */
 #define PVH_STASH_COUNT_MAX 0xFFFFFFFFu

@@ -19,7 +19,7 @@ UNIT_RAS_SRC := $(UNIT_AIR_COMMON) rtl/pvh_ras_regs.sv rtl/pvh_ras_maint.sv rtl/
 # trackers, so its limits are reached often.
 UNIT_AXIM_SMALL := -GTRACKERS=16 -GAXI_READS=8 -GAXI_WRITES=8
 UNIT_IOCOH_SMALL := -GTRACKERS=16
-UNIT_RAS_SMALL := -GSETS=16
+UNIT_RAS_SMALL := -GAGENTS=4 -GSETS=16
 
 # $(1) test name, $(2) testbench module, $(3) sources, $(4) small-size
 # parameters. Both builds and every seed run; any failure fails the test.

@@ -66,6 +66,10 @@ static const unsigned hdr_table[] = {
     PVH_STASH_MASK_MASK,
     PVH_STASH_MASK_RESET,
     PVH_STASH_COUNT_MAX,
+    PVH_REG_STASH_MASK_HI,
+    PVH_STASH_MASK_REG(5),
+    PVH_STASH_MASK_REG(40),
+    PVH_STASH_MASK_BIT(40),
 };
 
 #ifdef __cplusplus

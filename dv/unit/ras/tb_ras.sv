@@ -7,6 +7,7 @@
 module tb_ras
   import pvh_pkg::*;
 #(
+    parameter int unsigned AGENTS = 16,
     parameter int unsigned SETS = 128
 );
 
@@ -49,7 +50,8 @@ module tb_ras
   logic stash_refused;
 
   pvh_ras #(
-      .SETS(SETS)
+      .AGENTS(AGENTS),
+      .SETS  (SETS)
   ) dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -127,9 +129,18 @@ module tb_ras
     logic [15:0]     scrub_rate;
     bit              sweep_done;
     bit              stash_en;
-    logic [15:0]     stash_mask;
+    logic [63:0]     stash_mask;
     longint unsigned stash_count[2];  // kept, dropped
   } regs_t;
+
+  // Stash mask bits kept: 16, or one per agent in a larger build
+  function automatic logic [63:0] stash_bits();
+    logic [63:0] bits;
+    for (int i = 0; i < 64; i++) bits[i] = (i < 16) || (i < AGENTS);
+    return bits;
+  endfunction
+
+  localparam logic [63:0] STASH_BITS = stash_bits();
 
   regs_t m;
 
@@ -140,7 +151,7 @@ module tb_ras
     m.resv_c2 = 1;
     m.age_limit = 256;
     m.scrub_rate = 1024;
-    m.stash_mask = 16'hFFFF;
+    m.stash_mask = STASH_BITS;
     m.stash_count[0] = 0;
     m.stash_count[1] = 0;
     for (int i = 0; i < 3; i++) m.hash[i] = '0;
@@ -200,7 +211,8 @@ module tb_ras
       12'h090: v = 32'(m.maint_end[41:32]);
       12'h094: v = 32'(m.scrub_rate);
       12'h0A0: v = {31'd0, m.stash_en};
-      12'h0A4: v = {16'd0, m.stash_mask};
+      12'h0A4: v = m.stash_mask[31:0];
+      12'h0A8: v = m.stash_mask[63:32];
       12'h0B0, 12'h0B4: begin
         longint unsigned c = m.stash_count[a[2]];
         v = (c > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(c);
@@ -248,7 +260,8 @@ module tb_ras
       12'h090: m.maint_end[41:32] = d[9:0];
       12'h094: m.scrub_rate = d[15:0];
       12'h0A0: m.stash_en = d[0];
-      12'h0A4: m.stash_mask = d[15:0];
+      12'h0A4: m.stash_mask[31:0] = d & STASH_BITS[31:0];
+      12'h0A8: m.stash_mask[63:32] = d & STASH_BITS[63:32];
       default: ;
     endcase
   endfunction
@@ -824,7 +837,11 @@ module tb_ras
           1 << 0,
           32'h0000_FFFF,
           32'h0000_FFFF,
-          32'hFFFF_FFFF
+          32'hFFFF_FFFF,
+          REG_STASH_MASK_HI,
+          REG_STASH_MASK,
+          REG_STASH_MASK_HI,
+          1 << 8
       };
       if (hdr_count() != pkg.size()) fail("header table length");
       foreach (pkg[i]) begin
@@ -844,12 +861,14 @@ module tb_ras
     apb_read(12'h0A0, d);
     if (d != 32'h0) fail($sformatf("STASH_CTRL reset %08h", d));
     apb_read(12'h0A4, d);
-    if (d != 32'h0000_FFFF) fail($sformatf("STASH_MASK reset %08h", d));
+    if (d != STASH_BITS[31:0]) fail($sformatf("STASH_MASK reset %08h", d));
+    apb_read(12'h0A8, d);
+    if (d != STASH_BITS[63:32]) fail($sformatf("STASH_MASK_HI reset %08h", d));
     apb_read(12'h0B0, d);
     if (d != 32'h0) fail($sformatf("STASH_KEPT reset %08h", d));
     apb_read(12'h0B4, d);
     if (d != 32'h0) fail($sformatf("STASH_DROPPED reset %08h", d));
-    if (cfg.stash_en || cfg.stash_mask != 16'hFFFF) fail("stash configuration out of reset");
+    if (cfg.stash_en || cfg.stash_mask != STASH_BITS) fail("stash configuration out of reset");
     apb_write(12'h0A0, 32'hFFFF_FFFE);
     apb_read(12'h0A0, d);
     if (d != 32'h0 || cfg.stash_en) fail("STASH_CTRL took bits other than ENABLE");
@@ -858,11 +877,20 @@ module tb_ras
     if (d != 32'h1 || !cfg.stash_en) fail("STASH_CTRL.ENABLE not set");
     apb_write(12'h0A4, 32'hABCD_1234);
     apb_read(12'h0A4, d);
-    if (d != 32'h0000_1234 || cfg.stash_mask != 16'h1234) fail("STASH_MASK field");
+    if (d != (32'hABCD_1234 & STASH_BITS[31:0]) ||
+        cfg.stash_mask != {STASH_BITS[63:32], 32'hABCD_1234 & STASH_BITS[31:0]})
+      fail("STASH_MASK field");
+    apb_write(12'h0A8, 32'h5678_9ABC);
+    apb_read(12'h0A8, d);
+    if (d != (32'h5678_9ABC & STASH_BITS[63:32]) ||
+        cfg.stash_mask != ({32'h5678_9ABC, 32'hABCD_1234} & STASH_BITS))
+      fail("STASH_MASK_HI field");
     apb_write(12'h0A4, 32'h0000_0000);
+    apb_write(12'h0A8, 32'h0000_0000);
     apb_read(12'h0A4, d);
     if (d != 32'h0 || cfg.stash_mask != '0) fail("STASH_MASK cleared");
     apb_write(12'h0A4, 32'hFFFF_FFFF);
+    apb_write(12'h0A8, 32'hFFFF_FFFF);
     apb_write(12'h0A0, 32'h0);
 
     // Every offset written in a fresh order each round and read back, with
