@@ -16,7 +16,7 @@ module fv_proto
     input agent_vec_t i_stash_mask
 );
 
-  localparam agent_vec_t ALL_AGENTS = agent_vec_t'((32'd1 << AGENTS) - 1);
+  localparam agent_vec_t ALL_AGENTS = agent_vec_t'((64'd1 << AGENTS) - 1);
 
   dir_entry_t entry;
   logic       entry_we;
@@ -71,9 +71,9 @@ module fv_proto
   function automatic agent_vec_t holders(dir_entry_t e);
     unique case (e.state)
       DIR_I:   return '0;
-      DIR_S:   return e.sharers & ALL_AGENTS;
+      DIR_S:   return agent_vec_t'(e.sharers) & ALL_AGENTS;
       DIR_P:   return (agent_vec_t'(1) << e.owner) & ALL_AGENTS;
-      default: return (e.sharers | (agent_vec_t'(1) << e.owner)) & ALL_AGENTS;
+      default: return (agent_vec_t'(e.sharers) | (agent_vec_t'(1) << e.owner)) & ALL_AGENTS;
     endcase
   endfunction
 

@@ -21,15 +21,15 @@ module pvh_proto_sva
     input act_t       o_act
 );
 
-  localparam agent_vec_t ALL_AGENTS = agent_vec_t'((32'd1 << AGENTS) - 1);
+  localparam agent_vec_t ALL_AGENTS = agent_vec_t'((64'd1 << AGENTS) - 1);
 
   // Agents of the build that may hold the line by an entry
   function automatic agent_vec_t holders(dir_entry_t e);
     unique case (e.state)
       DIR_I:   return '0;
-      DIR_S:   return e.sharers & ALL_AGENTS;
+      DIR_S:   return agent_vec_t'(e.sharers) & ALL_AGENTS;
       DIR_P:   return (agent_vec_t'(1) << e.owner) & ALL_AGENTS;
-      default: return (e.sharers | (agent_vec_t'(1) << e.owner)) & ALL_AGENTS;
+      default: return (agent_vec_t'(e.sharers) | (agent_vec_t'(1) << e.owner)) & ALL_AGENTS;
     endcase
   endfunction
 

@@ -73,7 +73,7 @@ const char *hn_kind_name(int kind) {
   }
 }
 
-static int popcount16(int v) { return __builtin_popcount((unsigned)v & 0xffffu); }
+static int popcount(amask_t v) { return __builtin_popcountll(v); }
 
 static int is_home_op(int kind) { return kind >= OP_IO_READ; }
 
@@ -486,7 +486,7 @@ void hn_retry_window(void) {
 
 int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
   int r = x->src;
-  int rb = 1 << r;
+  amask_t rb = AGENT_BIT(r);
   int o = st->owner;
   int owned = st->state == HN_DIR_P || st->state == HN_DIR_PS;
 
@@ -529,7 +529,7 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
           p->next = (dstate_t){HN_DIR_P, r, 0, 0};
         }
       } else if (st->state == HN_DIR_S) {
-        int others = st->sharers & ~rb;
+        amask_t others = st->sharers & ~rb;
         if (read) {
           p->mem_rd = 1;
           p->dat_op = HN_DAT_DATA_S;
@@ -543,24 +543,24 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
         }
         if (x->kind == OP_UPGRADE && (st->sharers & rb)) {
           p->rsp_op = HN_RSP_UPG_ACK;
-          p->rsp_acks = popcount16(others);
+          p->rsp_acks = popcount(others);
         } else {
           p->mem_rd = 1;
           p->dat_op = HN_DAT_DATA_E;
-          p->dat_acks = popcount16(others);
+          p->dat_acks = popcount(others);
           p->dat_beats = 3;
         }
         p->next = (dstate_t){HN_DIR_P, r, 0, 0};
       } else if (read) {
         p->fwd_op = x->kind == OP_GETS ? HN_FWD_GETS : HN_FWD_GET_INSTR;
-        p->fwd_targets = 1 << o;
-        p->reply_from = 1 << o;
+        p->fwd_targets = AGENT_BIT(o);
+        p->reply_from = AGENT_BIT(o);
         p->reply_kind = RK_OWNER;
         p->wb_ok = 1;
         p->next = (dstate_t){HN_DIR_PS, o, rb, 0};
       } else {
         p->fwd_op = HN_FWD_GETX;
-        p->fwd_targets = 1 << o;
+        p->fwd_targets = AGENT_BIT(o);
         p->next = (dstate_t){HN_DIR_P, r, 0, 0};
       }
       break;
@@ -606,9 +606,9 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
         p->mem_rd = 1;
       } else {
         p->fwd_op = HN_FWD_RECALL;
-        p->fwd_targets = 1 << o;
+        p->fwd_targets = AGENT_BIT(o);
         p->fwd_to_home = 1;
-        p->reply_from = 1 << o;
+        p->reply_from = AGENT_BIT(o);
         p->reply_kind = RK_RECALL;
         p->wb_ok = 1;
       }
@@ -622,9 +622,9 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
         p->mem_rd = 1;
       } else {
         p->fwd_op = HN_FWD_GETS;
-        p->fwd_targets = 1 << o;
+        p->fwd_targets = AGENT_BIT(o);
         p->fwd_to_home = 1;
-        p->reply_from = 1 << o;
+        p->reply_from = AGENT_BIT(o);
         p->reply_kind = RK_OWNER;
         p->wb_ok = 1;
         p->wb_need = 1;
@@ -652,9 +652,9 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
         p->wr_cond = WR_IO;
       } else {
         p->fwd_op = HN_FWD_RECALL;
-        p->fwd_targets = 1 << o;
+        p->fwd_targets = AGENT_BIT(o);
         p->fwd_to_home = 1;
-        p->reply_from = 1 << o;
+        p->reply_from = AGENT_BIT(o);
         p->reply_kind = RK_RECALL;
         p->wb_ok = 1;
       }
@@ -675,9 +675,9 @@ int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p) {
         p->reply_kind = RK_INV;
       } else if (owned) {
         p->fwd_op = HN_FWD_RECALL;
-        p->fwd_targets = 1 << o;
+        p->fwd_targets = AGENT_BIT(o);
         p->fwd_to_home = 1;
-        p->reply_from = 1 << o;
+        p->reply_from = AGENT_BIT(o);
         p->reply_kind = RK_RECALL;
         p->wb_ok = 1;
       }
@@ -716,7 +716,7 @@ static int plan_matches(const plan_t *p, const ev_t *e) {
     case EV_DAT:
       if (e->op == HN_DAT_DATA_STASH)
         return (p->stash == SS_SEND || p->stash == SS_MAYBE) &&
-               e->targets == (1 << p->stash_tgt) && e->beat >= 0 && e->beat < 2;
+               e->targets == AGENT_BIT(p->stash_tgt) && e->beat >= 0 && e->beat < 2;
       return p->dat_op == e->op && e->beat >= 0 && e->beat < 2 &&
              ((p->dat_beats >> e->beat) & 1) &&
              (e->op != HN_DAT_DATA_E || p->dat_acks == e->acks);
@@ -736,7 +736,8 @@ static int plan_matches(const plan_t *p, const ev_t *e) {
 static void ev_str(const ev_t *e, char *buf, size_t n) {
   switch (e->type) {
     case EV_FWD:
-      snprintf(buf, n, "%s to 0x%04x%s", NAME(fwd_name, e->op), e->targets,
+      snprintf(buf, n, "%s to 0x%04llx%s", NAME(fwd_name, e->op),
+               (unsigned long long)e->targets,
                e->to_home ? " (to home)" : "");
       break;
     case EV_RSP:
@@ -766,8 +767,9 @@ static void plan_str(const plan_t *p, char *buf, size_t n) {
 
   buf[0] = 0;
   if (p->fwd_op >= 0)
-    k += (size_t)snprintf(buf + k, n - k, "%s to 0x%04x%s; ",
-                          NAME(fwd_name, p->fwd_op), p->fwd_targets,
+    k += (size_t)snprintf(buf + k, n - k, "%s to 0x%04llx%s; ",
+                          NAME(fwd_name, p->fwd_op),
+                          (unsigned long long)p->fwd_targets,
                           p->fwd_to_home ? " (to home)" : "");
   if (k < n && p->rsp_op >= 0)
     k += (size_t)snprintf(buf + k, n - k, "%s acks %d; ",
@@ -1024,12 +1026,12 @@ txn_t *hn_io_write_waiting(const line_t *ln) {
 int hn_rebind(txn_t *y, txn_t *x) {
   line_t *ln = y->ln;
   int trk = y->trk;
-  int fwd_left = y->fwd_left;
-  int reply_from = y->reply_from;
+  amask_t fwd_left = y->fwd_left;
+  amask_t reply_from = y->reply_from;
   int reply_kind = y->reply_kind;
   int any_data = y->any_data;
   int wb_got = y->wb_got;
-  int wb_src = y->wb_src;
+  amask_t wb_src = y->wb_src;
   int poison = y->poison;
   plan_t px;
 
@@ -1128,7 +1130,7 @@ void hn_model_init(int agents, int trackers) {
   memset(&hn, 0, sizeof hn);
   hn.agents = agents < 1 ? 1 : (agents > AGENTS_MAX ? AGENTS_MAX : agents);
   hn.trackers = trackers < 1 ? 1 : (trackers > TRK_MAX ? TRK_MAX : trackers);
-  hn.all_agents = (1 << hn.agents) - 1;
+  hn.all_agents = hn.agents >= AGENTS_MAX ? ~(amask_t)0 : AGENT_BIT(hn.agents) - 1;
   hn.max_print = 20;
   hn.opt_retry_check = 1;
   hn.free_slack = 16;
@@ -1211,7 +1213,7 @@ static int take_in_credit(int ch, int src, const char *what) {
   return 1;
 }
 
-void hn_take_out_credit(int ch, int vec, const char *what) {
+void hn_take_out_credit(int ch, amask_t vec, const char *what) {
   if (!hn.crd_on[ch]) return;
   for (int a = 0; a < hn.agents; a++) {
     if (!((vec >> a) & 1)) continue;
@@ -1222,7 +1224,7 @@ void hn_take_out_credit(int ch, int vec, const char *what) {
   }
 }
 
-void hn_model_credit(long long cycle, int channel, int vec) {
+void hn_model_credit(long long cycle, int channel, uint64_t vec) {
   hn_at(cycle);
   if (channel < 0 || channel > HN_CH_DAT_OUT) {
     hn_err(NULL, 0, "credit pulse on unknown channel %d", channel);
@@ -1230,8 +1232,8 @@ void hn_model_credit(long long cycle, int channel, int vec) {
   }
   hn.crd_on[channel] = 1;
   if (vec & ~hn.all_agents)
-    hn_err(NULL, 0, "credit pulse 0x%x on channel %d names absent agents", vec,
-           channel);
+    hn_err(NULL, 0, "credit pulse 0x%llx on channel %d names absent agents",
+           (unsigned long long)vec, channel);
   for (int a = 0; a < hn.agents; a++) {
     if (!((vec >> a) & 1)) continue;
     hn.crd[channel][a]++;
@@ -1303,8 +1305,9 @@ static void consume_fwd(txn_t *x, const ev_t *e, uint64_t line, int trk) {
   if (x->fwd_op != e->op || x->fwd_to_home != e->to_home || !e->targets ||
       (e->targets & ~x->fwd_left)) {
     hn_err(x, x->lidx,
-           "%s to 0x%04x not expected (owed: %s to 0x%04x)", NAME(fwd_name, e->op),
-           e->targets, NAME(fwd_name, x->fwd_op), x->fwd_left);
+           "%s to 0x%04llx not expected (owed: %s to 0x%04llx)",
+           NAME(fwd_name, e->op), (unsigned long long)e->targets,
+           NAME(fwd_name, x->fwd_op), (unsigned long long)x->fwd_left);
     return;
   }
   x->fwd_left &= ~e->targets;
@@ -1325,20 +1328,21 @@ static txn_t *owed_fwd(line_t *ln, const ev_t *e) {
   return NULL;
 }
 
-void hn_model_fwd(long long cycle, int op, int targets, int to_home,
+void hn_model_fwd(long long cycle, int op, uint64_t targets, int to_home,
                   int requester, int txn, int trk, long long addr) {
   uint64_t line = (uint64_t)addr & ((1ULL << 42) - 1);
   uint64_t lidx = hn_lidx(line);
-  ev_t e = {EV_FWD, op, targets & 0xffff, to_home ? 1 : 0, 0, 0, trk};
+  ev_t e = {EV_FWD, op, targets, to_home ? 1 : 0, 0, 0, trk};
   txn_t *x;
 
   hn_at(cycle);
-  TRACE("FWD %s to 0x%04x home %d req %d txn %d trk %d line 0x%llx",
-        NAME(fwd_name, op), targets, to_home, requester, txn, trk,
+  TRACE("FWD %s to 0x%04llx home %d req %d txn %d trk %d line 0x%llx",
+        NAME(fwd_name, op), (unsigned long long)targets, to_home, requester, txn, trk,
         (unsigned long long)line);
   hn_take_out_credit(HN_CH_FWD, targets, "FWD");
   if (targets & ~hn.all_agents)
-    hn_err(NULL, lidx, "FWD targets 0x%04x name absent agents", targets);
+    hn_err(NULL, lidx, "FWD targets 0x%04llx name absent agents",
+           (unsigned long long)targets);
 
   if (!to_home) {
     if (requester < 0 || requester >= hn.agents ||
@@ -1400,9 +1404,10 @@ void hn_model_fwd(long long cycle, int op, int targets, int to_home,
       consume_fwd(x, &e, line, trk);
       return;
     }
-    hn_err(NULL, lidx, "%s to 0x%04x (to home) with no operation on the line "
+    hn_err(NULL, lidx, "%s to 0x%04llx (to home) with no operation on the line "
            "that needs it (state %s)",
-           NAME(fwd_name, op), targets, NAME(state_name, ln->st.state));
+           NAME(fwd_name, op), (unsigned long long)targets,
+           NAME(state_name, ln->st.state));
   }
 }
 
@@ -1477,7 +1482,7 @@ void hn_model_rsp_out(long long cycle, int op, int src, int dst, int txn,
   TRACE("RSP out %s to %d txn %d trk %d qos %d amo %d acks %d",
         NAME(rsp_name, op), dst, txn, trk, qos, amo, acks);
   if (!hn_agent_ok(dst, "RSP out")) return;
-  hn_take_out_credit(HN_CH_RSP_OUT, 1 << dst, "RSP");
+  hn_take_out_credit(HN_CH_RSP_OUT, AGENT_BIT(dst), "RSP");
 
   switch (op) {
     case HN_RSP_RETRY:
@@ -1545,7 +1550,7 @@ void hn_model_dat_out(long long cycle, int op, int src, int dst, int txn,
   TRACE("DATA out %s to %d txn %d trk %d acks %d beat %d poison %d",
         NAME(dat_name, op), dst, txn, trk, acks, beat, poison);
   if (!hn_agent_ok(dst, "DATA out")) return;
-  hn_take_out_credit(HN_CH_DAT_OUT, 1 << dst, "DATA");
+  hn_take_out_credit(HN_CH_DAT_OUT, AGENT_BIT(dst), "DATA");
   if (op != HN_DAT_DATA_S && op != HN_DAT_DATA_E && op != HN_DAT_ATOMIC_RESULT) {
     hn_err(NULL, 0, "home sent %s on DATA out", NAME(dat_name, op));
     return;
@@ -1609,20 +1614,20 @@ static void resolve_owner(txn_t *x, int op, int o) {
            NAME(state_name, ln->st.state));
   if (x->kind == OP_IO_READ) {
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
-      st = (dstate_t){HN_DIR_S, 0, 1 << o, 0};
+      st = (dstate_t){HN_DIR_S, 0, AGENT_BIT(o), 0};
   } else {
     /* A clean reply after one or both beats of write-back data breaks the
        agent rules. The home logs it and keeps the data, as if the reply had
        carried it. */
-    if (!data && (x->wb_src & (1 << o))) {
+    if (!data && (x->wb_src & AGENT_BIT(o))) {
       hn_bad_input("%s from agent %d after its write-back data",
                    NAME(rsp_name, op), o);
       data = 1;
     }
     if (op == HN_RSP_ACCEPTS || op == HN_RSP_PUTS)
-      st = (dstate_t){HN_DIR_S, 0, (1 << o) | (1 << r), 0};
+      st = (dstate_t){HN_DIR_S, 0, AGENT_BIT(o) | AGENT_BIT(r), 0};
     else
-      st = (dstate_t){HN_DIR_S, 0, 1 << r, 0};
+      st = (dstate_t){HN_DIR_S, 0, AGENT_BIT(r), 0};
     if (data)
       x->wb_need = 1;
     else
@@ -1669,7 +1674,7 @@ void hn_resolve_recall(txn_t *x) {
 void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
                      int trk) {
   txn_t *x;
-  int bit = 1 << (src & 15);
+  amask_t bit = AGENT_BIT(src & (AGENTS_MAX - 1));
 
   (void)dst;
   hn_at(cycle);
@@ -1761,7 +1766,7 @@ void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
   if (op == HN_DAT_WB_DATA && x->wb_ok && !((x->wb_got >> beat) & 1) &&
       (x->kind == OP_PUTX ? src == x->src : 1)) {
     x->wb_got |= 1 << beat;
-    x->wb_src |= 1 << src;
+    x->wb_src |= AGENT_BIT(src);
     if (poison) x->poison |= 1 << beat;
     hn_check_done(x);
     return;
@@ -1790,8 +1795,9 @@ static void report_open(txn_t *x) {
     return;
   }
   if (x->fwd_left)
-    k += (size_t)snprintf(buf + k, sizeof buf - k, "%s to 0x%04x; ",
-                          NAME(fwd_name, x->fwd_op), x->fwd_left);
+    k += (size_t)snprintf(buf + k, sizeof buf - k, "%s to 0x%04llx; ",
+                          NAME(fwd_name, x->fwd_op),
+                          (unsigned long long)x->fwd_left);
   if (k < sizeof buf && x->rsp_left)
     k += (size_t)snprintf(buf + k, sizeof buf - k, "%s; ", NAME(rsp_name, x->rsp_op));
   if (k < sizeof buf && x->dat_left)
@@ -1859,7 +1865,7 @@ int hn_model_dir_owner(long long line_addr) {
   return ln->st.owner;
 }
 
-int hn_model_dir_sharers(long long line_addr) {
+uint64_t hn_model_dir_sharers(long long line_addr) {
   line_t *ln = query_line(line_addr);
   if (!ln || (ln->st.state != HN_DIR_S && ln->st.state != HN_DIR_PS)) return 0;
   return ln->st.sharers;

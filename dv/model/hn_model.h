@@ -2,6 +2,8 @@
 #ifndef HN_MODEL_H
 #define HN_MODEL_H
 
+#include <stdint.h>
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -11,15 +13,16 @@ extern "C" {
  *
  * The model watches the top's ports. The testbench calls one function for
  * every handshake (valid && ready) and for every credit pulse, each with the
- * cycle number it happened in. Only plain int and long long arguments are
- * used, so every function imports directly, for example
+ * cycle number it happened in. Only plain int, long long and uint64_t
+ * arguments are used, so every function imports directly, for example
  *
  *   import "DPI-C" function void hn_model_req(longint cycle, int op, int src,
  *       int txn, longint addr, int qos, int granted, int amo, int dword);
  *
  * Enumerated values are those of pvh_pkg (req_op_e, fwd_op_e, rsp_op_e,
- * dat_op_e, dir_state_e), repeated below. Vectors of agents (targets,
- * credit pulses, sharers) are 16-bit masks in an int, bit i = agent i.
+ * dat_op_e, dir_state_e), repeated below. Agent ids are 6 bits. Vectors
+ * of agents (targets, credit pulses, sharers, the stash mask) are 64-bit
+ * masks in a uint64_t (longint unsigned in SystemVerilog), bit i = agent i.
  * Addresses in messages are the 42-bit line address PA[47:6]. AXI
  * addresses are byte addresses. WSTRB (32 bits) goes in a long long.
  *
@@ -164,7 +167,7 @@ void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
                      int trk, int beat, int poison);
 
 /* Agent channels, outbound */
-void hn_model_fwd(long long cycle, int op, int targets, int to_home,
+void hn_model_fwd(long long cycle, int op, uint64_t targets, int to_home,
                   int requester, int txn, int trk, long long addr);
 void hn_model_rsp_out(long long cycle, int op, int src, int dst, int txn,
                       int trk, int qos, int amo, int acks);
@@ -178,7 +181,7 @@ void hn_model_dat_stash(long long cycle, int src, int dst, int txn, int trk,
                         long long line);
 
 /* Credit pulses, vec = bit per agent */
-void hn_model_credit(long long cycle, int channel, int vec);
+void hn_model_credit(long long cycle, int channel, uint64_t vec);
 
 /* Memory master (o_m_* / i_m_*) */
 void hn_model_m_ar(long long cycle, int id, long long addr, int len,
@@ -210,12 +213,14 @@ void hn_model_maint(long long cycle, int inval, long long first_index,
 void hn_model_maint_done(long long cycle);
 
 /* Stashing registers. hn_model_stash_config gives STASH_CTRL.ENABLE and
- * STASH_MASK[15:0] as they are after a write to either. A final pass within
+ * the 64-bit mask {STASH_MASK_HI, STASH_MASK} as they are after a write to
+ * any of them. A final pass within
  * a short window of a change may have used either value, and the model
  * accepts both there. hn_model_stash_clear(cycle, 0) clears the kept count,
  * (cycle, 1) the dropped count, as a write to the register does. A reset of
- * the home sets ENABLE to 0, the mask to 0xFFFF and both counts to 0. */
-void hn_model_stash_config(long long cycle, int enable, int mask);
+ * the home sets ENABLE to 0, a mask bit for each of the first 16 agents or
+ * of every agent of a larger build, and both counts to 0. */
+void hn_model_stash_config(long long cycle, int enable, uint64_t mask);
 void hn_model_stash_clear(long long cycle, int which);
 /* Every hint whose outcome the ports left open is now taken as refused.
  * Call it only while nothing is in flight. */
@@ -228,7 +233,7 @@ int hn_model_finish(long long cycle);
 int hn_model_errors(void);
 int hn_model_dir_state(long long line_addr);   /* HN_DIR_* */
 int hn_model_dir_owner(long long line_addr);   /* -1 unless P or PS */
-int hn_model_dir_sharers(long long line_addr); /* mask, S and PS */
+uint64_t hn_model_dir_sharers(long long line_addr); /* mask, S and PS */
 int hn_model_line_busy(long long line_addr);   /* 1: requests open on it */
 int hn_model_open(void);                       /* requests not finished */
 long long hn_model_oldest_age(long long cycle); /* cycles, 0 if none */

@@ -495,8 +495,8 @@ void hn_model_s_b(long long cycle, int id, int resp) {
     return;
   }
   if (x->reply_from)
-    hn_err(x, x->lidx, "I/O B before the acknowledgements from 0x%04x",
-           x->reply_from);
+    hn_err(x, x->lidx, "I/O B before the acknowledgements from 0x%04llx",
+           (unsigned long long)x->reply_from);
   if (x->bad && resp != AXI_RESP_SLVERR)
     hn_err(x, x->lidx, "I/O write to a rejected address answered %d, not SLVERR",
            resp);

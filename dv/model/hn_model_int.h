@@ -6,7 +6,9 @@
 
 #include "hn_model.h"
 
-#define AGENTS_MAX 16
+#define AGENTS_MAX 64
+/* Builds up to this size have a precise sharer vector */
+#define PRECISE_AGENTS_MAX 16
 #define TRK_MAX 64
 #define TXN_IDS 256
 #define AXI_IDS 256
@@ -17,7 +19,6 @@
 #define IN_CREDITS 4
 #define OUT_CREDIT_MAX 15
 #define LINE_MASK_ALL (~(uint64_t)0)
-#define STASH_MASK_RESET 0xffff
 /* A final pass may come this many cycles after the reply the model takes
  * as its cue, and a register write reaches the model this many cycles
  * after it took effect */
@@ -70,10 +71,14 @@ enum { EV_FWD = 0, EV_RSP, EV_DAT, EV_AR, EV_AW, EV_SR, EV_SB };
 typedef struct txn txn_t;
 typedef struct line line_t;
 
+/* Sets of agents, bit i for agent i */
+typedef uint64_t amask_t;
+#define AGENT_BIT(a) ((amask_t)1 << (a))
+
 typedef struct {
   int state;
   int owner;
-  int sharers;
+  amask_t sharers;
   int recover;
 } dstate_t;
 
@@ -97,7 +102,7 @@ typedef struct mread {
 /* What the home must do for one request in one directory state */
 typedef struct {
   int fwd_op;
-  int fwd_targets;
+  amask_t fwd_targets;
   int fwd_to_home;
   int rsp_op; /* -1 none */
   int rsp_acks;
@@ -110,7 +115,7 @@ typedef struct {
   uint64_t wr_mask;
   int wr_io_merge;
   int need_comp_ack;
-  int reply_from;
+  amask_t reply_from;
   int reply_kind;
   int wb_ok;
   int wb_need;
@@ -126,7 +131,7 @@ typedef struct {
 typedef struct {
   int type;
   int op;
-  int targets;
+  amask_t targets;
   int to_home;
   int acks;
   int beat;
@@ -158,8 +163,8 @@ struct txn {
 
   /* predicted outputs still to be seen */
   int fwd_op;
-  int fwd_targets;
-  int fwd_left;
+  amask_t fwd_targets;
+  amask_t fwd_left;
   int fwd_to_home;
   int rsp_op;
   int rsp_acks;
@@ -180,12 +185,12 @@ struct txn {
   /* inputs the home waits for */
   int need_comp_ack;
   int comp_ack_got;
-  int reply_from;
+  amask_t reply_from;
   int reply_kind;
   int wb_ok;
   int wb_need;
   int wb_got;
-  int wb_src;         /* agents whose WB_DATA was taken */
+  amask_t wb_src;     /* agents whose WB_DATA was taken */
   int operand_need;
   int operand_got;
   int data_need;
@@ -260,7 +265,7 @@ typedef struct {
   /* build */
   int agents;
   int trackers;
-  int all_agents;
+  amask_t all_agents;
 
   /* configuration */
   int cfg_valid;
@@ -283,9 +288,9 @@ typedef struct {
 
   /* stashing registers, with the values before the last change */
   int stash_en;
-  int stash_mask;
+  amask_t stash_mask;
   int stash_en_old;
-  int stash_mask_old;
+  amask_t stash_mask_old;
   long long stash_cfg_t;
 
   /* counts */
@@ -364,7 +369,7 @@ int hn_bad_line(uint64_t line);
 const char *hn_kind_name(int kind);
 
 int hn_agent_ok(int a, const char *what);
-void hn_take_out_credit(int ch, int vec, const char *what);
+void hn_take_out_credit(int ch, amask_t vec, const char *what);
 void hn_resolve_recall(txn_t *x);
 
 /* hn_model_stash.c */

@@ -47,18 +47,25 @@ static const char *ss_name(int st) {
              : "?";
 }
 
+/* A build of up to 16 agents keeps 16 mask bits, a larger one a bit per
+ * agent */
+static amask_t stash_mask_bits(void) {
+  int bits = hn.agents > PRECISE_AGENTS_MAX ? hn.agents : PRECISE_AGENTS_MAX;
+  return bits >= AGENTS_MAX ? ~(amask_t)0 : AGENT_BIT(bits) - 1;
+}
+
 void hn_stash_reset(void) {
   hn.stash_en = 0;
-  hn.stash_mask = STASH_MASK_RESET;
+  hn.stash_mask = stash_mask_bits();
   hn.stash_en_old = 0;
-  hn.stash_mask_old = STASH_MASK_RESET;
+  hn.stash_mask_old = stash_mask_bits();
   hn.stash_cfg_t = -(1LL << 60);
   hn.stash_kept = 0;
   hn.stash_dropped = 0;
   hn.stash_sent = 0;
 }
 
-static int hint_taken(int en, int mask, int tgt) {
+static int hint_taken(int en, amask_t mask, int tgt) {
   return en && tgt >= 0 && tgt < hn.agents && ((mask >> tgt) & 1);
 }
 
@@ -236,7 +243,7 @@ static int candidate(const txn_t *c, int dst) {
 /* The write a DATA_STASH beat belongs to: the one on its tracker, else one
  * on the named line, bound now if the home served it unseen */
 static txn_t *find_stash(int dst, int trk, int beat, long long line) {
-  ev_t e = {EV_DAT, HN_DAT_DATA_STASH, 1 << dst, 0, 0, beat, trk};
+  ev_t e = {EV_DAT, HN_DAT_DATA_STASH, AGENT_BIT(dst & (AGENTS_MAX - 1)), 0, 0, beat, trk};
   txn_t *y = trk >= 0 && trk < TRK_MAX ? hn.trk_map[trk] : NULL;
   line_t *ln;
   txn_t *only = NULL;
@@ -281,8 +288,8 @@ static void early_stash(int dst, int trk, int beat, long long line) {
     if (y->phase == PH_BOUND && y->stash_st == SS_OPEN)
       hn_err(y, lidx,
              "DATA_STASH beat %d (tracker %d) before the final pass: the "
-             "acknowledgements from 0x%04x are not in",
-             beat, trk, y->reply_from);
+             "acknowledgements from 0x%04llx are not in",
+             beat, trk, (unsigned long long)y->reply_from);
     else
       hn_err(y, lidx,
              "DATA_STASH beat %d (tracker %d) not expected: the write is %s, "
@@ -333,8 +340,8 @@ void hn_model_dat_stash(long long cycle, int src, int dst, int txn, int trk,
   }
   if (x->reply_from)
     hn_err(x, x->lidx,
-           "DATA_STASH before the acknowledgements from 0x%04x are in",
-           x->reply_from);
+           "DATA_STASH before the acknowledgements from 0x%04llx are in",
+           (unsigned long long)x->reply_from);
   else if (!copy_whole(x))
     hn_err(x, x->lidx, "DATA_STASH beat %d before the line was whole (%s)", beat,
            !hn_stash_partial(x) ? "write data"
@@ -353,12 +360,12 @@ void hn_model_dat_stash(long long cycle, int src, int dst, int txn, int trk,
 /* ------------------------------------------------------------------ */
 /* Registers and queries */
 
-void hn_model_stash_config(long long cycle, int enable, int mask) {
+void hn_model_stash_config(long long cycle, int enable, uint64_t mask) {
   int en = enable ? 1 : 0;
 
   hn_at(cycle);
-  mask &= 0xffff;
-  TRACE("stash registers: enable %d mask 0x%04x", en, mask);
+  mask &= stash_mask_bits();
+  TRACE("stash registers: enable %d mask 0x%04llx", en, (unsigned long long)mask);
   if (en == hn.stash_en && mask == hn.stash_mask) return;
   hn.stash_en_old = hn.stash_en;
   hn.stash_mask_old = hn.stash_mask;

@@ -144,11 +144,11 @@ static void test_get_instr_then_gets(void) {
   setup(4, 16);
   read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0x41);
   CHECK(hn_model_dir_state(LN(0x41)) == HN_DIR_S, "state");
-  CHECK(hn_model_dir_sharers(LN(0x41)) == 0x1, "sharers 0x%x",
-        hn_model_dir_sharers(LN(0x41)));
+  CHECK(hn_model_dir_sharers(LN(0x41)) == 0x1, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x41)));
   read_shared(HN_REQ_GETS, 2, 1, 2, 0x41);
-  CHECK(hn_model_dir_sharers(LN(0x41)) == 0x5, "sharers 0x%x",
-        hn_model_dir_sharers(LN(0x41)));
+  CHECK(hn_model_dir_sharers(LN(0x41)) == 0x5, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x41)));
   CHECK(finish() == 0, "errors");
 }
 
@@ -259,23 +259,23 @@ static void gets_on_p(int reply) {
 static void test_gets_on_p(void) {
   gets_on_p(HN_RSP_ACCEPTS);
   CHECK(hn_model_dir_state(LN(0x50)) == HN_DIR_S, "state");
-  CHECK(hn_model_dir_sharers(LN(0x50)) == 0x6, "ACCEPTS sharers 0x%x",
-        hn_model_dir_sharers(LN(0x50)));
+  CHECK(hn_model_dir_sharers(LN(0x50)) == 0x6, "ACCEPTS sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x50)));
   CHECK(finish() == 0, "errors");
 
   gets_on_p(HN_RSP_PUTS);
-  CHECK(hn_model_dir_sharers(LN(0x50)) == 0x6, "PUTS sharers 0x%x",
-        hn_model_dir_sharers(LN(0x50)));
+  CHECK(hn_model_dir_sharers(LN(0x50)) == 0x6, "PUTS sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x50)));
   CHECK(finish() == 0, "errors");
 
   gets_on_p(HN_RSP_EJECT);
-  CHECK(hn_model_dir_sharers(LN(0x50)) == 0x4, "EJECT sharers 0x%x",
-        hn_model_dir_sharers(LN(0x50)));
+  CHECK(hn_model_dir_sharers(LN(0x50)) == 0x4, "EJECT sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x50)));
   CHECK(finish() == 0, "errors");
 
   gets_on_p(HN_RSP_PUTX);
-  CHECK(hn_model_dir_sharers(LN(0x50)) == 0x4, "PUTX sharers 0x%x",
-        hn_model_dir_sharers(LN(0x50)));
+  CHECK(hn_model_dir_sharers(LN(0x50)) == 0x4, "PUTX sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x50)));
   CHECK(finish() == 0, "errors");
 }
 
@@ -615,6 +615,29 @@ static void test_credits(void) {
   CHECK(hn_model_errors() == 1, "fifth credit not flagged");
 }
 
+/* Agent ids are 6 bits and agent sets 64 bits, so a set can name agents
+ * that a 16-agent build does not have */
+static void test_absent_agents(void) {
+  setup(16, 64);
+  gets_on_i(15, 1, 2, 0x130);
+  CHECK(hn_model_dir_state(LN(0x130)) == HN_DIR_P &&
+            hn_model_dir_owner(LN(0x130)) == 15,
+        "GETS from agent 15: state %d owner %d", hn_model_dir_state(LN(0x130)),
+        hn_model_dir_owner(LN(0x130)));
+  CHECK(finish() == 0, "GETS from agent 15");
+
+  setup(16, 64);
+  hn_model_credit(cyc, HN_CH_FWD, 1ULL << 40);
+  CHECK(hn_model_errors() == 1, "credit pulse to agent 40: %d errors",
+        hn_model_errors());
+
+  setup(16, 64);
+  read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0x131);
+  req(HN_REQ_GETX, 3, 7, LN(0x131));
+  hn_model_fwd(cyc, HN_FWD_INV, 0x1 | (1ULL << 32), 0, 3, 7, 5, LN(0x131));
+  CHECK(hn_model_errors() >= 1, "INV naming agent 32 not flagged");
+}
+
 static void test_flush_range(void) {
   setup(4, 16);
   gets_on_i(1, 5, 3, 0xf0);
@@ -682,7 +705,7 @@ static void test_unexpected_reply(void) {
 }
 
 /* A clean reply after the owner's WB_DATA counts as the data reply */
-static void clean_after_data(int reply, int sharers) {
+static void clean_after_data(int reply, uint64_t sharers) {
   setup(4, 16);
   gets_on_i(1, 5, 3, 0x118);
   req(HN_REQ_GETS, 2, 9, LN(0x118));
@@ -695,8 +718,8 @@ static void clean_after_data(int reply, int sharers) {
   CHECK(hn_model_open() == 1, "%s after data: the memory write is owed",
         reply == HN_RSP_ACCEPTS ? "ACCEPTS" : "EJECT");
   mem_write(4, 0x118, ALL_STRB, ALL_STRB);
-  CHECK(hn_model_dir_sharers(LN(0x118)) == sharers, "sharers 0x%x",
-        hn_model_dir_sharers(LN(0x118)));
+  CHECK(hn_model_dir_sharers(LN(0x118)) == sharers, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x118)));
   CHECK(finish() == 0, "errors");
 }
 
@@ -707,7 +730,7 @@ static void test_clean_reply_after_data(void) {
 
 /* A clean reply between the owner's two WB_DATA beats counts as the data
    reply too */
-static void clean_between_beats(int reply, int sharers) {
+static void clean_between_beats(int reply, uint64_t sharers) {
   const char *name = reply == HN_RSP_ACCEPTS ? "ACCEPTS" : "EJECT";
 
   setup(4, 16);
@@ -729,14 +752,14 @@ static void clean_between_beats(int reply, int sharers) {
   CHECK(hn_model_open() == 0, "%s between the beats: done", name);
   CHECK(hn_model_bad_inputs() == 1, "%s between the beats: %d bad inputs",
         name, hn_model_bad_inputs());
-  CHECK(hn_model_dir_sharers(LN(0x11c)) == sharers, "sharers 0x%x",
-        hn_model_dir_sharers(LN(0x11c)));
+  CHECK(hn_model_dir_sharers(LN(0x11c)) == sharers, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x11c)));
   CHECK(finish() == 0, "errors");
 }
 
 /* A clean reply in the cycle of the first beat stays clean, and both beats
    are dropped. The second beat comes before and after COMP_ACK. */
-static void clean_with_first_beat(int reply, int sharers, int late) {
+static void clean_with_first_beat(int reply, uint64_t sharers, int late) {
   const char *name = reply == HN_RSP_ACCEPTS ? "ACCEPTS" : "EJECT";
 
   setup(4, 16);
@@ -762,8 +785,8 @@ static void clean_with_first_beat(int reply, int sharers, int late) {
   }
   CHECK(hn_model_bad_inputs() == 2, "%s with the first beat: %d bad inputs",
         name, hn_model_bad_inputs());
-  CHECK(hn_model_dir_sharers(LN(0x11e)) == sharers, "sharers 0x%x",
-        hn_model_dir_sharers(LN(0x11e)));
+  CHECK(hn_model_dir_sharers(LN(0x11e)) == sharers, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x11e)));
   CHECK(finish() == 0, "errors");
 }
 
@@ -1161,7 +1184,7 @@ static void stash_beats(int dst, int trk, long long n) {
   tick(1);
 }
 
-static void stash_setup(int enable, int mask) {
+static void stash_setup(int enable, uint64_t mask) {
   setup(4, 16);
   hn_model_stash_config(cyc, enable, mask);
   tick(300);
@@ -1327,7 +1350,7 @@ static void test_stash_bad_read(void) {
 }
 
 /* Refused hints: nothing sent, one drop, the write as without a hint */
-static void stash_refused(int enable, int mask, int target, const char *what) {
+static void stash_refused(int enable, uint64_t mask, int target, const char *what) {
   stash_setup(enable, mask);
   io_write(2, 0x220, 0, STASH(target));
   mem_write(6, 0x220, PART_STRB, 0);
@@ -1552,8 +1575,8 @@ static void test_stash_chained(void) {
   tick(2);
   rsp_in(HN_RSP_ACCEPTS, 1, 6);
   rsp_in(HN_RSP_COMP_ACK, 3, 6);
-  CHECK(hn_model_dir_sharers(LN(0x261)) == 0xa, "sharers 0x%x",
-        hn_model_dir_sharers(LN(0x261)));
+  CHECK(hn_model_dir_sharers(LN(0x261)) == 0xa, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x261)));
   CHECK(finish() == 0, "GETS after STASH_KEPT");
 
   /* after a drop the line is I: memory answers, no forward */
@@ -1760,6 +1783,7 @@ int main(void) {
   test_io_write_early_b();
   test_io_crossing();
   test_credits();
+  test_absent_agents();
   test_flush_range();
   test_recovery();
   test_unexpected_reply();

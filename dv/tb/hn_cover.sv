@@ -175,7 +175,7 @@ module hn_cover
     logic sharer;
     logic in_p;
     owner = (entry.state == DIR_P) && (entry.owner == pass.src);
-    sharer = entry.sharers[pass.src];
+    sharer = (sharer_agents(entry.sharers) & (agent_vec_t'(1) << pass.src)) != '0;
     in_p = (entry.state == DIR_P);
 
     if (pass.bad_addr) return ROW_BAD_ADDR;
@@ -922,7 +922,8 @@ module hn_cover
     end else begin
       if (i_psel && i_penable && i_pwrite && o_pready && !o_pslverr) begin
         if (i_paddr == REG_STASH_CTRL) stash_en_r = i_pwdata[0];
-        if (i_paddr == REG_STASH_MASK) stash_mask_r = i_pwdata[AGENTS_MAX-1:0];
+        if (i_paddr == REG_STASH_MASK) stash_mask_r[31:0] = i_pwdata;
+        if (i_paddr == REG_STASH_MASK_HI) stash_mask_r[63:32] = i_pwdata;
       end
 
       if (i_s_awvalid && o_s_awready && i_s_awuser[IO_AWUSER_W-1]) begin

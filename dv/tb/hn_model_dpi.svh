@@ -51,7 +51,7 @@ import "DPI-C" function void hn_model_dat_in(
 import "DPI-C" function void hn_model_fwd(
   longint cycle,
   int op,
-  int targets,
+  longint unsigned targets,
   int to_home,
   int requester,
   int txn,
@@ -96,7 +96,7 @@ import "DPI-C" function void hn_model_dat_stash(
 import "DPI-C" function void hn_model_credit(
   longint cycle,
   int channel,
-  int vec
+  longint unsigned vec
 );
 import "DPI-C" function void hn_model_m_ar(
   longint cycle,
@@ -175,7 +175,7 @@ import "DPI-C" function void hn_model_maint_done(longint cycle);
 import "DPI-C" function void hn_model_stash_config(
   longint cycle,
   int enable,
-  int mask
+  longint unsigned mask
 );
 import "DPI-C" function void hn_model_stash_clear(
   longint cycle,
@@ -186,7 +186,7 @@ import "DPI-C" function int hn_model_finish(longint cycle);
 import "DPI-C" function int hn_model_errors();
 import "DPI-C" function int hn_model_dir_state(longint line_addr);
 import "DPI-C" function int hn_model_dir_owner(longint line_addr);
-import "DPI-C" function int hn_model_dir_sharers(longint line_addr);
+import "DPI-C" function longint unsigned hn_model_dir_sharers(longint line_addr);
 import "DPI-C" function int hn_model_line_busy(longint line_addr);
 import "DPI-C" function int hn_model_open();
 import "DPI-C" function longint hn_model_oldest_age(longint cycle);

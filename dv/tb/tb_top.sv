@@ -233,7 +233,7 @@ module tb_top
   // order its interface asks for
   function automatic void to_model(hn_sample_t s);
     if (s.fwd_valid && fwd_ready) begin
-      hn_model_fwd(cycle, int'(s.fwd.op), int'(s.fwd.targets), int'(s.fwd.to_home),
+      hn_model_fwd(cycle, int'(s.fwd.op), 64'(s.fwd.targets), int'(s.fwd.to_home),
                    int'(s.fwd.requester), int'(s.fwd.txn), int'(s.fwd.trk), longint'(s.fwd.addr));
     end
     if (s.rsp_out_valid && rsp_out_ready) begin
@@ -298,12 +298,12 @@ module tb_top
                     int'(s_req.arsize), int'(s_req.arburst));
     end
 
-    if (s.req_crd != 0) hn_model_credit(cycle, HN_CH_REQ, int'(s.req_crd));
-    if (s.rsp_in_crd != 0) hn_model_credit(cycle, HN_CH_RSP_IN, int'(s.rsp_in_crd));
-    if (s.dat_in_crd != 0) hn_model_credit(cycle, HN_CH_DAT_IN, int'(s.dat_in_crd));
-    if (fwd_crd != 0) hn_model_credit(cycle, HN_CH_FWD, int'(widen(fwd_crd)));
-    if (rsp_out_crd != 0) hn_model_credit(cycle, HN_CH_RSP_OUT, int'(widen(rsp_out_crd)));
-    if (dat_out_crd != 0) hn_model_credit(cycle, HN_CH_DAT_OUT, int'(widen(dat_out_crd)));
+    if (s.req_crd != 0) hn_model_credit(cycle, HN_CH_REQ, 64'(s.req_crd));
+    if (s.rsp_in_crd != 0) hn_model_credit(cycle, HN_CH_RSP_IN, 64'(s.rsp_in_crd));
+    if (s.dat_in_crd != 0) hn_model_credit(cycle, HN_CH_DAT_IN, 64'(s.dat_in_crd));
+    if (fwd_crd != 0) hn_model_credit(cycle, HN_CH_FWD, 64'(widen(fwd_crd)));
+    if (rsp_out_crd != 0) hn_model_credit(cycle, HN_CH_RSP_OUT, 64'(widen(rsp_out_crd)));
+    if (dat_out_crd != 0) hn_model_credit(cycle, HN_CH_DAT_OUT, 64'(widen(dat_out_crd)));
   endfunction
 
   // The drive comes back as a value, so that the assignments below always

@@ -29,8 +29,8 @@ class hn_test_stash extends hn_test_directed;
   localparam int RANDOM_OPS = 300;
   localparam int RANDOM_IO = 150;
 
-  // STASH_MASK as last written
-  int stash_mask_now = 'hFFFF;
+  // {STASH_MASK_HI, STASH_MASK} as last written
+  logic [AGENTS_MAX-1:0] stash_mask_now = '1;
 
   // Counts the test expects since the last clear
   int exp_kept;
@@ -58,16 +58,29 @@ class hn_test_stash extends hn_test_directed;
   // The model hears of each write once it has taken effect. The writes
   // that follow start a few cycles later, so that their final passes are
   // clearly after it.
+  // The upper register is written only in a build that has agents there.
   task stash_regs(bit enable, logic [AGENTS_MAX-1:0] mask);
-    int old_mask;
+    logic [AGENTS_MAX-1:0] old_mask;
     old_mask = stash_mask_now;
     apb_write(REG_STASH_CTRL, 32'(enable));
     hn_model_stash_config(env.now, int'(enable), old_mask);
-    apb_write(REG_STASH_MASK, 32'(mask));
-    hn_model_stash_config(env.now, int'(enable), int'(mask));
-    stash_mask_now = int'(mask);
+    apb_write(REG_STASH_MASK, mask[31:0]);
+    hn_model_stash_config(env.now, int'(enable), {old_mask[63:32], mask[31:0]});
+    if (cfg.agents > 32) begin
+      apb_write(REG_STASH_MASK_HI, mask[63:32]);
+      hn_model_stash_config(env.now, int'(enable), mask);
+    end
+    stash_mask_now = mask;
     wait_cycles(8);
   endtask
+
+  // Mask bits a build keeps: 16, or one per agent in a larger build
+  function logic [AGENTS_MAX-1:0] stash_mask_bits();
+    logic [AGENTS_MAX-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < AGENTS_MAX; i++) bits[i] = (i < 16) || (i < cfg.agents);
+    return bits;
+  endfunction
 
   task clear_stash_counts();
     apb_write(REG_STASH_KEPT, 0);
@@ -119,9 +132,13 @@ class hn_test_stash extends hn_test_directed;
   // Reset values, reserved bits, clearing writes and the free offsets
   task check_registers();
     logic [31:0] v;
+    logic [AGENTS_MAX-1:0] bits;
+    logic [APB_ADDR_W-1:0] free_reg;
     bit err;
+    bits = stash_mask_bits();
     expect_reg(REG_STASH_CTRL, 32'h0, "STASH_CTRL after reset");
-    expect_reg(REG_STASH_MASK, 32'h0000_FFFF, "STASH_MASK after reset");
+    expect_reg(REG_STASH_MASK, bits[31:0], "STASH_MASK after reset");
+    expect_reg(REG_STASH_MASK_HI, bits[63:32], "STASH_MASK_HI after reset");
     expect_reg(REG_STASH_KEPT, 32'h0, "STASH_KEPT after reset");
     expect_reg(REG_STASH_DROPPED, 32'h0, "STASH_DROPPED after reset");
     apb_write(REG_STASH_CTRL, 32'hFFFF_FFFE);
@@ -130,18 +147,18 @@ class hn_test_stash extends hn_test_directed;
     expect_reg(REG_STASH_CTRL, 32'h1, "STASH_CTRL.ENABLE set");
     apb_write(REG_STASH_CTRL, 32'h0);
     apb_write(REG_STASH_MASK, 32'hABCD_1234);
-    expect_reg(REG_STASH_MASK, 32'h0000_1234, "STASH_MASK reserved bits");
-    apb_write(REG_STASH_MASK, 32'h0000_FFFF);
+    expect_reg(REG_STASH_MASK, 32'hABCD_1234 & bits[31:0], "STASH_MASK reserved bits");
+    apb_write(REG_STASH_MASK_HI, 32'h5678_9ABC);
+    expect_reg(REG_STASH_MASK_HI, 32'h5678_9ABC & bits[63:32], "STASH_MASK_HI reserved bits");
+    apb_write(REG_STASH_MASK, 32'hFFFF_FFFF);
+    apb_write(REG_STASH_MASK_HI, 32'hFFFF_FFFF);
     apb_write(REG_STASH_KEPT, 32'h1234_5678);
     expect_reg(REG_STASH_KEPT, 32'h0, "STASH_KEPT after a write");
     apb_write(REG_STASH_DROPPED, 32'hFFFF_FFFF);
     expect_reg(REG_STASH_DROPPED, 32'h0, "STASH_DROPPED after a write");
-    for (int i = 0; i < 2; i++) begin
-      logic [APB_ADDR_W-1:0] free_reg;
-      free_reg = REG_STASH_MASK + APB_ADDR_W'(4 * (i + 1));
-      apb_xfer(1'b0, free_reg, 32'h0, v, err);
-      expect_that(err, $sformatf("read of the free offset %h answered without PSLVERR", free_reg));
-    end
+    free_reg = REG_STASH_MASK_HI + APB_ADDR_W'(4);
+    apb_xfer(1'b0, free_reg, 32'h0, v, err);
+    expect_that(err, $sformatf("read of the free offset %h answered without PSLVERR", free_reg));
   endtask
 
   // ---------------------------------------------------------------------
@@ -1150,10 +1167,12 @@ class hn_test_stash extends hn_test_directed;
 
     // the registers in the first cycle after reset
     expect_reg(REG_STASH_CTRL, 32'h0, "STASH_CTRL after a reset in mid-stash");
-    expect_reg(REG_STASH_MASK, 32'h0000_FFFF, "STASH_MASK after a reset in mid-stash");
+    expect_reg(REG_STASH_MASK, stash_mask_bits() & 32'hFFFF_FFFF,
+               "STASH_MASK after a reset in mid-stash");
+    expect_reg(REG_STASH_MASK_HI, stash_mask_bits() >> 32, "STASH_MASK_HI after a reset in mid-stash");
     expect_reg(REG_STASH_KEPT, 32'h0, "STASH_KEPT after a reset in mid-stash");
     expect_reg(REG_STASH_DROPPED, 32'h0, "STASH_DROPPED after a reset in mid-stash");
-    stash_mask_now = 'hFFFF;
+    stash_mask_now = '1;
     program_home();
     sweep_and_enable();
     exp_kept = 0;

@@ -22,11 +22,11 @@ module tb_dcache;
   localparam int unsigned TM_DEPTH = (SETS <= 32) ? 32 : (SETS <= 64) ? 64 : 128;
   localparam int unsigned TM_W = (TM_DEPTH == 32) ? 46 : 64;
   localparam int unsigned TM_COLS = (ROW_W + TM_W - 1) / TM_W;
-  localparam logic [AGENTS_MAX-1:0] AGENT_MASK = AGENTS_MAX'((32'd1 << AGENTS) - 1);
+  localparam agent_vec_t AGENT_MASK = agent_vec_t'((64'd1 << AGENTS) - 1);
+  localparam sharer_vec_t SHARER_MASK = sharer_vec_t'(AGENT_MASK);
   localparam dir_entry_t REBUILT = '{
-      reserved: '0,
       recover: 1'b1,
-      sharers: AGENT_MASK,
+      sharers: SHARER_MASK,
       owner: '0,
       state: DIR_S
   };
@@ -339,7 +339,7 @@ module tb_dcache;
     entry = '0;
     entry.state = dir_state_e'($urandom_range(3));
     entry.owner = agent_t'($urandom_range(AGENTS - 1));
-    entry.sharers = agent_vec_t'($urandom()) & AGENT_MASK;
+    entry.sharers = sharer_vec_t'($urandom()) & SHARER_MASK;
     return entry;
   endfunction
 
@@ -649,26 +649,26 @@ module tb_dcache;
       proto_act.rsp_op = rsp_op_e'(proto_pass.txn[3:0]);
       proto_act.send_acks = ack_cnt_t'(proto_pass.txn);
       proto_act.need.comp_ack = proto_pass.txn[5];
-      proto_act.reply_from = proto_entry_in.sharers;
+      proto_act.reply_from = agent_vec_t'(proto_entry_in.sharers);
       if (proto_pass.bad_addr) begin
         proto_act.error = 1'b1;
       end else if (proto_ue) begin
         proto_we = 1'b1;
         proto_entry_out.state = DIR_S;
-        proto_entry_out.sharers = AGENT_MASK;
+        proto_entry_out.sharers = SHARER_MASK;
         proto_entry_out.recover = 1'b1;
         proto_act.recover = 1'b1;
       end else if (proto_pass.kind == PASS_LOOKUP) begin
         proto_we = proto_pass.txn[0];
         proto_entry_out.state = dir_state_e'(proto_pass.txn[2:1]);
         proto_entry_out.owner = proto_pass.src;
-        proto_entry_out.sharers = (proto_entry_in.sharers ^ (agent_vec_t'(1) << proto_pass.src)) &
-            AGENT_MASK;
+        proto_entry_out.sharers = (proto_entry_in.sharers ^ (sharer_vec_t'(1) << proto_pass.src)) &
+            SHARER_MASK;
       end else begin
         proto_we = 1'b1;
         proto_entry_out.state = (proto_pass.kind == PASS_RECOVER) ? DIR_I : DIR_S;
         proto_entry_out.owner = (proto_pass.kind == PASS_RECOVER) ? '0 : proto_pass.owner;
-        proto_entry_out.sharers = proto_pass.acked & AGENT_MASK;
+        proto_entry_out.sharers = sharer_vec_t'(proto_pass.acked & AGENT_MASK);
       end
     end
   end

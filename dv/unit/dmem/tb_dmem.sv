@@ -1152,7 +1152,8 @@ module tb_dmem;
     void'($value$plusargs("trace=%d", trace_blk));
     void'($urandom(seed));
     build_columns();
-    recover_word = ref_encode({2'b00, 1'b1, 16'((32'd1 << AGENTS) - 1), 4'd0, 2'd1});
+    // recover, sharers, owner, state S
+    recover_word = ref_encode({1'b1, 16'((32'd1 << AGENTS) - 1), 6'd0, 2'd1});
     idle_word = ref_encode('0);
 
     cfg = '0;

@@ -39,7 +39,7 @@ module tb_proto;
   int errors = 0;
   int checks = 0;
 
-  localparam agent_vec_t EVERYONE = agent_vec_t'((32'd1 << AGENTS) - 1);
+  localparam agent_vec_t EVERYONE = agent_vec_t'((64'd1 << AGENTS) - 1);
 
   // ---------------------------------------------------------------------
   // Rows of the table
@@ -231,7 +231,7 @@ module tb_proto;
   endfunction
 
   function automatic bit target_masked_in();
-    return (pass.hint.target < 16) && stash_mask[pass.hint.target[3:0]];
+    return stash_mask[pass.hint.target];
   endfunction
 
   function automatic bit hint_taken();
@@ -300,7 +300,7 @@ module tb_proto;
     dir_entry_t e = '0;
     e.state   = st;
     e.owner   = owner;
-    e.sharers = sharers;
+    e.sharers = sharer_vec_t'(sharers);
     e.recover = recover;
     return e;
   endfunction
@@ -330,7 +330,7 @@ module tb_proto;
     expect_t x;
     agent_t r = pass.src;
     agent_t o = entry_in.owner;
-    agent_vec_t sh = entry_in.sharers;
+    agent_vec_t sh = agent_vec_t'(entry_in.sharers);
     agent_vec_t rest = sh & ~bit_of(r);
     agent_t replier = pass.owner;
     x = '0;

@@ -729,7 +729,7 @@ module tb_tt;
       end
       a.recover = 1;
       a.need.replies = 1;
-      a.reply_from = agent_vec_t'((32'd1 << AGENTS) - 1);
+      a.reply_from = agent_vec_t'((64'd1 << AGENTS) - 1);
       a.fwd_valid = 1;
       a.fwd_op = FWD_RECALL;
       a.fwd_to_home = 1;
@@ -1670,7 +1670,7 @@ module tb_tt;
         end
         if (act.need.replies || act.recover) begin
           m[k].rphase = 1;
-          m[k].pending = act.reply_from & agent_vec_t'((32'd1 << AGENTS) - 1);
+          m[k].pending = act.reply_from & agent_vec_t'((64'd1 << AGENTS) - 1);
           m[k].acked = '0;
           m[k].owner = '0;
           m[k].reply = RSP_RETRY;
