@@ -120,18 +120,15 @@ B[6:0] and the remaining 28 bits are the tag.
      - [1:0]
      - I, S, P or PS
    * - owner
-     - [5:2]
+     - [7:2]
      - the agent holding E or M (P and PS)
    * - sharers
-     - [21:6]
+     - [23:8]
      - S: every agent that may hold the line. PS: the requester waiting for
        the owner's data, or zero when the home is the requester
    * - recover
-     - [22]
+     - [24]
      - rebuilt after an uncorrectable error, broadcast recovery still due
-   * - reserved
-     - [24:23]
-     - zero
    * - check_n
      - [31:25]
      - SECDED check bits, stored inverted
@@ -139,7 +136,9 @@ B[6:0] and the remaining 28 bits are the tag.
 The check bits are an odd-weight SECDED code over the 25 entry bits, stored
 inverted so that unswept memory (all zeros) decodes as uncorrectable rather
 than as a valid I entry. Fields that a state does not use are zero. The
-sharer vector is a superset, because agents drop S lines silently.
+sharer vector is a superset, because agents drop S lines silently. The
+owner is 6 bits in every build, like every agent id, and in a build of up
+to 16 agents sharer bit i stands for agent i.
 
 Protocol
 --------

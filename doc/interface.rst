@@ -21,7 +21,7 @@ Parameters
    * - AGENTS
      - 16
      - 4
-     - caching agents, ids 0 to AGENTS-1
+     - caching agents, ids 0 to AGENTS-1 (1 to 16, or 64)
    * - TRACKERS
      - 64
      - 16
@@ -35,9 +35,9 @@ Parameters
      - 16, 16
      - memory reads and writes in flight
 
-Message fields are always as wide as the full build, and a reduced build
-leaves the upper bits zero. The directory entry stays 25 bits in every
-build.
+Message fields have the same width in every build. An agent id is 6 bits
+and a target vector 64 bits, and the bits of agents above the build's
+AGENTS are zero. The directory entry stays 25 bits in every build.
 
 Ports
 -----
@@ -227,7 +227,7 @@ REQ messages (req_msg_t)
      - 3
      - req_op_e: GETS, GET_INSTR, GETX, UPGRADE, PUTX, EJECT, ATOMIC
    * - src
-     - 4
+     - 6
      - requesting agent
    * - txn
      - 8
@@ -261,13 +261,13 @@ FWD messages (fwd_msg_t)
      - 3
      - fwd_op_e: FWD_GETS, FWD_GET_INSTR, FWD_GETX, INV, RECALL
    * - targets
-     - 16
+     - 64
      - every agent the message goes to
    * - to_home
      - 1
      - replies and data go to the home, not to the requester
    * - requester
-     - 4
+     - 6
      - the agent that gets the data or acks (when to_home is 0)
    * - txn
      - 8
@@ -292,10 +292,10 @@ RSP messages (rsp_msg_t)
      - 4
      - rsp_op_e, below
    * - src
-     - 4
+     - 6
      - sending agent (zero from the home)
    * - dst
-     - 4
+     - 6
      - receiving agent (zero toward the home)
    * - txn
      - 8
@@ -310,7 +310,7 @@ RSP messages (rsp_msg_t)
      - 1
      - CRD_GRANT: the grant is for a retried ATOMIC only
    * - acks
-     - 5
+     - 6
      - UPG_ACK: invalidation acks the requester must collect
 
 .. list-table:: RSP opcodes
@@ -365,7 +365,7 @@ DATA messages (dat_msg_t)
      - dat_op_e: DATA_S, DATA_E, ATOMIC_RESULT, WB_DATA, OPERAND,
        OWNER_DATA, DATA_STASH
    * - src, dst
-     - 4, 4
+     - 6, 6
      - sender and receiver, zero for the home
    * - txn
      - 8
@@ -378,7 +378,7 @@ DATA messages (dat_msg_t)
      - DATA_STASH: line address PA[47:6] of the stashed line, zero
        otherwise
    * - acks
-     - 5
+     - 6
      - DATA_E: invalidation acks to collect, zero otherwise
    * - dirty
      - 1
@@ -961,6 +961,10 @@ has not returned reports phase 6, because COMP_ACK comes first in the list.
    * - 13
      - nothing listed above, so it is about to complete
 
+A PROTOCOL record that names an agent (a transfer without a credit, a
+resent request without its grant, an unexpected reply or an unexpected DATA
+in beat) holds the agent's 6-bit id in ERR_INFO[11:6].
+
 Writing MAINT_CMD with GO set while MAINT_BUSY is clear starts an operation.
 Without RANGE it flushes or invalidates the line in MAINT_ADDR. With RANGE
 it walks every line index from that of MAINT_ADDR to that of MAINT_END of
@@ -990,7 +994,7 @@ hint, the B response is the same, and the copy the agent receives is clean.
      - [6] STASH, [5:0] TARGET, sampled with AW
 
 With STASH clear, TARGET is ignored and the write is an ordinary I/O write.
-TARGET is 6 bits wide so that a later 64-agent mode can use the same field.
+TARGET is 6 bits wide, like every agent id.
 A transfer that gets SLVERR (an illegal transfer or a bad address) does
 nothing, so its hint is neither sent nor counted.
 
@@ -1214,8 +1218,13 @@ Registers
      - STASH_MASK
      - RW
      - 0x0000_FFFF
-     - [15:0] one bit per agent, a stash to an agent whose bit is clear is
-       not sent
+     - [31:0] one bit per agent for agents 0 to 31, a stash to an agent
+       whose bit is clear is not sent
+   * - 0x0A8
+     - STASH_MASK_HI
+     - RW
+     - 0
+     - [31:0] the same for agents 32 to 63
    * - 0x0B0
      - STASH_KEPT
      - RW
@@ -1228,9 +1237,11 @@ Registers
      - [31:0] saturating count of STASH_DROPPED replies and of stashes the
        home did not send, any write clears it
 
-Offsets 0x0A8 and 0x0AC are left free for the upper bits of the mask in a
-64-agent mode. In a reduced build the mask bits of absent agents are kept
-but have no effect, because a target beyond AGENTS is refused first.
+A build of up to 16 agents keeps mask bits [15:0] of STASH_MASK, and the
+64-agent build keeps every bit of both registers and resets them all to 1.
+Bits that a build does not keep read zero and ignore writes. In a reduced
+build the mask bits of absent agents below 16 are kept but have no effect,
+because a target beyond AGENTS is refused first.
 STASH_KEPT counts a reply when it arrives. STASH_DROPPED counts a reply
 when it arrives, a refused hint at the final pass and a poisoned line when
 DATA_STASH is cancelled. A write to a counter acts before the events of its

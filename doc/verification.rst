@@ -1049,8 +1049,8 @@ test_stash
    turned off goes on, and the next write is refused. A held answer gives
    a TIMEOUT record with phase 14, the write's operation (8 or 9), its
    tracker and line. The registers read their reset values, ignore
-   reserved bits, clear the counters on any write, and 0x0A8 and 0x0AC
-   answer PSLVERR.
+   reserved bits, clear the counters on any write, and 0x0AC answers
+   PSLVERR. STASH_MASK_HI reads zero in a build of up to 16 agents.
 
 test_stash_target_pending
    A stashing write to a line in I names agent B while B's GETS for the
