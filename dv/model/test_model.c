@@ -1755,6 +1755,234 @@ static void test_stash_two_writes(void) {
   CHECK(finish() == 0, "two writes of one AWID");
 }
 
+/* ------------------------------------------------------------------ */
+/* Coarse sharer vector, 64 agents in groups of four */
+
+#define AGENTS64 64
+#define ALL64 (~(uint64_t)0)
+
+/* GET_INSTR in I and reads in S record groups, a GETS in I still gives P */
+static void test_coarse_reads(void) {
+  setup(AGENTS64, 64);
+  read_shared(HN_REQ_GET_INSTR, 5, 1, 2, 0x200);
+  CHECK(hn_model_dir_state(LN(0x200)) == HN_DIR_S, "state %d", hn_model_dir_state(LN(0x200)));
+  CHECK(hn_model_dir_sharers(LN(0x200)) == 0x2, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x200)));
+  CHECK(hn_model_dir_holders(LN(0x200)) == 0xf0, "holders 0x%llx",
+        (unsigned long long)hn_model_dir_holders(LN(0x200)));
+  read_shared(HN_REQ_GETS, 9, 1, 2, 0x200);
+  read_shared(HN_REQ_GET_INSTR, 6, 1, 2, 0x200);
+  CHECK(hn_model_dir_sharers(LN(0x200)) == 0x6, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x200)));
+  CHECK(hn_model_dir_holders(LN(0x200)) == 0xff0, "holders 0x%llx",
+        (unsigned long long)hn_model_dir_holders(LN(0x200)));
+  gets_on_i(63, 1, 3, 0x201);
+  CHECK(hn_model_dir_state(LN(0x201)) == HN_DIR_P && hn_model_dir_owner(LN(0x201)) == 63,
+        "GETS in I: state %d owner %d", hn_model_dir_state(LN(0x201)),
+        hn_model_dir_owner(LN(0x201)));
+  CHECK(finish() == 0, "errors");
+
+  /* the precise rule recorded for a GETS in I is refused */
+  setup(AGENTS64, 64);
+  req(HN_REQ_GETS, 5, 1, LN(0x202));
+  mem_read(2, 0x202);
+  data_out(HN_DAT_DATA_S, 5, 1, 2, 0);
+  CHECK(hn_model_errors() >= 1, "DATA_S for a GETS in I not flagged");
+}
+
+/* GETX on S{group 1, group 2} from 12: INV to agents 4 to 11, 8 acks */
+static void coarse_getx(uint64_t targets, int acks) {
+  setup(AGENTS64, 64);
+  read_shared(HN_REQ_GET_INSTR, 5, 1, 2, 0x210);
+  read_shared(HN_REQ_GETS, 9, 1, 2, 0x210);
+  req(HN_REQ_GETX, 12, 7, LN(0x210));
+  hn_model_fwd(cyc, HN_FWD_INV, targets, 0, 12, 7, 5, LN(0x210));
+  tick(1);
+  mem_read(5, 0x210);
+  data_out(HN_DAT_DATA_E, 12, 7, 5, acks);
+  rsp_in(HN_RSP_COMP_ACK, 12, 5);
+}
+
+static void test_coarse_getx(void) {
+  coarse_getx(0xff0, 8);
+  CHECK(hn_model_dir_owner(LN(0x210)) == 12, "owner");
+  CHECK(finish() == 0, "errors");
+  coarse_getx(0x220, 2);
+  CHECK(finish() >= 1, "INV to the sharers alone not flagged");
+  coarse_getx(0xff0, 2);
+  CHECK(finish() >= 1, "ack count of the sharers alone not flagged");
+}
+
+/* Every UPGRADE in S gets data. The plan's case: 1 holds S, 8's GETX is
+ * served first, 2 reads through 8, and 1's UPGRADE finds S{group 0,
+ * group 2} */
+static void coarse_upgrade(int upg_ack) {
+  setup(AGENTS64, 64);
+  read_shared(HN_REQ_GET_INSTR, 1, 1, 2, 0x220);
+  req(HN_REQ_GETX, 8, 3, LN(0x220));
+  hn_model_fwd(cyc, HN_FWD_INV, 0xf, 0, 8, 3, 7, LN(0x220));
+  tick(1);
+  mem_read(7, 0x220);
+  data_out(HN_DAT_DATA_E, 8, 3, 7, 4);
+  rsp_in(HN_RSP_COMP_ACK, 8, 7);
+  req(HN_REQ_GETS, 2, 5, LN(0x220));
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x100, 0, 2, 5, 9, LN(0x220));
+  tick(2);
+  CHECK(hn_model_dir_sharers(LN(0x220)) == 0x1, "PS sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x220)));
+  rsp_in(HN_RSP_ACCEPTS, 8, 9);
+  rsp_in(HN_RSP_COMP_ACK, 2, 9);
+  CHECK(hn_model_dir_sharers(LN(0x220)) == 0x5, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x220)));
+  req(HN_REQ_UPGRADE, 1, 4, LN(0x220));
+  hn_model_fwd(cyc, HN_FWD_INV, 0xf0d, 0, 1, 4, 10, LN(0x220));
+  tick(1);
+  if (upg_ack) {
+    hn_model_rsp_out(cyc, HN_RSP_UPG_ACK, HOME, 1, 4, 10, 0, 0, 7);
+    tick(3);
+  } else {
+    mem_read(10, 0x220);
+    data_out(HN_DAT_DATA_E, 1, 4, 10, 7);
+  }
+  rsp_in(HN_RSP_COMP_ACK, 1, 10);
+}
+
+static void test_coarse_upgrade(void) {
+  coarse_upgrade(0);
+  CHECK(hn_model_dir_owner(LN(0x220)) == 1, "owner %d", hn_model_dir_owner(LN(0x220)));
+  CHECK(finish() == 0, "errors");
+  coarse_upgrade(1);
+  CHECK(finish() >= 1, "UPG_ACK to a regrouped UPGRADE not flagged");
+
+  /* a sharer's UPGRADE: INV to the rest of its group, DATA_E */
+  setup(AGENTS64, 64);
+  read_shared(HN_REQ_GET_INSTR, 1, 1, 2, 0x221);
+  req(HN_REQ_UPGRADE, 1, 4, LN(0x221));
+  hn_model_fwd(cyc, HN_FWD_INV, 0xd, 0, 1, 4, 6, LN(0x221));
+  tick(1);
+  mem_read(6, 0x221);
+  data_out(HN_DAT_DATA_E, 1, 4, 6, 3);
+  rsp_in(HN_RSP_COMP_ACK, 1, 6);
+  CHECK(finish() == 0, "errors");
+}
+
+/* An atomic from a sharer invalidates its whole group, itself included */
+static void coarse_atomic(uint64_t targets) {
+  setup(AGENTS64, 64);
+  read_shared(HN_REQ_GET_INSTR, 4, 1, 2, 0x230);
+  read_shared(HN_REQ_GETS, 5, 1, 2, 0x230);
+  read_shared(HN_REQ_GETS, 6, 1, 2, 0x230);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 5, 8, LN(0x230), QOS0, 0, 0, 0);
+  tick(1);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 5, 8, 13, 0, 0, 0);
+  hn_model_fwd(cyc, HN_FWD_INV, targets, 1, 5, 8, 13, LN(0x230));
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 5, HOME, 8, 13, 0, 0);
+  tick(1);
+  for (int a = 4; a < 8; a++)
+    if ((targets >> a) & 1) rsp_in(HN_RSP_INV_ACK, a, 13);
+  mem_read(13, 0x230);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 5, 8, 13, 0, 0, 0, 0);
+  tick(1);
+  mem_write(13, 0x230, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 5, 13);
+}
+
+static void test_coarse_atomic(void) {
+  coarse_atomic(0xf0);
+  CHECK(hn_model_dir_state(LN(0x230)) == HN_DIR_I, "state");
+  CHECK(finish() == 0, "errors");
+  coarse_atomic(0xd0);
+  CHECK(finish() >= 1, "atomic INV without the requester not flagged");
+}
+
+/* Every group marked: a GETX sends 63 INVs in two parts and DATA_E with
+ * 63 acks, a flush waits for 64 INV_ACKs */
+static void all_groups(long long n) {
+  read_shared(HN_REQ_GET_INSTR, 0, 1, 2, n);
+  for (int g = 1; g < 16; g++) read_shared(HN_REQ_GETS, 4 * g + g % 4, 1, 2, n);
+}
+
+static void test_coarse_all_groups(void) {
+  setup(AGENTS64, 64);
+  all_groups(0x240);
+  CHECK(hn_model_dir_holders(LN(0x240)) == ALL64, "holders 0x%llx",
+        (unsigned long long)hn_model_dir_holders(LN(0x240)));
+  req(HN_REQ_GETX, 1, 7, LN(0x240));
+  hn_model_fwd(cyc, HN_FWD_INV, 0xffffffff00000000ULL, 0, 1, 7, 5, LN(0x240));
+  tick(2);
+  hn_model_fwd(cyc, HN_FWD_INV, 0x00000000fffffffdULL, 0, 1, 7, 5, LN(0x240));
+  tick(1);
+  mem_read(5, 0x240);
+  data_out(HN_DAT_DATA_E, 1, 7, 5, 63);
+  rsp_in(HN_RSP_COMP_ACK, 1, 5);
+  CHECK(finish() == 0, "errors");
+
+  setup(AGENTS64, 64);
+  all_groups(0x241);
+  hn_model_maint(cyc, 0, 0x241, 0x241);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_INV, ALL64, 1, 0, 0, 11, LN(0x241));
+  tick(2);
+  for (int a = 0; a < AGENTS64; a++) rsp_in(HN_RSP_INV_ACK, a, 11);
+  hn_model_maint_done(cyc);
+  CHECK(hn_model_dir_state(LN(0x241)) == HN_DIR_I, "state");
+  CHECK(finish() == 0, "errors");
+
+  /* one ack short */
+  setup(AGENTS64, 64);
+  all_groups(0x242);
+  hn_model_maint(cyc, 0, 0x242, 0x242);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_INV, ALL64, 1, 0, 0, 11, LN(0x242));
+  tick(2);
+  for (int a = 0; a < AGENTS64 - 1; a++) rsp_in(HN_RSP_INV_ACK, a, 11);
+  CHECK(finish() >= 1, "flush done with 63 of 64 acks not flagged");
+}
+
+/* PS records the reader's group, and the resolution both groups */
+static void test_coarse_ps(void) {
+  setup(AGENTS64, 64);
+  gets_on_i(1, 5, 3, 0x250);
+  req(HN_REQ_GETS, 9, 9, LN(0x250));
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 9, 9, 4, LN(0x250));
+  tick(2);
+  CHECK(hn_model_dir_state(LN(0x250)) == HN_DIR_PS &&
+        hn_model_dir_sharers(LN(0x250)) == 0x4, "PS sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x250)));
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 9, 4);
+  CHECK(hn_model_dir_sharers(LN(0x250)) == 0x5, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x250)));
+  CHECK(finish() == 0, "errors");
+}
+
+/* Recovery recalls all 64 agents and marks every group until it ends */
+static void test_coarse_recovery(void) {
+  setup(AGENTS64, 64);
+  hn_model_set_option(HN_OPT_RECOVERY, 1);
+  gets_on_i(37, 5, 3, 0x260);
+  req(HN_REQ_GETS, 50, 6, LN(0x260));
+  hn_model_fwd(cyc, HN_FWD_RECALL, ALL64, 1, 0, 0, 14, LN(0x260));
+  tick(2);
+  CHECK(hn_model_dir_sharers(LN(0x260)) == 0xffff, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x260)));
+  for (int a = 0; a < AGENTS64; a++) {
+    if (a == 37) {
+      rsp_in(HN_RSP_RECALL_DATA, a, 14);
+      wb_data(a, 14);
+    } else {
+      rsp_in(HN_RSP_RECALL_ACK, a, 14);
+    }
+  }
+  mem_write(14, 0x260, ALL_STRB, ALL_STRB);
+  mem_read(14, 0x260);
+  data_out(HN_DAT_DATA_E, 50, 6, 14, 0);
+  rsp_in(HN_RSP_COMP_ACK, 50, 14);
+  CHECK(hn_model_dir_owner(LN(0x260)) == 50, "owner");
+  CHECK(finish() == 0, "errors");
+}
+
 int main(void) {
   test_gets_on_i();
   test_gets_on_i_wrong_data();
@@ -1808,6 +2036,13 @@ int main(void) {
   test_stash_bad_reply();
   test_stash_registers();
   test_stash_two_writes();
+  test_coarse_reads();
+  test_coarse_getx();
+  test_coarse_upgrade();
+  test_coarse_atomic();
+  test_coarse_all_groups();
+  test_coarse_ps();
+  test_coarse_recovery();
   printf("test_model: %d checks passed, %d failed\n", passes, fails);
   return fails ? 1 : 0;
 }
