@@ -150,7 +150,7 @@ class hn_cfg;
   int watchdog = 20000;
   bit trace = 0;
 
-  // A build above the full one's agents has one sharer bit for each group
+  // A build above the precise ones has one sharer bit for each group
   localparam int GROUP_AGENTS = 4;
 
   function new();
@@ -158,7 +158,7 @@ class hn_cfg;
   endfunction
 
   function bit coarse();
-    return agents > FULL_AGENTS;
+    return agents > PRECISE_AGENTS_MAX;
   endfunction
 
   function int group_of(int agent);
