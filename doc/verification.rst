@@ -191,6 +191,97 @@ Tests
        a kept line at once, the registers changed once while the I/O port
        is idle, and the counters against the model at the end
 
+64-agent build
+--------------
+
+The 64-agent build has 64 agents and otherwise the full build's sizes (64
+trackers, 128 sets, 64 reads and 64 writes in flight). Its entry keeps the
+coarse sharer vector, in which sharer bit g stands for agents 4g to 4g + 3.
+The testbench is the same as for the other builds, with 64 agent models.
+``make dv64-<test>-s<seed>`` builds it into ``build/dv_vl_agents64`` (with
+the define ``PVH_AGENTS64``) and runs one test, and ``make test`` runs the
+list below. The reference model takes the coarse rules from the agent count,
+so every message of these runs is predicted with them.
+
+Two checks change for this build. Once the traffic has drained, every agent
+that holds a line in S must be in a group that the model's entry marks, and
+an agent in E or M must be the recorded owner of a P entry, as in the other
+builds but with whole groups in place of the sharers. While the traffic
+runs, an agent that fills a line in E or M must be the owner that the
+model's entry records at that moment, because no later request of the line
+is served before its COMP_ACK. A GETS in I that recorded a group rather than
+P(requester) fails there at the fill. An INV may also reach an agent whose
+EJECT has finished while its WB_ACK is still on the way (its group was
+marked again meanwhile), and the agent models accept that in this build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - test_latency
+     - the zero-load GETS to AR and GETX to FWD times, measured and printed
+       as in the full build, with the same 6-cycle check
+   * - test_coarse_random
+     - three rounds of 40 operations per agent, 60% of them on 24 shared
+       lines (loads, stores, instruction fetches, evictions and atomics),
+       100 I/O reads and writes on the same lines, back-pressure on every
+       channel, and the directory compared with the agents' copies after
+       each round
+   * - test_coarse_upgrade_regrouped
+     - an UPGRADE from a sharer gets DATA_E with the rest of its group as
+       acks. Then, four times with other agents, the upgrade case: agent a
+       holds S and sends UPGRADE, agent w's GETX is served first and
+       invalidates a, and agent r reads the line through w, so the entry is
+       S with the groups of w and r. a's UPGRADE must get DATA_E from memory
+       with one ack for every other agent of those groups, never UPG_ACK,
+       and the INV must reach exactly them
+   * - test_coarse_atomic_sharer
+     - an ATOMIC ADD from an agent that holds S in a group with other
+       sharers (and from one that holds nothing in a marked group): INV to
+       every agent of every marked group, the requester included, with one
+       INV_ACK each to the home, the old value returned, and the requester
+       and a former holder then reading the new value
+   * - test_coarse_gets_then_readers
+     - a GETS in I gives DATA_E and P(requester). The owner stores silently,
+       a reader of another group gets the owner's data, a GETX invalidates
+       both groups, and readers of the owner's group, after an EJECT and
+       from memory after a write-back all see the last store. Then random
+       loads of fresh lines with readers and writers of every group
+   * - test_coarse_getx_all_groups
+     - a GETX or UPGRADE to a line with all 16 groups marked (one holder in
+       each group, then all 64 agents holding it): INV to the other 63
+       agents and DATA_E with 63 acks
+   * - test_coarse_flush_all_groups
+     - a flush, an invalidate and a full I/O write of a line with all 16
+       groups marked: INV to all 64 agents and 64 INV_ACKs to the home, also
+       when every holder had dropped its copy, the line uncached and memory
+       holding its last value
+   * - test_coarse_recovery
+     - an entry that comes back from memory with a double-bit error, for a
+       line in M, a line with one holder in every group and a line held by
+       all 64 agents: RECALL to all 64 with one reply each, the dirty copy
+       in memory, one UNCORR event, and the request served from I. The
+       cycles from the request to its completion are printed
+   * - test_coarse_stash_63
+     - stashing writes naming agent 63: a full write to a line in I kept, a
+       partial write to a line with every group marked (agent 63 among the
+       holders) kept after INVs to all 64 agents, a partial write over agent
+       62's dirty copy dropped, and the target masked in STASH_MASK_HI
+       (refused) beside agent 62 unmasked (kept), with the counters against
+       the model
+   * - test_coarse_saturation
+     - test_saturation with 64 sources. The specification states no bound
+       on the wait for a grant, so the test keeps the 16-agent test's 1,024
+       cycles (four times the default AGE_LIMIT) and prints the longest
+       wait it saw
+
+The coarse tests fail at once on any other build. The rest of the test
+list, the unit benches, the gate-level test, the formal proofs and the
+mutants are not run on the 64-agent build, and ``make test-sim`` has no
+64-agent build.
+
 Directory-cache unit test
 -------------------------
 
