@@ -313,7 +313,7 @@ void hn_model_dat_stash(long long cycle, int src, int dst, int txn, int trk,
   TRACE("DATA out DATA_STASH to %d trk %d beat %d line 0x%llx", dst, trk, beat,
         (unsigned long long)line);
   if (!hn_agent_ok(dst, "DATA_STASH")) return;
-  hn_take_out_credit(HN_CH_DAT_OUT, 1 << dst, "DATA");
+  hn_take_out_credit(HN_CH_DAT_OUT, AGENT_BIT(dst), "DATA");
   if (src != 0 || txn != 0 || acks != 0 || dirty != 0 || poison != 0)
     hn_err(NULL, line >= 0 ? hn_lidx((uint64_t)line) : 0,
            "DATA_STASH beat %d with src %d txn %d acks %d dirty %d poison %d, "
