@@ -81,17 +81,19 @@ $(DV_BUILD_64)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
 
 dv_objs = $(patsubst dv/model/%.c,$(1)/model/%.o,$(DV_MODEL_SRCS))
 
-# A failed build leaves no binary behind, so no test runs an old one
+# A failed build leaves no binary behind, so no test runs an old one. The
+# binary is removed first because Verilator relinks only for its own
+# sources, and a changed model object would otherwise not reach it.
 $(DV_BIN): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD))
-	verilator $(DV_VL_FLAGS) $(COV_VFLAGS) --Mdir $(DV_BUILD) $(DV_RTL) -f $(DV_TB_F) \
+	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) --Mdir $(DV_BUILD) $(DV_RTL) -f $(DV_TB_F) \
 	  $(abspath $(call dv_objs,$(DV_BUILD))) -o Vtb_top || { rm -f $@; exit 1; }
 
 $(DV_BIN_R): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_R))
-	verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_REDUCED --Mdir $(DV_BUILD_R) $(DV_RTL) -f $(DV_TB_F) \
+	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_REDUCED --Mdir $(DV_BUILD_R) $(DV_RTL) -f $(DV_TB_F) \
 	  $(abspath $(call dv_objs,$(DV_BUILD_R))) -o Vtb_top || { rm -f $@; exit 1; }
 
 $(DV_BIN_64): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_64))
-	verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_AGENTS64 --Mdir $(DV_BUILD_64) $(DV_RTL) -f $(DV_TB_F) \
+	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_AGENTS64 --Mdir $(DV_BUILD_64) $(DV_RTL) -f $(DV_TB_F) \
 	  $(abspath $(call dv_objs,$(DV_BUILD_64))) -o Vtb_top || { rm -f $@; exit 1; }
 
 dv-build: $(DV_BIN)
