@@ -586,6 +586,7 @@ class hn_test_coarse extends hn_test_stash;
     require_coarse();
     last = cfg.agents - 1;
     bring_up();
+    check_registers();
     clear_stash_counts();
     stash_regs(1, '1);
 
@@ -641,9 +642,12 @@ class hn_test_coarse extends hn_test_stash;
   // ---------------------------------------------------------------------
   // Saturation with 64 sources
   // ---------------------------------------------------------------------
+  // The 16-agent test's 2,560 misses, spread over 64 sources. Four times as
+  // many would keep every request waiting longer than the completion bound
+  // on the tracker count alone.
   task test_coarse_saturation();
     require_coarse();
-    test_saturation();
+    test_saturation(SAT_OPS * FULL_AGENTS / cfg.agents);
   endtask
 
   task run_named(string name);

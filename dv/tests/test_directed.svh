@@ -671,7 +671,7 @@ class hn_test_directed extends hn_test_perf;
   // CRD_GRANT rates are measured while the trackers are full. No agent may
   // wait longer than GRANT_WAIT_BOUND for a grant while it has a retried
   // request, and the longest time an agent completes nothing is reported.
-  task test_saturation();
+  task test_saturation(int ops_per_agent = SAT_OPS);
     hn_op ops[$];
     hn_rng r;
     longint last_progress[AGENTS_MAX];
@@ -693,10 +693,10 @@ class hn_test_directed extends hn_test_perf;
     perf_memory();
     cfg.max_outstanding = 250;
     foreach (env.ag[a]) env.ag[a].resend_first = 1;
-    for (int k = 0; k < SAT_OPS; k++) begin
+    for (int k = 0; k < ops_per_agent; k++) begin
       for (int a = 0; a < cfg.agents; a++) begin
         hn_op op;
-        op = mk(r.pct(70) ? AOP_LOAD : AOP_STORE, a, ln(4000 + longint'(a) * SAT_OPS + k));
+        op = mk(r.pct(70) ? AOP_LOAD : AOP_STORE, a, ln(4000 + longint'(a) * ops_per_agent + k));
         op.qos = qos_t'(r.below(QOS_CLASSES));
         op.dword = dword_idx_t'(r.below(8));
         env.push(op);
