@@ -130,6 +130,20 @@ Tests
        cycles later: the reply is taken as clean, both beats are dropped
        with one PROTOCOL error each, memory keeps its old line, the atomic
        acts on that line, and the entry is that of the clean reply
+   * - test_beat_before_clean_reply, test_beat_with_clean_reply,
+       test_beat_after_clean_reply
+     - an owner in M answers FWD_GETS with ACCEPTS or (its PUTX queued)
+       EJECT, and a recalled owner in M answers a flush, a partial and a
+       full-line I/O write and an atomic with RECALL_ACK, each time with
+       its two WB_DATA beats. The first beat is taken one cycle before the
+       reply (the second in the reply's cycle, or one cycle after it), in
+       the reply's cycle, or one cycle after it, with the second beat in
+       the next cycle, and the test checks these cycles at the ports. A
+       beat ahead of the reply makes it PUTS, PUTX or RECALL_DATA with one
+       PROTOCOL error at the line's address. Otherwise the reply is clean
+       and both beats are dropped with one error each. Memory, the
+       atomic's old value, the model's entry and the acks of a later GETX
+       or the DATA_E of a later GETS show which reply the home took
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data
@@ -187,9 +201,9 @@ Tests
    * - test_random_stash
      - the random agent, atomic and I/O traffic of test_random_amo_io with
        most I/O writes stashing (targets beyond the build and masked ones
-       among them), agents keeping at random, some storing to and evicting
-       a kept line at once, the registers changed once while the I/O port
-       is idle, and the counters against the model at the end
+       among them), agents keeping at the stated chance, some storing to
+       and evicting a kept line at once, the registers changed once while
+       the I/O port is idle, and the counters against the model at the end
 
 64-agent build
 --------------
@@ -377,6 +391,58 @@ and at the end memory must equal the reference. The run also fails if the
 random phase did not push enough writes behind an outstanding write or
 read of their line.
 
+Data-buffer unit test
+---------------------
+
+``make unit_data`` runs pvh_data's own bench at the full size on seeds 1,
+2, 3, 24, 25 and 101 and at the reduced size (4 agents, 16 trackers) on
+seeds 4 and 5. After directed phases for cut-through, a destination
+without credits, simultaneous errors and stashes, tracker lifetimes of
+every kind (reads, write-backs, I/O writes and reads, atomics, merges and
+stashing writes) run at random on the slots against a byte model of each
+slot. DATA out, the line writes, the slot reads, the events, the error log
+and the error counts are checked, with back-pressure, bit flips in the
+banks, poison and a reset in mid-traffic. I/O write beats keep to the I/O
+port's rules, which pvh_data asserts: one slot per write, beats that walk
+up the line, and no beat in the cycle after a write's last beat.
+
+Seeds 24, 25 and 101 used to stop on ``a_queues_no_overflow``. The
+testbench then started an I/O write in the cycle right after the last beat
+of the one before, which the I/O port cannot do, so the combined I/O queue
+took an entry every cycle. In seed 24, beats for slots 36, 45, 45, 21 and
+46 came in five consecutive cycles while bank 1's write stage was held,
+and the fifth entry found the queue full. The testbench now leaves that
+cycle empty, as does the line-write bench, which broke the same rule.
+
+The seed runs below used the binary that ``make unit_data`` builds, two
+seeds at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make unit_data``
+     - the eight fixed runs pass
+   * - ``build/unit_data/full/tb_data +seed=N`` for N from 1 to 200
+     - 199 pass and seed 33 fails, with no overflow in any of them
+   * - ``make unit_lw``
+     - pass
+   * - test_io, test_random_amo_io, test_io_recovery,
+       test_io_recovery_dirty, test_stash, test_random_stash and
+       test_cover_io on seed 1, and test_random_amo_io in the reduced build
+     - pass, with the new assertions on the I/O port's beats
+
+Seed 33 stops on ``bit flip at 24915c705aa never logged``. An atomic reads
+beat 1 of its slot, which holds two flipped bits in one word, finds the
+word uncorrectable and is poisoned, so no line write reads the word again.
+The read is counted, but bank 1's detail entry still holds the
+uncorrectable word that bank 1 reported a cycle earlier, and the new event
+is dropped, as the design allows. The testbench expects every flip in the
+detail log at least once, which is stricter than the specification when
+a flip is read only once.
+
 Cover points
 ------------
 
@@ -496,7 +562,119 @@ Model runs
 ----------
 
 ``make model`` runs the two Murphi models with rumur. They are not part of
-CI. Their configuration, cuts and results are in the design document.
+CI. Their configuration, cuts and results are in the design document,
+except for the runs of the coarse sharer vector, which are below.
+
+Coarse sharer vector
+~~~~~~~~~~~~~~~~~~~~
+
+The coarse mode was added to ``pvh_msg.m`` before its RTL, as a constant
+(COARSE) beside the precise rules, so the three precise runs are the same
+model as before. They explored the same numbers of states as before the
+change. At 3 agents the groups hold 2 agents, so one group has agents 0
+and 1 and the other agent 2 alone. That is the smallest size at which a
+group mate can mark a group whose other member has just lost its copy, and
+a third agent can invalidate or read the line meanwhile. Agents also send
+GET_INSTR (the INSTR constant), which the precise runs leave out, because
+it is the one way to an S entry without an owner.
+
+The model keeps one mark per agent and sets or clears a whole group at
+once, so a mark reads as its group's bit, and the INV targets and ack count
+come out as in the RTL. An invariant checks that marks cover whole groups.
+The checks are those of the precise runs, with directory coverage in the
+coarse sense: every agent that holds the line is the owner or in a marked
+group, and an agent in E or M is the recorded owner of a P or PS entry.
+Data, single writer, tracker accounting, deadlock and the liveness property
+are checked as before.
+
+.. list-table:: Coarse runs (``make model``, 3 agents in groups of 2)
+   :header-rows: 1
+   :widths: 22 38 12 12 16
+
+   * - Run
+     - Size and cuts
+     - States
+     - Time
+     - Result
+   * - msg_coarse
+     - 2 lines, GET_INSTR, no atomics, the cuts of the precise two-line run
+     - 656,603
+     - 152 to 230 s
+     - no error
+   * - msg_coarse_one_line
+     - 1 line, GET_INSTR, atomics, flush, silent drops, at most 2 agents
+       with requests outstanding
+     - 622,547
+     - 77 to 236 s
+     - no error
+   * - msg_coarse_upgrade
+     - as msg_coarse_one_line without flush, with the precise UPGRADE
+       rule, one thread
+     - 269,491
+     - 28 to 29 s
+     - unexpected UPG_ACK, as required
+
+The times are wall-clock times with 8 threads (one for
+msg_coarse_upgrade) on the shared 8-core machine at a load average of 7 to
+18, and most of each passing run is the liveness check.
+msg_coarse_upgrade passes in ``make model`` only when the verifier stops on
+an error and that error is the unexpected UPG_ACK, and fails otherwise.
+
+Three larger runs took too long and were cut to the two above. Two lines
+with GET_INSTR and atomics explored 2,141,772 states in 639 s with no
+error. Two lines with atomics and without GET_INSTR reached about 1.22
+million states, and one line with 3 agents active about 4.38 million, and
+neither had finished its liveness check when we stopped it after 900 s. The
+coarse runs therefore leave out the following:
+
+* atomics across two lines, and so the operand store's retries and grants
+  in the coarse mode (msg_coarse has none, msg_coarse_one_line has one
+  line)
+* three agents with requests outstanding at once
+* silent drops and flush across two lines
+* I/O writes and stashing, I/O reads and recovery. I/O writes send their
+  INV to the home like a flush and an atomic, which msg_coarse_one_line
+  has.
+* groups of 4 and ack counts above 2, so the 6-bit count and a wait for 64
+  replies are left to the 64-agent tests
+* everything that the precise runs leave out, listed in the design
+  document
+
+With the precise UPGRADE rule the shortest trace (19 steps) is the case
+for which the coarse build serves every UPGRADE in S as a GETX. Agent 1 gets DATA_S for GET_INSTR, so group
+{0, 1} is marked, and sends UPGRADE. Agent 0's GETX is allocated first,
+invalidates agent 1 and makes agent 0 the owner. Agent 2's GETS is
+forwarded to agent 0, which answers ACCEPTS, and the entry resolves to S
+with both groups marked. Agent 1's UPGRADE then finds its own group marked
+and gets UPG_ACK with 2 acks while it holds nothing.
+
+We also put two of the review's faults back, one at a time, and ran with
+one thread. With the atomic's INV leaving out its requester,
+msg_coarse_one_line fails directory coverage after 6 steps. Agent 1 holds S
+after GET_INSTR and sends ATOMIC, the INV goes to agent 0 alone, and the
+entry is I while agent 1 still holds S. With GETS in I recording
+S{group(req)}, msg_coarse and msg_coarse_one_line both fail the ownership
+check after 3 steps, because agent 1 gets DATA_E and holds E under an S
+entry.
+
+Decisions taken in the coarse model:
+
+* An INV can reach an agent that holds E and waits for the WB_ACK of a
+  served EJECT. The first coarse run stopped on this with the model's old
+  check that no INV reaches an agent in E. Agent 1 held E and sent EJECT,
+  the home served it, agent 0 of its group got DATA_S for GET_INSTR, and
+  agent 2's GETX sent INV to both. The agent drops its dead copy and sends
+  INV_ACK, as the agent rules allow. The interface and design documents
+  state the case, and coarse_inv_after_eject below tests it.
+* Every UPGRADE in S is served as GETX. An agent that still holds S when
+  DATA_E comes takes the data in place of its copy.
+* An EJECT or PUTX reply to FWD_GETS resolves PS to S{group(r)}, and
+  ACCEPTS or PUTS to S{group(o), group(r)}.
+* The ack count to a requester is the number of INV targets, which is the
+  marked agents other than the requester.
+* GET_INSTR to a line in P is forwarded as FWD_GETS, because owners answer
+  FWD_GET_INSTR in the same way.
+* Recovery is not modelled, as in the precise runs.
 
 Formal proofs
 -------------
@@ -543,19 +721,22 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - cover, depth 13
      - pass, 8 s
    * - req_in
-     - pvh_req_in, 2 agents, 4 trackers
+     - pvh_req_in, 2 agents, 17 trackers
      - credits, one decision per request in order, granted resends never
-       retried, grants only where owed, reservations and caps; the
-       allocation register repeats the pick, the free count never goes
-       below zero, and a granted resend at a queue head always finds a
-       free tracker
-     - unbounded (k-induction)
-     - pass, 50 s
+       retried, grants only where owed, reservations; at most AMO_CAP
+       atomics in flight (holding a tracker or granted) and at most
+       IO_TRK_CAP I/O trackers held, as the harness counts them from the
+       picks, frees and grants; the allocation register repeats the pick,
+       the free count never goes below zero, and a granted resend at a
+       queue head always finds a free tracker
+     - unbounded (k-induction, depth 3)
+     - pass, 299 s
    * - req_in_cover
      - as req_in
-     - retries, grants, granted resends, full reservations
-     - cover, depth 14
-     - pass, 17 s
+     - retries, grants, granted resends, full reservations, 8 atomics in
+       flight, 16 I/O trackers held
+     - cover, depth 20
+     - pass, 26 s
    * - tt
      - pvh_tt, 4 trackers, 2 agents, 2 lines
      - allocation and completion once each; nothing from the pipeline for a
@@ -664,6 +845,22 @@ pvh_tt rows were changed for stashing since, and their times come from
 single runs of ``make -f formal/formal.mk formal-<proof>`` on the shared
 machine at a load average of about 45.
 
+The req_in rows also changed after that run. At 4 trackers neither cap
+could be reached (the atomic cap is 8 and the I/O cap 16), so
+``a_amo_cap`` and ``a_io_cap`` could not fail whatever the intake's caps
+were. The harness now has 17 trackers, one more than the I/O cap, so a
+cap one too high can be passed. The atomic count includes the atomic
+grants still in the response queue, because the intake claims the
+operand entry when it queues the grant. The cap flags of pvh_req_in_pool
+were taken out of the invariant ``h_room_flags``. A wrong cap flag broke
+that invariant a cycle before the count passed its cap, so the proof
+stopped there and never named the cap. Without them the induction needs
+depth 3 rather than 2, since a clocked assertion is compared a step after
+its expression. In two runs each on their own, at load averages of 17 to
+27 on the shared machine, req_in passed in 271 s and 299 s and
+req_in_cover in 51 s and 26 s. At 4 trackers and depth 2 req_in had taken
+24 s at a load of about 6.
+
 The write-data FIFO changed pvh_axim after that run. The three axim runs
 then passed on their own on a machine shared with other jobs: axim_order
 in 231 s, axim_flow in 138 s and axim_cover in 45 s. Note that at a load
@@ -707,7 +904,10 @@ an implication with a delay range or the same counter. dv-smoke-s1,
 dv-random-s1 and dv-table_p-s1 passed with them in Verilator, and
 sim-dv-smoke-s1, sim-dv-random-s1 and sim-dv-table_p-s1 in the simulator.
 Since then the whole test list has run with them, in ``make test`` and
-``make test-sim``, and passed.
+``make test-sim``, and passed. The simulation form of ``a_amo_cap`` now
+takes in the atomic grants still in the response queue, as the
+proof does, and dv-smoke-s1, dv-saturation-s1 and dv-atomic_retry-s1
+passed with it in Verilator.
 
 What the runs read
 ~~~~~~~~~~~~~~~~~~
@@ -750,7 +950,7 @@ counts twice.
      - the other 15 harness assertions
      - all, to depth 13
    * - req_in
-     - 65 harness assertions, ``h_*`` invariants included
+     - 66 harness assertions, ``h_*`` invariants included
      - all, unbounded
    * - tt
      - 40 harness assertions (without ``a_head_offered`` and ``a_done_*``)
@@ -768,9 +968,9 @@ counts twice.
      - 17 harness assertions
      - all, unbounded
    * - cover runs
-     - the assertions of their proof run's harness (19 for axim_cover,
-       65 for req_in_cover, 52 for tt_cover and tt_stash_cover, 42 for
-       proto_cover, 36 and 17 for the dcache covers) and their covers
+     - their harness's covers (8 for req_in_cover), since SymbiYosys
+       removes the assertions in cover mode (its preparation script runs
+       ``chformal -live -fair -assert -remove``)
      - that each cover is reached
 
 No run reads an RTL concurrent assertion. They are checked in simulation
@@ -780,7 +980,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 ``formal/faults.tsv`` lists one-line faults, at least one for each
-property the proof runs check (96 rows), and ``formal/faults.py`` plants
+property the proof runs check (91 rows), and ``formal/faults.py`` plants
 each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
 the named proof once, two at a time (``make formal-faults``, or the script
 with row ids or run names). A fault passes the check when its proof fails,
@@ -797,9 +997,63 @@ undecided at an invariant (the tt and req_in rows, whose harness
 invariants then no longer hold), which the script counts as stopping the
 proof. Two faults were not caught: R10 raises the atomic cap of the
 intake's pool by one and R11 raises its I/O cap by one, and the req_in
-proof still passed on each, so ``a_amo_cap`` and ``a_io_cap`` as written
-do not see a cap that is one too high. ``make formal-faults`` therefore
-fails on this tree.
+proof still passed on each, because its 4 trackers could not reach either
+cap.
+
+After the req_in harness moved to 17 trackers, its 14 rows were run again
+(``python3 formal/faults.py req_in``, 213 s) and all of them stop the
+proof. The other rows use harnesses that this change left alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 54
+
+   * - Fault
+     - Row property
+     - Result
+   * - R01, R02, R03
+     - ``a_req_credits``, ``a_rsp_credits``, ``a_dat_credits``
+     - undecided at ``h_credits``
+   * - R04
+     - ``a_decided_once``
+     - undecided at ``h_queue``
+   * - R05
+     - ``a_alloc_match`` or ``a_retry_match``
+     - undecided at ``a_alloc_match``
+   * - R06
+     - ``a_never_retried``
+     - undecided at ``h_retry_head``
+   * - R07
+     - ``a_grant_owed``
+     - undecided at ``h_wait_queues``
+   * - R08
+     - ``a_reservations``
+     - fails at ``h_room_flags``
+   * - R09
+     - ``a_ras_cap``
+     - undecided at ``h_room_flags``
+   * - R10
+     - ``a_amo_cap``
+     - undecided at ``a_amo_cap``
+   * - R11
+     - ``a_io_cap``
+     - undecided at ``a_io_cap``
+   * - R12
+     - ``a_alloc_register``
+     - undecided at ``a_alloc_register``
+   * - R13
+     - ``a_free_never_negative`` or ``a_free_no_wrap``
+     - undecided at ``a_free_no_wrap``, ``h_free`` and ``h_room_flags``
+   * - R14
+     - ``a_granted_finds_tracker``
+     - undecided at ``a_free_no_wrap``
+
+The induction step of R10 and R11 starts from a state that the step
+chooses, so we also ran the same harness from reset as a bounded check
+with each fault planted and only its cap assertion kept. R10 fails
+``a_amo_cap`` at step 15 with nine atomics in flight and R11 fails
+``a_io_cap`` at step 20 with 17 I/O trackers held, so both faults break
+their cap on a trace from reset.
 
 Gate level
 ----------
@@ -976,6 +1230,17 @@ for the second. For an atomic's RECALL_ACK the home uses both beats as the
 line, so the atomic returns the owner's data rather than memory's, no
 memory read goes out and no error is logged.
 
+test_beat_before_clean_reply passes at both sizes. test_beat_with_clean_reply
+and test_beat_after_clean_reply fail at both sizes and are listed there.
+With the first beat in the reply's cycle, ACCEPTS, EJECT and the RECALL_ACK
+of a flush or a full-line I/O write get one PROTOCOL error where two are
+expected, as in test_clean_with_first_beat. A partial I/O write to the
+upper beat sends beat 0 to memory with every strobe set where the model
+expects none, and memory then differs from the line's last value. An
+atomic acts on the owner's data and logs no error. With both beats after the reply, every case but the atomic
+passes. The atomic's memory read goes out, but the result and the line
+written back come from the owner's dropped beats, and no error is logged.
+
 Directed tests from the model findings
 --------------------------------------
 
@@ -1112,6 +1377,12 @@ agent drops a stash while it has a request or an eviction out for the
 line, retried requests included, and reports a DATA_STASH for a line it
 still holds in S, E or M as an error.
 
+An agent that keeps at random keeps a stash that no rule makes it drop
+with a chance of 50%. ``+STASH_KEEP_PCT=<n>`` sets another chance for a
+run, and a test may set its own (test_stash_wstall uses 60%). An agent
+whose cache is full evicts one of its lines that has no request out to
+make room, and drops the stash only when it has no such line.
+
 The testbench matches each DATA_STASH to the oldest stashing write that
 names its target and the line in its addr, fails one that no write of
 the I/O master's matches or whose two beats name different lines, and
@@ -1198,7 +1469,70 @@ test_stash_partial_bad_read
 
 test_stash_recovery, test_stash_reset_mid, test_random_stash
    As in the table above. The random test runs on seeds 1 to 3 in the full
-   build and seed 1 in the reduced one.
+   build and seed 1 in the reduced one. Its agents hold at most 24 lines,
+   and they used to drop every stash that found the cache full, so a kept
+   stash rarely met later traffic (seed 1 kept 13 of 83, and dropped 52
+   for want of room). They now keep at the stated chance.
+
+   The test and test_stash_bench print the agents' answers as METRIC
+   lines: kept, dropped for a request or eviction out, dropped by chance,
+   the evictions made for room and the forwards, INV and RECALL that
+   found a kept line still held. The figures below are from one run of
+   each, which passed. STASH_DROPPED also counts the hints that the home
+   refused, so it is larger than the agents' drops.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 30 10 10 16 12 12 10
+
+      * - Run
+        - Sent
+        - Kept
+        - Dropped (request out, chance)
+        - STASH_DROPPED
+        - Evictions for room
+        - Forwards met
+      * - dv-random_stash-s1
+        - 100
+        - 32
+        - 68 (14, 54)
+        - 93
+        - 22
+        - 35
+      * - dv-random_stash-s2
+        - 99
+        - 51
+        - 48 (9, 39)
+        - 65
+        - 44
+        - 51
+      * - dv-random_stash-s3
+        - 76
+        - 28
+        - 48 (6, 42)
+        - 73
+        - 22
+        - 33
+      * - dvr-random_stash-s1
+        - 54
+        - 26
+        - 28 (1, 27)
+        - 113
+        - 17
+        - 17
+      * - dv-stash_bench-s1
+        - 5, by the testbench
+        - 2
+        - 3 (1, 0)
+        - none
+        - 0
+        - 0
+
+   test_stash_bench tells its agents to keep or drop, so two of its three
+   drops were ordered, and its beats never come from the home. The reduced
+   run of test_stash_bench gives the same figures. Seeds 1 to 5 of
+   test_random_stash in the full build also passed with
+   ``+STASH_KEEP_PCT=90`` and with 100.
 
 test_stash_bench
    A check of the testbench alone, which passes with or without the
@@ -1210,3 +1544,50 @@ test_stash_bench
    addr, a target with its own GETS held in its queue must drop
    although it is told to keep, and a held answer must stay in the agent
    for its cycles.
+
+The tests below run in the 64-agent build, where groups hold 4 agents
+(agent 5 is in group 1 with agents 4, 6 and 7, agent 9 in group 2). They
+come from the coarse runs of the messages model and are not written yet.
+The first two are the model's counterexamples, and the other two are its
+traces with a review fault put back. Besides these, coarse_getx_all_groups
+(a GETX to a line with all 16 groups marked gets DATA_E with 63 acks) and
+coarse_flush_all_groups (a flush of such a line waits for 64 INV_ACKs)
+cover the ack count, which no model run reaches. The reference model
+predicts every message, and no protocol error may be logged.
+
+coarse_inv_after_eject
+   Agent 4 gets DATA_E for a GETX to a line in I and sends EJECT, and the
+   agent model holds its WB_ACK back. Agent 5 sends GET_INSTR and gets
+   DATA_S. Agent 9 then sends GETX. INV goes to agents 4 to 7, and agent 4
+   gets it while it holds E with its EJECT outstanding. It must drop the
+   line and send INV_ACK to agent 9, which gets DATA_E with 4 acks and
+   completes. Agent 4's EJECT then ends with WB_ACK. Repeat with agent 4's
+   copy from a GETS to a line in I.
+
+coarse_upgrade_regained_group
+   Agent 5 gets DATA_S for a GET_INSTR to a line in I, and the agent model
+   holds its FWD input. Agent 4 sends GETX, agent 9 sends GETS 20 cycles
+   later, and 20 cycles after that agent 5 sends UPGRADE while it still
+   holds S. Then agent 5's INV is released. Agent 4 gets DATA_E with 3
+   acks, agent 9 gets OWNER_DATA from agent 4, and agent 4 answers
+   ACCEPTS, so groups 1 and 2 are marked. Agent 5's UPGRADE must get
+   DATA_E with 7 acks (INV to agents 4, 6, 7 and 8 to 11), never UPG_ACK,
+   and agent 5 ends in E with the line's current data. No UPG_ACK may
+   appear in any coarse test.
+
+coarse_atomic_sharer
+   Agents 4 and 5 get DATA_S for GET_INSTR, and agent 5 sends ATOMIC ADD
+   +1. INV goes to agents 4 to 7, agent 5 included, with acks to the home.
+   ATOMIC_RESULT returns the old value, memory holds the new one and the
+   line ends I. A GETX from agent 9 then gets DATA_E with 0 acks and the
+   new value, and a later GETS from agent 5 gets OWNER_DATA from agent 9.
+   No load of agent 5 may return the old value.
+
+coarse_gets_then_readers
+   Agent 5 gets DATA_E for a GETS to a line in I and stores to it. Agent 6
+   (of the same group) then sends GETS, which is forwarded to agent 5, and
+   agent 6 gets the stored value. Agent 5 answers PUTS with its data. A
+   GETS from agent 9 gets DATA_S with the stored value, and a GETX from
+   agent 12 gets DATA_E with 8 acks. The data checker sees agent 5's store
+   on every load. A random round with GETS to lines in I and later
+   readers follows, with the ownership checker on.

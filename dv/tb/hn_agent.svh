@@ -151,9 +151,10 @@ class hn_agent;
   bit resend_first;  // a resend overtakes requests not yet sent
 
   // Stash answers: keep at random with stash_keep_pct, or always
-  // (stash_force 1) or never (0) where the rules allow a keep. Tests may
-  // delay taking the beats and sending the answer.
-  int stash_keep_pct = 50;
+  // (stash_force 1) or never (0) where the rules allow a keep. A full
+  // cache makes room for a kept line by evicting another. Tests may delay
+  // taking the beats and sending the answer.
+  int stash_keep_pct;
   int stash_force = -1;
   int stash_take_delay;
   int stash_reply_delay;
@@ -161,6 +162,12 @@ class hn_agent;
   int n_stash_kept;
   int n_stash_dropped;
   int n_stash_busy;  // dropped for a request or eviction outstanding
+  int n_stash_by_chance;
+  int n_stash_no_room;  // every line held has a request out
+  int n_stash_victims;  // evictions started to make room
+  int n_stash_met;  // forwards that found a kept line still held
+  int n_stash_evicted;  // kept lines written back by the agent
+  bit from_stash[line_addr_t];  // lines held since a kept stash
 
   // Tests may hold forwards of one kind back until a cycle, and poison one
   // beat of the next write-back (-1 for none)
@@ -183,6 +190,13 @@ class hn_agent;
   bit clean_with_first_beat;
   int order_gap = 4;  // cycles between two ordered messages
 
+  // The same with the beats at fixed cycles around the clean reply: the
+  // first beat timed_beat_lag cycles after the reply (negative: before
+  // it) and the second timed_beat_gap cycles after the first. Used once.
+  bit timed_clean_reply;
+  int timed_beat_lag;
+  int timed_beat_gap = 1;
+
   // Messages to the home that must reach it in order across the RSP and
   // DATA channels, each queued once the one before it has been taken
   typedef struct {
@@ -199,12 +213,14 @@ class hn_agent;
     cfg = c;
     chk = k;
     rng = new(seed + 64'(i) * 64'h1000_0001);
+    stash_keep_pct = c.stash_keep_pct;
     reset();
   endfunction
 
   function void reset();
     st.delete();
     dat.delete();
+    from_stash.delete();
     busy.delete();
     by_txn.delete();
     retried.delete();
@@ -263,6 +279,7 @@ class hn_agent;
     clean_between_beats = 0;
     recall_ack_after = -1;
     clean_with_first_beat = 0;
+    timed_clean_reply = 0;
     ordered.delete();
     ordered_out.delete();
   endfunction
@@ -286,6 +303,7 @@ class hn_agent;
     if (cs == CS_I) begin
       st.delete(line);
       dat.delete(line);
+      from_stash.delete(line);
     end else begin
       st[line] = cs;
     end
@@ -441,6 +459,24 @@ class hn_agent;
     ordered[$].with_next = 1;
     for (int b = 0; b < BEATS; b++) order_wb_beat(txn, trk, d, b);
     chk.note($sformatf("%s sends %s with its first write-back beat", name(), op.name()));
+  endfunction
+
+  // The reply and both beats queued at once for their own cycles. They
+  // reach the home that far apart when nothing else of this agent's is
+  // queued ahead of them and no other agent presents in those cycles.
+  function void timed_reply_in_data(rsp_op_e op, int txn, trk_t trk, line_data_t d);
+    longint reply_at;
+    longint beat_at;
+    reply_at = now + 64'(cfg.out_delay[id]) + 64'(timed_beat_lag < 0 ? -timed_beat_lag : 0);
+    beat_at  = reply_at + 64'(timed_beat_lag);
+    send_rsp(op, txn, trk);
+    rsp_q_t[$] = reply_at;
+    send_wb_line(txn, trk, d);
+    dat_q_t[dat_q_t.size()-2] = beat_at;
+    dat_q_t[dat_q_t.size()-1] = beat_at + 64'(timed_beat_gap);
+    timed_clean_reply = 0;
+    chk.note($sformatf("%s sends %s with its first write-back beat %0d cycles after it", name(),
+                       op.name(), timed_beat_lag));
   endfunction
 
   function void send_owner_data(int dst, int txn, trk_t trk, line_data_t d, bit dirty);
@@ -606,6 +642,7 @@ class hn_agent;
           return 1;
         end
         if (!eviction_room()) return 0;
+        if (from_stash.exists(op.line)) n_stash_evicted++;
         if (cs == CS_M) begin
           if (new_req(op, REQ_PUTX) == null) return 0;
           set_st(op.line, CS_EVICT_M);
@@ -1028,6 +1065,7 @@ class hn_agent;
     cs = state(line);
     owner = (cs == CS_E || cs == CS_M || cs == CS_EVICT_E || cs == CS_EVICT_M);
     chk.note($sformatf("%s takes %s line %h in %s", name(), f.op.name(), line, cs_name(cs)));
+    if (from_stash.exists(line)) n_stash_met++;
     case (f.op)
       FWD_GETS, FWD_GET_INSTR: begin
         if (!owner) begin
@@ -1048,6 +1086,11 @@ class hn_agent;
           clean_with_first_beat = 0;
           order_reply_with_first_beat(cs == CS_M ? RSP_ACCEPTS : RSP_EJECT, int'(f.txn), f.trk,
                                       dat[line]);
+          set_st(line, cs == CS_M ? CS_S : CS_I);
+          return;
+        end
+        if (timed_clean_reply && !f.to_home && (cs == CS_M || cs == CS_EVICT_M)) begin
+          timed_reply_in_data(cs == CS_M ? RSP_ACCEPTS : RSP_EJECT, int'(f.txn), f.trk, dat[line]);
           set_st(line, cs == CS_M ? CS_S : CS_I);
           return;
         end
@@ -1107,6 +1150,8 @@ class hn_agent;
         end else if (clean_with_first_beat && (cs == CS_M || cs == CS_EVICT_M)) begin
           order_reply_with_first_beat(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line]);
           clean_with_first_beat = 0;
+        end else if (timed_clean_reply && (cs == CS_M || cs == CS_EVICT_M)) begin
+          timed_reply_in_data(RSP_RECALL_ACK, int'(f.txn), f.trk, dat[line]);
         end else if (cs == CS_M || cs == CS_EVICT_M) begin
           send_rsp(RSP_RECALL_DATA, int'(f.txn), f.trk);
           send_wb_line(int'(f.txn), f.trk, dat[line]);
@@ -1196,17 +1241,20 @@ class hn_agent;
         n_stash_busy++;
       end else if (stash_force == 0) begin
         x.why = "told to drop";
-      end else if (cfg.cache_cap != 0 && st.size() >= cfg.cache_cap) begin
-        x.why = "no room";
-      end else if (stash_force == 1 || rng.pct(stash_keep_pct)) begin
-        x.kept = 1;
-      end else begin
+      end else if (stash_force != 1 && !rng.pct(stash_keep_pct)) begin
         x.why = "chose to drop";
+        n_stash_by_chance++;
+      end else if (!stash_room(x.line)) begin
+        x.why = "no room";
+        n_stash_no_room++;
+      end else begin
+        x.kept = 1;
       end
     end
     if (x.kept) begin
       dat[x.line] = x.data;
       set_st(x.line, CS_E);
+      from_stash[x.line] = 1;
       n_stash_kept++;
       if (stash_evict_kept) begin
         hn_op st_op;
@@ -1243,6 +1291,27 @@ class hn_agent;
     m.trk = trk_t'(x.trk);
     stash_rsp.push_back(m);
     stash_rsp_t.push_back(now + 64'(stash_reply_delay));
+  endfunction
+
+  // A full cache evicts a line with no request out to take a stash. The
+  // eviction is queued like a test's, so the cache holds one line over
+  // its cap until it leaves.
+  function bit stash_room(line_addr_t keep);
+    line_addr_t cand[$];
+    hn_op ev;
+    if (cfg.cache_cap == 0 || st.size() < cfg.cache_cap) return 1;
+    foreach (st[l]) begin
+      if (!busy.exists(l) && l != keep && (st[l] == CS_S || st[l] == CS_E || st[l] == CS_M))
+        cand.push_back(l);
+    end
+    if (cand.size() == 0) return 0;
+    ev = new();
+    ev.id = -1;
+    ev.kind = AOP_EVICT;
+    ev.line = cand[rng.below(cand.size())];
+    push(ev);
+    n_stash_victims++;
+    return 1;
   endfunction
 
   // The latest answered stash of a line, null if none
