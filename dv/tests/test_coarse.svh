@@ -225,16 +225,24 @@ class hn_test_coarse extends hn_test_stash;
   // UPGRADE
   // ---------------------------------------------------------------------
 
-  // An UPGRADE from a sharer gets data. Then the plan's case: a holds S and
-  // sends UPGRADE, w's GETX is served first and invalidates a, and rd
-  // reads the line through w, so a's group is marked again. a's UPGRADE
-  // must still get DATA_E from memory, never UPG_ACK.
+  // An UPGRADE from a sharer gets data. Then the regrouped case: a holds S
+  // and sends UPGRADE, w's GETX (or UPGRADE, when w shares too) is served
+  // first and invalidates a, and rd reads the line through w, so a's group
+  // is marked again. a's UPGRADE must still get DATA_E from memory, never
+  // UPG_ACK. The last case is the interface specification's example.
   task test_coarse_upgrade_regrouped();
     hn_op op;
     hn_op up;
     line_addr_t x;
     int trk;
-    int cases[4][3] = '{'{1, 8, 2}, '{13, 40, 14}, '{62, 3, 60}, '{33, 34, 35}};
+    // requester, first writer, reader, and whether the writer shares too
+    int cases[5][4] = '{
+        '{1, 8, 2, 0},
+        '{13, 40, 14, 0},
+        '{62, 3, 60, 0},
+        '{33, 34, 35, 0},
+        '{2, 1, 9, 1}
+    };
     require_coarse();
     bring_up();
 
@@ -257,15 +265,17 @@ class hn_test_coarse extends hn_test_stash;
       a = cases[i][0];
       w = cases[i][1];
       rd = cases[i][2];
-      what = $sformatf("UPGRADE of %0d, GETX of %0d first, then %0d reads", a, w, rd);
+      what = $sformatf("UPGRADE of %0d, store of %0d first, then %0d reads", a, w, rd);
       x = ln(UPGRADE_BASE + 1 + i);
-      ifetch(a, x, op);
+      if (cases[i][3] != 0) share(x, {a, w}, what);
+      else ifetch(a, x, op);
       env.ag[a].hold_req = 1;
       up = start(AOP_STORE, a, x);
       wait_cycles(3);
       store(w, x, op);
-      expect_op(op, "DATA_E", CS_M, {what, ": the GETX"});
-      expect_acks(op, $countones(groups_of(agent_bit(a)) & ~agent_bit(w)), {what, ": the GETX"});
+      expect_op(op, "DATA_E", CS_M, {what, ": the first store"});
+      expect_acks(op, $countones(groups_of(agent_bit(a)) & ~agent_bit(w)),
+                  {what, ": the first store"});
       wait_lost(a, x);
       load(rd, x, op);
       expect_op(op, "OWNER", CS_S, {what, ": the read"});
