@@ -245,12 +245,14 @@ marked again meanwhile), and the agent models accept that in this build only.
        each round
    * - test_coarse_upgrade_regrouped
      - an UPGRADE from a sharer gets DATA_E with the rest of its group as
-       acks. Then, four times with other agents, the upgrade case: agent a
-       holds S and sends UPGRADE, agent w's GETX is served first and
-       invalidates a, and agent r reads the line through w, so the entry is
-       S with the groups of w and r. a's UPGRADE must get DATA_E from memory
-       with one ack for every other agent of those groups, never UPG_ACK,
-       and the INV must reach exactly them
+       acks. Then, five times with other agents, the regrouped upgrade: agent
+       a holds S and sends UPGRADE, agent w's GETX (or UPGRADE, when w
+       shares the line too) is served first and invalidates a, and agent r
+       reads the line through w, so the entry is S with the groups of w and
+       r. a's UPGRADE must get DATA_E from memory with one ack for every
+       other agent of those groups, never UPG_ACK, and the INV must reach
+       exactly them. The last round is the interface specification's
+       example (a = 2, w = 1, r = 9, 7 acks)
    * - test_coarse_atomic_sharer
      - an ATOMIC ADD from an agent that holds S in a group with other
        sharers (and from one that holds nothing in a marked group): INV to
@@ -286,15 +288,45 @@ marked again meanwhile), and the agent models accept that in this build only.
        (refused) beside agent 62 unmasked (kept), with the counters against
        the model
    * - test_coarse_saturation
-     - test_saturation with 64 sources. The specification states no bound
-       on the wait for a grant, so the test keeps the 16-agent test's 1,024
-       cycles (four times the default AGE_LIMIT) and prints the longest
-       wait it saw
+     - test_saturation with 64 sources sending the 16-agent test's 2,560
+       misses at once (40 each), because 160 each would keep requests
+       waiting past the 20,000-cycle completion bound on the tracker count
+       alone. The specification states no bound on the wait for a grant, so
+       the test keeps the 16-agent test's 1,024 cycles (four times the
+       default AGE_LIMIT) and prints the longest wait it saw
 
 The coarse tests fail at once on any other build. The rest of the test
 list, the unit benches, the gate-level test, the formal proofs and the
 mutants are not run on the 64-agent build, and ``make test-sim`` has no
 64-agent build.
+
+The list was run with seed 1 on the design with the coarse sharer vector,
+before the intake was widened for 64 sources. Every test passed except
+test_coarse_saturation, which is in ``dv/known_failures.txt``. The first
+run of test_coarse_stash_63 found a fault of the reference model, which
+took a stash's DATA out credit from the wrong agents for targets of 31 and
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure (seed 1)
+     - 64-agent build
+   * - GETS in I, REQ to AR (test_latency)
+     - 6 cycles
+   * - GETX to P, REQ to FWD (test_latency)
+     - 6 cycles
+   * - request whose entry is recovered, REQ to completion
+       (test_coarse_recovery: owner in M, one holder a group, 64 holders)
+     - 381, 357 and 357 cycles
+   * - longest wait for a grant with a request retried
+       (test_coarse_saturation)
+     - 1,120 cycles (272 in the 16-agent test_saturation, 1,024 with
+       seed 2)
+   * - requests accepted a cycle while the trackers are full
+       (test_coarse_saturation)
+     - 0.238 (0.263 in the 16-agent test_saturation)
 
 Directory-cache unit test
 -------------------------
