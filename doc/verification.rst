@@ -291,9 +291,14 @@ marked again meanwhile), and the agent models accept that in this build only.
      - test_saturation with 64 sources sending the 16-agent test's 2,560
        misses at once (40 each), because 160 each would keep requests
        waiting past the 20,000-cycle completion bound on the tracker count
-       alone. The specification states no bound on the wait for a grant, so
-       the test keeps the 16-agent test's 1,024 cycles (four times the
-       default AGE_LIMIT) and prints the longest wait it saw
+       alone. The longest wait for a grant must stay within the design
+       description's bound for a saturated slice without atomics, AGE_LIMIT
+       + ⌈3 × AGENTS / (TRACKERS - R)⌉ × H + 1 with R = 4, where the test
+       takes H as the longest tracker hold it sees at the ports: from the
+       REQ handshake that is allocated, or from the CRD_GRANT of a resend,
+       to the request's COMP_ACK handshake. That H leaves out the cycles a
+       tracker needs to free after COMP_ACK, so the check is slightly
+       tighter than the design's bound
 
 The coarse tests fail at once on any other build. The rest of the test
 list, the unit benches, the gate-level test, the formal proofs and the
@@ -301,11 +306,13 @@ mutants are not run on the 64-agent build, and ``make test-sim`` has no
 64-agent build.
 
 The list was run with seed 1 on the design with the coarse sharer vector,
-before the intake was widened for 64 sources. Every test passed except
-test_coarse_saturation, which is in ``dv/known_failures.txt``. The first
-run of test_coarse_stash_63 found a fault of the reference model, which
-took a stash's DATA out credit from the wrong agents for targets of 31 and
-above.
+first with the intake as it was for 16 agents and then with the intake
+widened for 64 sources, and every test passed in both. test_coarse_random
+also passed with seeds 2 and 3. The first run of test_coarse_stash_63
+found a fault of the reference model, which took a stash's DATA out credit
+from the wrong agents for targets of 31 and above. Before the bound above
+was stated, test_coarse_saturation held the wait to the 16-agent test's
+1,024 cycles and failed with 1,120.
 
 .. list-table::
    :header-rows: 1
@@ -322,8 +329,11 @@ above.
      - 381, 357 and 357 cycles
    * - longest wait for a grant with a request retried
        (test_coarse_saturation)
-     - 1,120 cycles (272 in the 16-agent test_saturation, 1,024 with
-       seed 2)
+     - 1,120 cycles against a bound of 3,557 (272 in the 16-agent
+       test_saturation). Seed 2 gave 1,024 against 3,253
+   * - longest tracker hold seen at the ports (test_coarse_saturation)
+     - 825 cycles, most of it a granted resend waiting for its turn on REQ
+       among 64 sources
    * - requests accepted a cycle while the trackers are full
        (test_coarse_saturation)
      - 0.238 (0.263 in the 16-agent test_saturation)

@@ -67,6 +67,7 @@ class hn_req;
   bit lost;  // invalidated while an UPGRADE was in flight
   bit operand_sent;
   bit resent;  // sent again with a grant, so never retried
+  longint t_grant;  // the CRD_GRANT it was resent with came in
   bit evict_slot;  // held in the agent's eviction slots
 endclass
 
@@ -989,6 +990,7 @@ class hn_agent;
     retried.delete(i);
     r.waiting_grant = 0;
     r.resent = 1;
+    r.t_grant = now;
     send_req(r, 1'b1);
     // the head may be on the channel already, so the resend goes second
     if (resend_first && req_q.size() > 2) begin

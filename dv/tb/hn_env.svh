@@ -137,6 +137,12 @@ class hn_env;
   longint rsp_in_log_t[$];
   dat_msg_t dat_in_log[$];
   longint dat_in_log_t[$];
+  // Tracker holds seen at the ports: from the REQ handshake that takes a
+  // tracker, or from the CRD_GRANT that reserves one for a resend, to the
+  // request's COMP_ACK handshake
+  bit time_holds;
+  longint hold_from[int];
+  longint max_hold;
   // FWD handshakes, kept for tests that check their targets
   bit log_fwd;
   fwd_msg_t fwd_log[$];
@@ -321,6 +327,7 @@ class hn_env;
 
     // handshakes into the home
     if (d.req_valid && s.req_ready) begin
+      if (time_holds) time_hold_start(d.req);
       void'(ag[req_sel].req_q.pop_front());
       ag[req_sel].crd_req--;
       req_sel = -1;
@@ -328,6 +335,7 @@ class hn_env;
     end
     if (d.rsp_in_valid && s.rsp_in_ready) begin
       if (d.rsp_in.op == RSP_STASH_KEPT || d.rsp_in.op == RSP_STASH_DROPPED) stash_answer(d.rsp_in);
+      if (time_holds && d.rsp_in.op == RSP_COMP_ACK) time_hold_end(d.rsp_in);
       if (log_inbound) begin
         rsp_in_log.push_back(d.rsp_in);
         rsp_in_log_t.push_back(now);
@@ -671,6 +679,29 @@ class hn_env;
       putx_data_t.delete(s.mem.awaddr);
       putx_line_of_addr.delete(s.mem.awaddr);
     end
+  endfunction
+
+  function int hold_key(int src, int txn);
+    return src * (1 << TXN_W) + txn;
+  endfunction
+
+  // A retried request's entry is replaced by its resend's
+  function void time_hold_start(req_msg_t m);
+    int key;
+    key = hold_key(int'(m.src), int'(m.txn));
+    if (m.granted && ag[m.src].by_txn.exists(int'(m.txn))) begin
+      hold_from[key] = ag[m.src].by_txn[int'(m.txn)].t_grant;
+    end else begin
+      hold_from[key] = now;
+    end
+  endfunction
+
+  function void time_hold_end(rsp_msg_t m);
+    int key;
+    key = hold_key(int'(m.src), int'(m.txn));
+    if (!hold_from.exists(key)) return;
+    if (now - hold_from[key] > max_hold) max_hold = now - hold_from[key];
+    hold_from.delete(key);
   endfunction
 
   function void arm_latency(line_addr_t line);

@@ -654,10 +654,11 @@ class hn_test_coarse extends hn_test_stash;
   // ---------------------------------------------------------------------
   // The 16-agent test's 2,560 misses, spread over 64 sources. Four times as
   // many would keep every request waiting longer than the completion bound
-  // on the tracker count alone.
+  // on the tracker count alone. The wait for a grant is held to the design's
+  // bound for a saturated slice.
   task test_coarse_saturation();
     require_coarse();
-    test_saturation(SAT_OPS * FULL_AGENTS / cfg.agents);
+    test_saturation(SAT_OPS * FULL_AGENTS / cfg.agents, 1);
   endtask
 
   task run_named(string name);

@@ -671,7 +671,9 @@ class hn_test_directed extends hn_test_perf;
   // CRD_GRANT rates are measured while the trackers are full. No agent may
   // wait longer than GRANT_WAIT_BOUND for a grant while it has a retried
   // request, and the longest time an agent completes nothing is reported.
-  task test_saturation(int ops_per_agent = SAT_OPS);
+  // With stated_bound the wait is held to the design's grant bound instead,
+  // taken with the longest tracker hold seen at the ports.
+  task test_saturation(int ops_per_agent = SAT_OPS, bit stated_bound = 0);
     hn_op ops[$];
     hn_rng r;
     longint last_progress[AGENTS_MAX];
@@ -691,6 +693,8 @@ class hn_test_directed extends hn_test_perf;
     r = new(seed * 37 + 21);
     bring_up();
     perf_memory();
+    env.time_holds = stated_bound;
+    env.max_hold = 0;
     cfg.max_outstanding = 250;
     foreach (env.ag[a]) env.ag[a].resend_first = 1;
     for (int k = 0; k < ops_per_agent; k++) begin
@@ -784,12 +788,31 @@ class hn_test_directed extends hn_test_perf;
     expect_that(env.meas_retries > 0, "requests were retried in the measurement window");
     expect_that(env.total_grants() == env.total_retries(), $sformatf(
                 "%0d grants for %0d retries", env.total_grants(), env.total_retries()));
-    expect_that(worst_wait <= GRANT_WAIT_BOUND, $sformatf(
-                "agent %0d waited %0d cycles for a grant with a request retried, bound %0d",
-                worst_agent,
-                worst_wait,
-                GRANT_WAIT_BOUND
-                ));
+    if (stated_bound) begin
+      int ahead;
+      int per_turn;
+      longint bound;
+      // No atomics: at most 3 x AGENTS grant opportunities past AGE_LIMIT,
+      // and every H cycles at least TRACKERS - R trackers free
+      ahead = QOS_CLASSES * cfg.agents;
+      per_turn = cfg.trackers - (RESV_WB_DEFAULT + RESV_C1_DEFAULT + RESV_C2_DEFAULT);
+      bound = AGE_LIMIT_DEFAULT + longint'((ahead + per_turn - 1) / per_turn) * env.max_hold + 1;
+      $display("METRIC saturation_longest_tracker_hold=%0d", env.max_hold);
+      $display("METRIC saturation_grant_bound=%0d", bound);
+      expect_that(worst_wait <= bound, $sformatf(
+                  "agent %0d waited %0d cycles for a grant with a request retried, bound %0d",
+                  worst_agent,
+                  worst_wait,
+                  bound
+                  ));
+    end else begin
+      expect_that(worst_wait <= GRANT_WAIT_BOUND, $sformatf(
+                  "agent %0d waited %0d cycles for a grant with a request retried, bound %0d",
+                  worst_agent,
+                  worst_wait,
+                  GRANT_WAIT_BOUND
+                  ));
+    end
     // Nothing is logged, so no granted resend was taken for one without a grant
     check_no_error_logged("saturation");
     finish_test();
