@@ -211,6 +211,139 @@ Tests
        and evicting a kept line at once, the registers changed once while
        the I/O port is idle, and the counters against the model at the end
 
+64-agent build
+--------------
+
+The 64-agent build has 64 agents and otherwise the full build's sizes (64
+trackers, 128 sets, 64 reads and 64 writes in flight). Its entry keeps the
+coarse sharer vector, in which sharer bit g stands for agents 4g to 4g + 3.
+The testbench is the same as for the other builds, with 64 agent models.
+``make dv64-<test>-s<seed>`` builds it into ``build/dv_vl_agents64`` (with
+the define ``PVH_AGENTS64``) and runs one test, and ``make test`` runs the
+list below. The reference model takes the coarse rules from the agent count,
+so every message of these runs is predicted with them.
+
+Two checks change for this build. Once the traffic has drained, every agent
+that holds a line in S must be in a group that the model's entry marks, and
+an agent in E or M must be the recorded owner of a P entry, as in the other
+builds but with whole groups in place of the sharers. While the traffic
+runs, an agent that fills a line in E or M must be the owner that the
+model's entry records at that moment, because no later request of the line
+is served before its COMP_ACK. A GETS in I that recorded a group rather than
+P(requester) fails there at the fill. An INV may also reach an agent whose
+EJECT has finished while its WB_ACK is still on the way (its group was
+marked again meanwhile), and the agent models accept that in this build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - test_latency
+     - the zero-load GETS to AR and GETX to FWD times, measured and printed
+       as in the full build, with the same 6-cycle check
+   * - test_coarse_random
+     - three rounds of 40 operations per agent, 60% of them on 24 shared
+       lines (loads, stores, instruction fetches, evictions and atomics),
+       100 I/O reads and writes on the same lines, back-pressure on every
+       channel, and the directory compared with the agents' copies after
+       each round
+   * - test_coarse_upgrade_regrouped
+     - an UPGRADE from a sharer gets DATA_E with the rest of its group as
+       acks. Then, five times with other agents, the regrouped upgrade: agent
+       a holds S and sends UPGRADE, agent w's GETX (or UPGRADE, when w
+       shares the line too) is served first and invalidates a, and agent r
+       reads the line through w, so the entry is S with the groups of w and
+       r. a's UPGRADE must get DATA_E from memory with one ack for every
+       other agent of those groups, never UPG_ACK, and the INV must reach
+       exactly them. The last round is the interface specification's
+       example (a = 2, w = 1, r = 9, 7 acks)
+   * - test_coarse_atomic_sharer
+     - an ATOMIC ADD from an agent that holds S in a group with other
+       sharers (and from one that holds nothing in a marked group): INV to
+       every agent of every marked group, the requester included, with one
+       INV_ACK each to the home, the old value returned, and the requester
+       and a former holder then reading the new value
+   * - test_coarse_gets_then_readers
+     - a GETS in I gives DATA_E and P(requester). The owner stores silently,
+       a reader of another group gets the owner's data, a GETX invalidates
+       both groups, and readers of the owner's group, after an EJECT and
+       from memory after a write-back all see the last store. Then random
+       loads of fresh lines with readers and writers of every group
+   * - test_coarse_getx_all_groups
+     - a GETX or UPGRADE to a line with all 16 groups marked (one holder in
+       each group, then all 64 agents holding it): INV to the other 63
+       agents and DATA_E with 63 acks
+   * - test_coarse_flush_all_groups
+     - a flush, an invalidate and a full I/O write of a line with all 16
+       groups marked: INV to all 64 agents and 64 INV_ACKs to the home, also
+       when every holder had dropped its copy, the line uncached and memory
+       holding its last value
+   * - test_coarse_recovery
+     - an entry that comes back from memory with a double-bit error, for a
+       line in M, a line with one holder in every group and a line held by
+       all 64 agents: RECALL to all 64 with one reply each, the dirty copy
+       in memory, one UNCORR event, and the request served from I. The
+       cycles from the request to its completion are printed
+   * - test_coarse_stash_63
+     - stashing writes naming agent 63: a full write to a line in I kept, a
+       partial write to a line with every group marked (agent 63 among the
+       holders) kept after INVs to all 64 agents, a partial write over agent
+       62's dirty copy dropped, and the target masked in STASH_MASK_HI
+       (refused) beside agent 62 unmasked (kept), with the counters against
+       the model
+   * - test_coarse_saturation
+     - test_saturation with 64 sources sending the 16-agent test's 2,560
+       misses at once (40 each), because 160 each would keep requests
+       waiting past the 20,000-cycle completion bound on the tracker count
+       alone. The longest wait for a grant must stay within the design
+       description's bound for a saturated slice without atomics, AGE_LIMIT
+       + ⌈3 × AGENTS / (TRACKERS - R)⌉ × H + 1 with R = 4, where the test
+       takes H as the longest tracker hold it sees at the ports: from the
+       REQ handshake that is allocated, or from the CRD_GRANT of a resend,
+       to the request's COMP_ACK handshake. That H leaves out the cycles a
+       tracker needs to free after COMP_ACK, so the check is slightly
+       tighter than the design's bound
+
+The coarse tests fail at once on any other build. The rest of the test
+list, the unit benches, the gate-level test, the formal proofs and the
+mutants are not run on the 64-agent build, and ``make test-sim`` has no
+64-agent build.
+
+The list was run with seed 1 on the design with the coarse sharer vector,
+first with the intake as it was for 16 agents and then with the intake
+widened for 64 sources, and every test passed in both. test_coarse_random
+also passed with seeds 2 and 3. The first run of test_coarse_stash_63
+found a fault of the reference model, which took a stash's DATA out credit
+from the wrong agents for targets of 31 and above. Before the bound above
+was stated, test_coarse_saturation held the wait to the 16-agent test's
+1,024 cycles and failed with 1,120.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure (seed 1)
+     - 64-agent build
+   * - GETS in I, REQ to AR (test_latency)
+     - 6 cycles
+   * - GETX to P, REQ to FWD (test_latency)
+     - 6 cycles
+   * - request whose entry is recovered, REQ to completion
+       (test_coarse_recovery: owner in M, one holder a group, 64 holders)
+     - 381, 357 and 357 cycles
+   * - longest wait for a grant with a request retried
+       (test_coarse_saturation)
+     - 1,120 cycles against a bound of 3,557 (272 in the 16-agent
+       test_saturation). Seed 2 gave 1,024 against 3,253
+   * - longest tracker hold seen at the ports (test_coarse_saturation)
+     - 825 cycles, most of it a granted resend waiting for its turn on REQ
+       among 64 sources
+   * - requests accepted a cycle while the trackers are full
+       (test_coarse_saturation)
+     - 0.238 (0.263 in the 16-agent test_saturation)
+
 Directory-cache unit test
 -------------------------
 

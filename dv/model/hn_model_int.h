@@ -19,6 +19,9 @@
 #define IN_CREDITS 4
 #define OUT_CREDIT_MAX 15
 #define LINE_MASK_ALL (~(uint64_t)0)
+/* Larger builds keep one sharer bit for each group of GROUP_AGENTS
+ * consecutive agents */
+#define GROUP_AGENTS 4
 /* A final pass may come this many cycles after the reply the model takes
  * as its cue, and a register write reaches the model this many cycles
  * after it took effect */
@@ -266,6 +269,8 @@ typedef struct {
   int agents;
   int trackers;
   amask_t all_agents;
+  int coarse;
+  amask_t all_sharers;
 
   /* configuration */
   int cfg_valid;
@@ -369,6 +374,8 @@ int hn_bad_line(uint64_t line);
 const char *hn_kind_name(int kind);
 
 int hn_agent_ok(int a, const char *what);
+amask_t hn_sharer_bit(int a);
+amask_t hn_sharer_agents(amask_t sharers);
 void hn_take_out_credit(int ch, amask_t vec, const char *what);
 void hn_resolve_recall(txn_t *x);
 

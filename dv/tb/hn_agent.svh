@@ -67,6 +67,7 @@ class hn_req;
   bit lost;  // invalidated while an UPGRADE was in flight
   bit operand_sent;
   bit resent;  // sent again with a grant, so never retried
+  longint t_grant;  // the CRD_GRANT it was resent with came in
   bit evict_slot;  // held in the agent's eviction slots
 endclass
 
@@ -740,6 +741,7 @@ class hn_agent;
       end
     end
     chk.check($sformatf("%s fill (%s)", name(), how), line, d);
+    if (cfg.coarse() && (ns == CS_E || ns == CS_M)) chk.owner_check(id, line, how);
     n_fills++;
     fill_slot_cycles += now - r.t_start;
     dat[line] = d;
@@ -988,6 +990,7 @@ class hn_agent;
     retried.delete(i);
     r.waiting_grant = 0;
     r.resent = 1;
+    r.t_grant = now;
     send_req(r, 1'b1);
     // the head may be on the channel already, so the resend goes second
     if (resend_first && req_q.size() > 2) begin
@@ -1132,7 +1135,9 @@ class hn_agent;
         set_st(line, CS_I);
       end
       FWD_INV: begin
-        if (owner) begin
+        // A group's INV in a coarse build can reach an agent whose EJECT the
+        // home has already finished while its WB_ACK is still on the way
+        if (owner && !(cfg.coarse() && cs == CS_EVICT_E)) begin
           chk.error($sformatf("%s: INV for line %h held in %s", name(), line, cs_name(cs)));
         end
         if (cs == CS_S) set_st(line, CS_I);
