@@ -579,6 +579,16 @@ module fv_req_in
     logic q_ok;
     logic retry_ok;
     logic credit_ok;
+    logic flags_ok;
+
+    // The head's registered flags match the head entry
+    always_comb begin
+      req_entry_t e;
+      e = u_req_in.u_src.q_mem_r[s][u_req_in.u_src.q_rd_r[s]];
+      flags_ok = (u_req_in.q_valid[s] == (dut_q_cnt[s] != '0)) && (!u_req_in.q_valid[s] || (
+          (u_req_in.q_wb[s] == is_wb(e.op)) && (u_req_in.q_amo[s] == (e.op == REQ_ATOMIC)) &&
+          (u_req_in.q_granted[s] == e.granted) && (u_req_in.q_cls[s] == qos_class(e.qos))));
+    end
 
     always_comb begin
       logic [2:0] ahead;
@@ -611,6 +621,7 @@ module fv_req_in
     always_comb begin
       if (i_rst_n) begin
         h_queue : assert (q_ok);
+        h_head_flags : assert (flags_ok);
         h_retry_head : assert (retry_ok);
         h_credits : assert (credit_ok);
       end

@@ -4,8 +4,10 @@
 // one. Retried sources wait per class in age order, and a CRD_GRANT reserves
 // a tracker for the resend, so a granted request is never retried. The pick
 // sees only registered room flags and ends in the allocation register, which
-// the trackers, the data buffer and D0 take in the next cycle. Credits and
-// queues, tracker accounting and the wait queues are submodules.
+// the trackers, the data buffer and D0 take in the next cycle. The round
+// robin over the heads runs in groups of eight, so the winner's kind is known
+// a few gates after the group choice. Credits and queues, tracker accounting
+// and the wait queues are submodules.
 module pvh_req_in
   import pvh_pkg::*;
 #(
@@ -130,7 +132,11 @@ module pvh_req_in
   logic req_ok;
   logic rsp_fire;
   logic dat_fire;
-  logic [AGENTS-1:0] q_nz;
+  logic [AGENTS-1:0] q_valid;
+  logic [AGENTS-1:0] q_wb;
+  logic [AGENTS-1:0] q_amo;
+  logic [AGENTS-1:0] q_granted;
+  logic [AGENTS-1:0][1:0] q_cls;
   logic [AGENTS-1:0] q_pop;
   req_entry_t [AGENTS-1:0] head;
 
@@ -142,24 +148,28 @@ module pvh_req_in
       .AGENTS(AGENTS),
       .SRC_W (SRC_W)
   ) u_src (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_en        (en_r),
-      .i_req_fire  (req_fire),
-      .i_req       (i_req),
-      .o_req_ok    (req_ok),
-      .i_rsp_fire  (rsp_fire),
-      .i_rsp_src   (i_rsp_in_src),
-      .o_rsp_ok    (o_rsp_in_ok),
-      .i_dat_fire  (dat_fire),
-      .i_dat_src   (i_dat_in_src),
-      .o_dat_ok    (o_dat_in_ok),
-      .o_req_crd   (o_req_crd),
-      .o_rsp_crd   (o_rsp_in_crd),
-      .o_dat_crd   (o_dat_in_crd),
-      .i_pop       (q_pop),
-      .o_head_valid(q_nz),
-      .o_head      (head)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_en          (en_r),
+      .i_req_fire    (req_fire),
+      .i_req         (i_req),
+      .o_req_ok      (req_ok),
+      .i_rsp_fire    (rsp_fire),
+      .i_rsp_src     (i_rsp_in_src),
+      .o_rsp_ok      (o_rsp_in_ok),
+      .i_dat_fire    (dat_fire),
+      .i_dat_src     (i_dat_in_src),
+      .o_dat_ok      (o_dat_in_ok),
+      .o_req_crd     (o_req_crd),
+      .o_rsp_crd     (o_rsp_in_crd),
+      .o_dat_crd     (o_dat_in_crd),
+      .i_pop         (q_pop),
+      .o_head_valid  (q_valid),
+      .o_head_wb     (q_wb),
+      .o_head_amo    (q_amo),
+      .o_head_granted(q_granted),
+      .o_head_cls    (q_cls),
+      .o_head        (head)
   );
 
   // Tracker room and grant choice, from the instances further down
@@ -191,6 +201,7 @@ module pvh_req_in
   logic [AGENTS-1:0] hd_alloc_ok;
   logic [AGENTS-1:0] hd_retry_ok;
   logic [1:0] hd_cls[AGENTS];
+  logic [QOS_CLASSES-1:0] can_new_cls;
   logic [AGENTS-1:0] wb_elig;
   logic any_wb;
   logic io_elig;
@@ -201,14 +212,14 @@ module pvh_req_in
 
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
-      hd_valid[s] = en_r && q_nz[s];
-      hd_wb[s] = (head[s].op == REQ_PUTX) || (head[s].op == REQ_EJECT);
-      hd_amo[s] = (head[s].op == REQ_ATOMIC);
-      hd_cls[s] = (head[s].qos == 2'd3) ? 2'd2 : head[s].qos;
-      hd_grant_ok[s] = head[s].granted && !hd_wb[s] &&
+      hd_valid[s] = en_r && q_valid[s];
+      hd_wb[s] = q_wb[s];
+      hd_amo[s] = q_amo[s];
+      hd_cls[s] = q_cls[s];
+      hd_grant_ok[s] = q_granted[s] && !hd_wb[s] &&
           (hd_amo[s] ? pend_amo_nz : class_pending(pend_nz, hd_cls[s]));
       // Resend without a grant left: handled as a new request, logged
-      hd_grant_bad[s] = head[s].granted && !hd_wb[s] && !hd_grant_ok[s];
+      hd_grant_bad[s] = q_granted[s] && !hd_wb[s] && !hd_grant_ok[s];
       wb_elig[s] = hd_valid[s] && hd_wb[s] && can1[POOL_WB] && i_alloc_avail;
     end
   end
@@ -219,8 +230,14 @@ module pvh_req_in
   assign grant_now = grant_cand && !any_wb && rsp_free && en_r;
 
   always_comb begin
+    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+      can_new_cls[c] = can_new[class_pool(2'(c))];
+    end
+  end
+
+  always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
-      hd_new_ok[s] = can_new[class_pool(hd_cls[s])] && (!hd_amo[s] || amo_new);
+      hd_new_ok[s] = class_pending(can_new_cls, hd_cls[s]) && (!hd_amo[s] || amo_new);
       hd_alloc_ok[s] = hd_valid[s] && i_alloc_avail &&
           (hd_wb[s] ? can1[POOL_WB] : (hd_grant_ok[s] || hd_new_ok[s]));
       hd_retry_ok[s] = hd_valid[s] && !hd_wb[s] && !hd_grant_ok[s] && !hd_new_ok[s] &&
@@ -234,6 +251,20 @@ module pvh_req_in
   // ---------------------------------------------------------------------
   // One head a cycle
   // ---------------------------------------------------------------------
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = (AGENTS + GROUP - 1) / GROUP;
+  localparam int unsigned PAD = GROUPS * GROUP;
+
+  // Winner's kind, as the groups carry it to the top
+  typedef struct packed {
+    logic       alloc;
+    logic       amo;
+    logic       granted;
+    logic       grant_bad;
+    logic       wb;
+    logic [1:0] cls;
+  } kind_t;
+
   logic [ARB_N-1:0] arb_req;
   logic [ARB_N-1:0] arb_masked;
   logic [ARB_N-1:0] arb_early;
@@ -243,6 +274,7 @@ module pvh_req_in
   logic io_first;
   logic io_take;
   logic [AGENTS-1:0] early_src;
+  logic early_head;
   logic early_alloc;
   logic early_granted;
   logic early_amo;
@@ -259,7 +291,7 @@ module pvh_req_in
   req_entry_t win_hd;
   src_t win_id;
 
-  // Bit i set when any bit at or below i is set, in log2(ARB_N) levels
+  // Bit i set when any bit at or below i is set, in log2 levels
   function automatic logic [ARB_N-1:0] prefix_or(logic [ARB_N-1:0] vec);
     logic [ARB_N-1:0] acc;
     acc = vec;
@@ -269,8 +301,23 @@ module pvh_req_in
     return acc;
   endfunction
 
-  function automatic logic [ARB_N-1:0] lowest(logic [ARB_N-1:0] vec);
-    return vec & ~(prefix_or(vec) << 1);
+  function automatic logic [GROUP-1:0] lowest_member(logic [GROUP-1:0] vec);
+    logic [GROUP-1:0] acc;
+    acc = vec;
+    for (int unsigned step = 1; step < GROUP; step = step * 2) begin
+      acc = acc | (acc << step);
+    end
+    return vec & ~(acc << 1);
+  endfunction
+
+  // The shift is a concatenation, because one group is a single bit
+  function automatic logic [GROUPS-1:0] lowest_group(logic [GROUPS-1:0] vec);
+    logic [GROUPS-1:0] acc;
+    acc = vec;
+    for (int unsigned step = 1; step < GROUPS; step = step * 2) begin
+      acc = acc | (acc << step);
+    end
+    return vec & ~GROUPS'({acc, 1'b0});
   endfunction
 
   always_comb begin
@@ -281,14 +328,105 @@ module pvh_req_in
     end
   end
 
-  // Round robin over the heads and RAS, with the I/O request left out. The
-  // I/O valid arrives late from pvh_iocoh, so it only decides at the end
-  // whether I/O, which sits between the heads and RAS, comes first.
   assign arb_masked = arb_req & arb_mask_r;
-  assign arb_early = (arb_masked != '0) ? lowest(arb_masked) : lowest(arb_req);
-  assign io_first = arb_mask_r[ARB_IO] ? (arb_masked[AGENTS-1:0] == '0) :
-      ((arb_masked == '0) && (arb_req[AGENTS-1:0] == '0));
-  assign io_take = io_elig && !any_wb && io_first;
+
+  // Round robin over the heads and RAS, with the I/O request left out. The
+  // lowest requesting head at or above the pointer wins, else RAS if it is
+  // above the pointer, else the lowest requesting head, else RAS. Each group
+  // finds its lowest head and that head's kind for both halves, and the top
+  // picks the lowest group, so the result is that of one flat round robin.
+  logic [PAD-1:0] pad_masked;
+  logic [PAD-1:0] pad_req;
+  kind_t [PAD-1:0] pad_kind;
+  logic [GROUP-1:0] member_masked[GROUPS];
+  logic [GROUP-1:0] member_req[GROUPS];
+  logic [GROUPS-1:0] group_masked;
+  logic [GROUPS-1:0] group_req;
+  kind_t kind_masked[GROUPS];
+  kind_t kind_req[GROUPS];
+  logic [GROUPS-1:0] top_masked;
+  logic [GROUPS-1:0] top_req;
+  logic heads_masked;
+  logic heads_req;
+  logic any_masked;
+  kind_t early_kind;
+
+  always_comb begin
+    pad_masked = '0;
+    pad_req = '0;
+    pad_kind = '0;
+    pad_masked[AGENTS-1:0] = arb_masked[AGENTS-1:0];
+    pad_req[AGENTS-1:0] = arb_req[AGENTS-1:0];
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      pad_kind[s] = '{
+          alloc: hd_alloc_ok[s],
+          amo: hd_amo[s],
+          granted: hd_grant_ok[s],
+          grant_bad: hd_grant_bad[s],
+          wb: hd_wb[s],
+          cls: hd_cls[s]
+      };
+    end
+  end
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      member_masked[g] = lowest_member(pad_masked[g*GROUP+:GROUP]);
+      member_req[g] = lowest_member(pad_req[g*GROUP+:GROUP]);
+      group_masked[g] = (pad_masked[g*GROUP+:GROUP] != '0);
+      group_req[g] = (pad_req[g*GROUP+:GROUP] != '0);
+      kind_masked[g] = '0;
+      kind_req[g] = '0;
+      for (int unsigned i = 0; i < GROUP; i++) begin
+        if (member_masked[g][i]) begin
+          kind_masked[g] = kind_masked[g] | pad_kind[g*GROUP+i];
+        end
+        if (member_req[g][i]) begin
+          kind_req[g] = kind_req[g] | pad_kind[g*GROUP+i];
+        end
+      end
+    end
+  end
+
+  assign top_masked = lowest_group(group_masked);
+  assign top_req = lowest_group(group_req);
+  assign heads_masked = (group_masked != '0);
+  assign heads_req = (group_req != '0);
+  assign any_masked = heads_masked || arb_masked[ARB_RAS];
+
+  always_comb begin
+    kind_t top_kind_masked;
+    kind_t top_kind_req;
+    top_kind_masked = '0;
+    top_kind_req = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (top_masked[g]) begin
+        top_kind_masked = top_kind_masked | kind_masked[g];
+      end
+      if (top_req[g]) begin
+        top_kind_req = top_kind_req | kind_req[g];
+      end
+    end
+    arb_early = '0;
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      arb_early[s] = any_masked ? (top_masked[s/GROUP] && member_masked[s/GROUP][s%GROUP]) :
+          (top_req[s/GROUP] && member_req[s/GROUP][s%GROUP]);
+    end
+    if (any_masked) begin
+      early_head = heads_masked;
+      early_kind = top_kind_masked;
+      arb_early[ARB_RAS] = !heads_masked;
+    end else begin
+      early_head = heads_req;
+      early_kind = top_kind_req;
+      arb_early[ARB_RAS] = !heads_req && arb_req[ARB_RAS];
+    end
+  end
+
+  // The I/O valid arrives late from pvh_iocoh, so it only decides at the
+  // end whether I/O, which sits between the heads and RAS, comes first.
+  assign io_first  = arb_mask_r[ARB_IO] ? !heads_masked : (!any_masked && !heads_req);
+  assign io_take   = io_elig && !any_wb && io_first;
   assign arb_grant = io_take ? ARB_N'(1) << ARB_IO : arb_early;
   assign arb_valid = (arb_req != '0) || io_take;
 
@@ -303,28 +441,24 @@ module pvh_req_in
 
   assign early_src = arb_early[AGENTS-1:0];
 
+  // Winner's fields, by its one-hot bit
   always_comb begin
     win_hd = '0;
-    win_wb = 1'b0;
-    early_amo = 1'b0;
-    early_granted = 1'b0;
-    win_grant_bad = 1'b0;
-    win_cls = '0;
     win_id = '0;
-    early_alloc = arb_early[ARB_RAS];
     for (int unsigned s = 0; s < AGENTS; s++) begin
       if (early_src[s]) begin
         win_hd = win_hd | head[s];
-        win_wb = win_wb | hd_wb[s];
-        early_amo = early_amo | hd_amo[s];
-        early_granted = early_granted | hd_grant_ok[s];
-        win_grant_bad = win_grant_bad | hd_grant_bad[s];
-        win_cls = win_cls | hd_cls[s];
         win_id = win_id | src_t'(s);
-        early_alloc = early_alloc | hd_alloc_ok[s];
       end
     end
   end
+
+  assign win_wb = early_head && early_kind.wb;
+  assign early_amo = early_head && early_kind.amo;
+  assign early_granted = early_head && early_kind.granted;
+  assign win_grant_bad = early_head && early_kind.grant_bad;
+  assign win_cls = early_head ? early_kind.cls : 2'd0;
+  assign early_alloc = arb_early[ARB_RAS] || (early_head && early_kind.alloc);
 
   // A head or RAS picked early loses to I/O when I/O comes first
   assign win_io = io_take;
@@ -333,7 +467,7 @@ module pvh_req_in
   assign win_amo = early_amo && !io_take;
   assign win_granted = early_granted && !io_take;
   assign win_alloc = io_take || early_alloc;
-  assign win_retry = (early_src != '0) && !early_alloc && !io_take;
+  assign win_retry = early_head && !early_kind.alloc && !io_take;
   assign q_pop = win_src;
 
   // Picked request
@@ -626,6 +760,21 @@ module pvh_req_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_retry |-> !win_granted && !win_wb);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_req_ready && !o_rsp_in_ready && !o_dat_in_ready);
+
+  // The groups pick what one flat round robin picks, with the kind of the
+  // head that won
+  logic [ARB_N-1:0] flat_masked;
+  logic [ARB_N-1:0] flat_req;
+
+  assign flat_masked = arb_masked & ~(prefix_or(arb_masked) << 1);
+  assign flat_req = arb_req & ~(prefix_or(arb_req) << 1);
+
+  a_round_robin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arb_early == ((arb_masked != '0) ? flat_masked : flat_req));
+  a_winner_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (early_head == (early_src != '0)) && (!early_head || (early_kind == pad_kind[win_id])));
 `endif
 
 endmodule

@@ -1,8 +1,10 @@
 // Inbound credits and source queues of the request intake. Each agent holds
 // credits for REQ, RSP in and DATA in, returned one pulse a cycle a source,
 // and its requests wait in a queue of REQ_CREDITS entries until the intake
-// takes the head. A transfer from a source with no credit is refused here
-// and reported to the parent as an error.
+// takes the head. The head's kind, class and grant flag are kept in
+// registers beside the queue, so the pick starts from flops. A transfer
+// from a source with no credit is refused here and reported to the parent
+// as an error.
 module pvh_req_in_src
   import pvh_pkg::*;
 #(
@@ -29,10 +31,14 @@ module pvh_req_in_src
     output logic [AGENTS-1:0] o_rsp_crd,
     output logic [AGENTS-1:0] o_dat_crd,
 
-    // Queue heads
-    input  logic       [AGENTS-1:0] i_pop,
-    output logic       [AGENTS-1:0] o_head_valid,
-    output req_entry_t [AGENTS-1:0] o_head
+    // Queue heads, with registered flags
+    input  logic       [AGENTS-1:0]      i_pop,
+    output logic       [AGENTS-1:0]      o_head_valid,
+    output logic       [AGENTS-1:0]      o_head_wb,
+    output logic       [AGENTS-1:0]      o_head_amo,
+    output logic       [AGENTS-1:0]      o_head_granted,
+    output logic       [AGENTS-1:0][1:0] o_head_cls,
+    output req_entry_t [AGENTS-1:0]      o_head
 );
 
   localparam int unsigned Q_DEPTH = REQ_CREDITS;
@@ -41,6 +47,22 @@ module pvh_req_in_src
   localparam int unsigned CRD_W = 3;
 
   typedef logic [SRC_W-1:0] src_t;
+
+  typedef struct packed {
+    logic       wb;
+    logic       amo;
+    logic       granted;
+    logic [1:0] cls;
+  } head_flags_t;
+
+  function automatic head_flags_t flags_of(req_op_e op, qos_t qos, logic granted);
+    head_flags_t flags;
+    flags.wb      = (op == REQ_PUTX) || (op == REQ_EJECT);
+    flags.amo     = (op == REQ_ATOMIC);
+    flags.granted = granted;
+    flags.cls     = (qos == 2'd3) ? 2'd2 : qos;
+    return flags;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Sources: range check and index
@@ -85,15 +107,29 @@ module pvh_req_in_src
   logic [AGENTS-1:0] rsp_take;
   logic [AGENTS-1:0] dat_take;
 
-  assign o_req_ok = req_src_ok && (req_held_r[req_src] != '0);
-  assign o_rsp_ok = rsp_src_ok && (rsp_held_r[rsp_src] != '0);
-  assign o_dat_ok = dat_src_ok && (dat_held_r[dat_src] != '0);
+  logic [AGENTS-1:0] req_has;
+  logic [AGENTS-1:0] rsp_has;
+  logic [AGENTS-1:0] dat_has;
 
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
-      req_take[s] = i_req_fire && o_req_ok && (req_src == src_t'(s));
-      rsp_take[s] = i_rsp_fire && o_rsp_ok && (rsp_src == src_t'(s));
-      dat_take[s] = i_dat_fire && o_dat_ok && (dat_src == src_t'(s));
+      req_has[s] = (req_held_r[s] != '0);
+      rsp_has[s] = (rsp_held_r[s] != '0);
+      dat_has[s] = (dat_held_r[s] != '0);
+    end
+  end
+
+  assign o_req_ok = req_src_ok && req_has[req_src];
+  assign o_rsp_ok = rsp_src_ok && rsp_has[rsp_src];
+  assign o_dat_ok = dat_src_ok && dat_has[dat_src];
+
+  // Each source checks its own credit, so no source select sits between the
+  // port and the queue write
+  always_comb begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      req_take[s] = i_req_fire && req_src_ok && (req_src == src_t'(s)) && req_has[s];
+      rsp_take[s] = i_rsp_fire && rsp_src_ok && (rsp_src == src_t'(s)) && rsp_has[s];
+      dat_take[s] = i_dat_fire && dat_src_ok && (dat_src == src_t'(s)) && dat_has[s];
     end
   end
 
@@ -155,7 +191,59 @@ module pvh_req_in_src
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
       o_head[s] = q_mem_r[s][q_rd_r[s]];
-      o_head_valid[s] = (q_cnt_r[s] != '0);
+    end
+  end
+
+  // Head flags, registered from the head of the next cycle. The entry behind
+  // the head and the arriving request are decoded from registers and the
+  // port, so the pop only selects.
+  logic [AGENTS-1:0] head_valid_r;
+  head_flags_t head_flags_r[AGENTS];
+  logic [AGENTS-1:0] head_valid_nxt;
+  head_flags_t head_flags_nxt[AGENTS];
+  head_flags_t in_flags;
+
+  assign in_flags = flags_of(i_req.op, i_req.qos, i_req.granted);
+
+  always_comb begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      logic [QPTR_W-1:0] behind;
+      logic more;
+      behind = q_rd_r[s] + 1'b1;
+      more = (q_cnt_r[s] > QCNT_W'(1'b1));
+      head_valid_nxt[s] = req_take[s] || more || ((q_cnt_r[s] != '0) && !i_pop[s]);
+      if (i_pop[s]) begin
+        head_flags_nxt[s] = more ? flags_of(q_mem_r[s][behind].op, q_mem_r[s][behind].qos,
+                                            q_mem_r[s][behind].granted) : in_flags;
+      end else if (q_cnt_r[s] != '0) begin
+        head_flags_nxt[s] = head_flags_r[s];
+      end else begin
+        head_flags_nxt[s] = in_flags;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= '0;
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        head_flags_r[s] <= '0;
+      end
+    end else begin
+      head_valid_r <= head_valid_nxt;
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        head_flags_r[s] <= head_flags_nxt[s];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      o_head_valid[s]   = head_valid_r[s];
+      o_head_wb[s]      = head_flags_r[s].wb;
+      o_head_amo[s]     = head_flags_r[s].amo;
+      o_head_granted[s] = head_flags_r[s].granted;
+      o_head_cls[s]     = head_flags_r[s].cls;
     end
   end
 
@@ -208,6 +296,13 @@ module pvh_req_in_src
         4'(dat_held_r[s]) + 4'(dat_owed_r[s]) + 4'(dat_crd_r[s]) == 4'(DAT_IN_CREDITS));
     a_pop_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[s] |-> q_cnt_r[s] != '0);
+    // The registered flags follow the head
+    a_head_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (head_valid_r[s] == (q_cnt_r[s] != '0)) &&
+        (!head_valid_r[s] || (head_flags_r[s] == flags_of(
+        o_head[s].op, o_head[s].qos, o_head[s].granted
+    ))));
   end
 `endif
 
