@@ -98,6 +98,17 @@ module pvh_req_in_pool
     endcase
   endfunction
 
+  // Flag at a room taken of -1 to 3, with ge[k] the room at least k
+  function automatic logic room_at(logic [4:0] ge, logic [2:0] taken);
+    case (taken)
+      3'd0: return ge[1];
+      3'd1: return ge[2];
+      3'd2: return ge[3];
+      3'd3: return ge[4];
+      default: return ge[0];
+    endcase
+  endfunction
+
   cnt_t used_r[POOLS];
   cnt_t pend_r[QOS_CLASSES];
   logic [AMO_W-1:0] pend_amo_r;
@@ -179,10 +190,10 @@ module pvh_req_in_pool
   logic [3:0] amo_below;
   logic [POOLS-1:0] claim_grant;
   logic [POOLS-1:0] claim_alloc;
-  logic [1:0] claims[POOLS];
-  logic [1:0] absorbed[POOLS];
-  logic [1:0] claim_total;
-  logic [2:0] dec_nxt[POOLS];
+  logic [POOLS-1:0] grant_absorbed;
+  logic [POOLS-1:0] alloc_absorbed;
+  logic [POOLS-1:0] alloc_sub;
+  logic [2:0] grant_dec[POOLS];
   logic [POOLS-1:0] room1_nxt;
   logic [POOLS-1:0] room2_nxt;
 
@@ -242,14 +253,25 @@ module pvh_req_in_pool
     claim_grant[POOL_C0] = i_grant_now && (i_gsel[0] || i_gsel[WQ_AMO]);
     claim_grant[POOL_C1] = i_grant_now && i_gsel[1];
     claim_grant[POOL_C2] = i_grant_now && i_gsel[2];
-    claim_total = 2'(alloc_new_claim) + 2'(i_grant_now);
+  end
+
+  // A claim that its own pool's shortfall takes leaves every other pool's
+  // room as it was. The grant's share is known before the pick, and the
+  // pick's claim, which a grant into the same pool would leave with one
+  // less of the shortfall, only selects.
+  always_comb begin
     for (int unsigned p = 0; p < POOLS; p++) begin
-      claims[p] = 2'(claim_grant[p]) + 2'(claim_alloc[p]);
-      // Claims that the pool's own shortfall takes
-      if (claims[p] == 2'd2) begin
-        absorbed[p] = short_ge[p][2] ? 2'd2 : {1'b0, short_ge[p][1]};
-      end else begin
-        absorbed[p] = {1'b0, claims[p][0] && short_ge[p][1]};
+      grant_absorbed[p] = claim_grant[p] && short_ge[p][1];
+      alloc_absorbed[p] = claim_grant[p] ? short_ge[p][2] : short_ge[p][1];
+    end
+    for (int unsigned q = 0; q < POOLS; q++) begin
+      grant_dec[q] = 3'(i_grant_now);
+      alloc_sub[q] = 1'b0;
+      for (int unsigned p = 0; p < POOLS; p++) begin
+        if (p != q) begin
+          grant_dec[q] = grant_dec[q] - 3'(grant_absorbed[p]);
+          alloc_sub[q] = alloc_sub[q] || (claim_alloc[p] && alloc_absorbed[p]);
+        end
       end
     end
   end
@@ -258,31 +280,50 @@ module pvh_req_in_pool
   // class's shortfall absorbs gives the other pools one more.
   always_comb begin
     for (int unsigned q = 0; q < POOLS; q++) begin
-      dec_nxt[q] = 3'(claim_total);
-      for (int unsigned p = 0; p < POOLS; p++) begin
-        if (p != q) begin
-          dec_nxt[q] = dec_nxt[q] - 3'(absorbed[p]);
+      logic room1_less;
+      logic room1_same;
+      logic room1_more;
+      logic room2_less;
+      logic room2_same;
+      logic room2_more;
+      room1_less = room_at(free_room_ge[q], grant_dec[q] - 3'd1);
+      room1_same = room_at(free_room_ge[q], grant_dec[q]);
+      room1_more = room_at(free_room_ge[q], grant_dec[q] + 3'd1);
+      room2_less = room_at(free_room_ge[q], grant_dec[q]);
+      room2_same = room_at(free_room_ge[q], grant_dec[q] + 3'd1);
+      room2_more = room_at(free_room_ge[q], grant_dec[q] + 3'd2);
+      case ({alloc_new_claim, alloc_sub[q]})
+        2'b10: begin
+          room1_nxt[q] = room1_more;
+          room2_nxt[q] = room2_more;
         end
-      end
-      case (dec_nxt[q])
-        3'd0: begin
-          room1_nxt[q] = free_room_ge[q][1];
-          room2_nxt[q] = free_room_ge[q][2];
-        end
-        3'd1: begin
-          room1_nxt[q] = free_room_ge[q][2];
-          room2_nxt[q] = free_room_ge[q][3];
-        end
-        3'd2: begin
-          room1_nxt[q] = free_room_ge[q][3];
-          room2_nxt[q] = free_room_ge[q][4];
+        2'b01: begin
+          room1_nxt[q] = room1_less;
+          room2_nxt[q] = room2_less;
         end
         default: begin
-          room1_nxt[q] = free_room_ge[q][0];
-          room2_nxt[q] = free_room_ge[q][1];
+          room1_nxt[q] = room1_same;
+          room2_nxt[q] = room2_same;
         end
       endcase
     end
+  end
+
+  // Shortfall flags after this cycle's claims
+  logic short_c1_nxt;
+  logic short_c2_nxt;
+
+  always_comb begin
+    logic [1:0] taken_c1;
+    logic [1:0] taken_c2;
+    taken_c1 = 2'(grant_absorbed[POOL_C1]);
+    taken_c2 = 2'(grant_absorbed[POOL_C2]);
+    short_c1_nxt = claim_alloc[POOL_C1] ?
+        short_left(short_ge[POOL_C1], taken_c1 + 2'(alloc_absorbed[POOL_C1])) :
+        short_left(short_ge[POOL_C1], taken_c1);
+    short_c2_nxt = claim_alloc[POOL_C2] ?
+        short_left(short_ge[POOL_C2], taken_c2 + 2'(alloc_absorbed[POOL_C2])) :
+        short_left(short_ge[POOL_C2], taken_c2);
   end
 
   // Accounting updates
@@ -334,8 +375,8 @@ module pvh_req_in_pool
       endcase
       room1_r <= room1_nxt;
       room2_r <= room2_nxt;
-      short_c1_r <= short_left(short_ge[POOL_C1], absorbed[POOL_C1]);
-      short_c2_r <= short_left(short_ge[POOL_C2], absorbed[POOL_C2]);
+      short_c1_r <= short_c1_nxt;
+      short_c2_r <= short_c2_nxt;
       case ({grant_amo, alloc_new_claim && i_alloc_amo})
         2'b00: begin
           amo_room1_r <= amo_below[0];
