@@ -269,6 +269,22 @@ module pvh_req_in_wait
   // Retry counts, and the wait-queue pushes they cause. One RSP leaves a
   // cycle, so at most one queue is pushed a cycle.
   // ---------------------------------------------------------------------
+  // Whether the retried source waits in each queue yet, found with its
+  // one-hot bit so that no encoder and select follow the pick
+  logic [WQ_N-1:0] retry_first;
+
+  always_comb begin
+    retry_first = '0;
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      if (i_retry_hit[s]) begin
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          retry_first[c] = retry_first[c] || (retry_r[s][c] == '0);
+        end
+        retry_first[WQ_AMO] = retry_first[WQ_AMO] || (amo_retry_r[s] == '0);
+      end
+    end
+  end
+
   always_comb begin
     wq_push = '0;
     wq_pop = grant_q;
@@ -276,11 +292,11 @@ module pvh_req_in_wait
     if (i_retry) begin
       wq_push_src = i_retry_src;
       if (i_retry_amo) begin
-        wq_push[WQ_AMO] = (amo_retry_r[i_retry_src] == '0);
+        wq_push[WQ_AMO] = retry_first[WQ_AMO];
       end else begin
         for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
           if (i_retry_cls == 2'(c)) begin
-            wq_push[c] = (retry_r[i_retry_src][c] == '0);
+            wq_push[c] = retry_first[c];
           end
         end
       end
