@@ -1,5 +1,6 @@
 # Unit tests of pvh_req_in and pvh_tt, built with Verilator at the full
-# and the reduced size and run on fixed seeds from random initial state.
+# and the reduced size, and pvh_req_in also at 64 agents, and run on fixed
+# seeds from random initial state.
 
 UNIT_TESTS += unit_req_in unit_tt
 
@@ -8,6 +9,8 @@ UNIT_RT_VFLAGS := lint/verilator.vlt dv/unit/unit_rt.vlt --binary --timing --ass
 UNIT_RT_PNR := -GAGENTS=4 -GTRACKERS=16
 UNIT_RT_SEEDS_FULL := 1 2 3
 UNIT_RT_SEEDS_PNR := 11 12 13
+UNIT_RT_A64 := -GAGENTS=64
+UNIT_RT_SEEDS_A64 := 21 22
 
 UNIT_REQ_IN_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/common/pvh_fifo.sv rtl/pvh_req_in_src.sv \
 	rtl/pvh_req_in_pool.sv rtl/pvh_req_in_wait.sv rtl/pvh_req_in.sv \
@@ -17,11 +20,13 @@ UNIT_TT_SRC := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/pvh_tt_pkg.sv rtl/pvh
 	dv/unit/tt/tb_tt.sv
 
 # $(1) test name, $(2) testbench module, $(3) sources, $(4) reduced-size
-# parameters. Each build and each seed runs; any failure fails the test.
+# parameters, $(5) 64-agent parameters or nothing. Each build and each seed
+# runs; any failure fails the test.
 define unit_rt_recipe
 	@dir=$(BUILD)/$(1); mkdir -p $$dir $(COV_DATA); status=0; \
-	for size in full pnr; do \
+	for size in full pnr $(if $(5),a64); do \
 	  if [ $$size = pnr ]; then params="$(4)"; seeds="$(UNIT_RT_SEEDS_PNR)"; \
+	  elif [ $$size = a64 ]; then params="$(5)"; seeds="$(UNIT_RT_SEEDS_A64)"; \
 	  else params=""; seeds="$(UNIT_RT_SEEDS_FULL)"; fi; \
 	  if ! verilator $(UNIT_RT_VFLAGS) --top-module $(2) -Mdir $$dir/$$size $$params $(3) \
 	      > $$dir/$$size.build.log 2>&1; then \
@@ -47,7 +52,7 @@ endef
 .PHONY: unit_req_in unit_tt
 
 unit_req_in:
-	$(call unit_rt_recipe,unit_req_in,tb_req_in,$(UNIT_REQ_IN_SRC),$(UNIT_RT_PNR))
+	$(call unit_rt_recipe,unit_req_in,tb_req_in,$(UNIT_REQ_IN_SRC),$(UNIT_RT_PNR),$(UNIT_RT_A64))
 
 unit_tt:
 	$(call unit_rt_recipe,unit_tt,tb_tt,$(UNIT_TT_SRC),$(UNIT_RT_PNR) -GSETS=16)

@@ -10,6 +10,10 @@ module tb_req_in;
 
   localparam int unsigned WQ_AMO = 3;
   localparam int unsigned MAX_OUT = 20;  // requests an agent keeps open
+  // Grant bound of the design document: once a waiting source has waited
+  // AGE_LIMIT cycles, no more than 4 x AGENTS - 1 other grants go in cycles
+  // where its class could take one
+  localparam int GRANT_PASS_BOUND = 4 * int'(AGENTS) - 1;
 
   // -----------------------------------------------------------------------
   // Design
@@ -181,6 +185,8 @@ module tb_req_in;
   typedef struct {
     int src;
     longint start;
+    int ahead;   // entries waiting in any queue when it was pushed
+    int passed;  // grants to others after its limit, its class with room
   } waiter_t;
 
   localparam int RSP_Q_DEPTH = 2;
@@ -226,6 +232,10 @@ module tb_req_in;
   int n_free_grant_pick = 0;
   int n_free_b2b_full = 0;
   int n_grant_pick = 0;
+  // Grant bound
+  int n_passed_max = 0;
+  int n_wait_full = 0;
+  longint n_grant_wait_max = 0;
 
   function automatic void model_reset();
     for (int s = 0; s < AGENTS; s++) begin
@@ -256,6 +266,43 @@ module tb_req_in;
       m_wait[q].delete();
     end
     m_rsp_q.delete();
+  endfunction
+
+  // A source joins the back of a wait queue behind every entry waiting now
+  function automatic void wait_push(int q, int s, longint t);
+    int ahead;
+    ahead = 0;
+    for (int k = 0; k < 4; k++) ahead += m_wait[k].size();
+    m_wait[q].push_back('{src: s, start: t, ahead: ahead, passed: 0});
+    if (m_wait[q].size() == AGENTS) n_wait_full++;
+    if (m_wait[q].size() > AGENTS) fail($sformatf("wait queue %0d holds %0d sources", q, m_wait[q].size()));
+  endfunction
+
+  // Every grant of a cycle in which a waiting source's class could take
+  // one passes that source, once it has waited the age limit, unless it
+  // is the one granted
+  function automatic void count_passes(bit cand[4], int gsel, longint t, logic [15:0] limit);
+    for (int q = 0; q < 4; q++) begin
+      if (cand[q]) begin
+        foreach (m_wait[q][i]) begin
+          if (!(q == gsel && i == 0) && (t - m_wait[q][i].start) >= longint'(limit)) begin
+            m_wait[q][i].passed++;
+            if (m_wait[q][i].passed > n_passed_max) n_passed_max = m_wait[q][i].passed;
+            if (m_wait[q][i].passed > m_wait[q][i].ahead ||
+                m_wait[q][i].passed > GRANT_PASS_BOUND) begin
+              fail($sformatf(
+                   "source %0d in wait queue %0d passed by %0d grants with %0d ahead of it, bound %0d",
+                   m_wait[q][i].src,
+                   q,
+                   m_wait[q][i].passed,
+                   m_wait[q][i].ahead,
+                   GRANT_PASS_BOUND
+                   ));
+            end
+          end
+        end
+      end
+    end
   endfunction
 
   function automatic int pool_of_class(int cls);
@@ -636,10 +683,10 @@ module tb_req_in;
         m_queue[s].pop_front();
         m_owed[0][s]++;
         if (hd_amo[s]) begin
-          if (m_amo_retry[s] == 0) m_wait[WQ_AMO].push_back('{src: s, start: t});
+          if (m_amo_retry[s] == 0) wait_push(WQ_AMO, s, t);
           m_amo_retry[s]++;
         end else begin
-          if (m_retry[s][hd_cls[s]] == 0) m_wait[hd_cls[s]].push_back('{src: s, start: t});
+          if (m_retry[s][hd_cls[s]] == 0) wait_push(hd_cls[s], s, t);
           m_retry[s][hd_cls[s]]++;
         end
       end
@@ -648,7 +695,9 @@ module tb_req_in;
     // Grant
     if (grant_exp) begin
       waiter_t w;
+      count_passes(cand, gsel, t, r.age_limit_prev);
       w = m_wait[gsel].pop_front();
+      if (t - w.start > n_grant_wait_max) n_grant_wait_max = t - w.start;
       m_rsp_q.push_back('{
                         op: RSP_CRD_GRANT,
                         dst: agent_t'(w.src),
@@ -661,11 +710,11 @@ module tb_req_in;
       if (gsel == 3) begin
         m_amo_retry[w.src]--;
         m_pend_amo++;
-        if (m_amo_retry[w.src] > 0) m_wait[3].push_back('{src: w.src, start: t});
+        if (m_amo_retry[w.src] > 0) wait_push(3, w.src, t);
       end else begin
         m_retry[w.src][gsel]--;
         m_pend[gsel]++;
-        if (m_retry[w.src][gsel] > 0) m_wait[gsel].push_back('{src: w.src, start: t});
+        if (m_retry[w.src][gsel] > 0) wait_push(gsel, w.src, t);
       end
     end
 
@@ -1283,7 +1332,9 @@ module tb_req_in;
       cfg.resv_c1 = 4'($urandom_range(3));
       cfg.resv_c2 = 4'($urandom_range(3));
     end
-    cfg.age_limit = 16'($urandom_range(20, 300));
+    // Waits grow with the number of sources, and the limit with them, so
+    // that waiting heads still cross it at 64 agents
+    cfg.age_limit = 16'($urandom_range(20, (AGENTS > 16) ? 300 * AGENTS / 16 : 300));
     age_limit_base = cfg.age_limit;
     age_limit_want = cfg.age_limit;
     $display("config: agents %0d trackers %0d resv wb %0d c1 %0d c2 %0d age limit %0d", AGENTS,
@@ -1410,6 +1461,8 @@ module tb_req_in;
              n_free_retry, n_free_grant, n_free_pick, n_free_grant_pick);
     $display("frees back to back with sources waiting %0d, grants beside a pick %0d",
              n_free_b2b_full, n_grant_pick);
+    $display("most grants past one aged source %0d (bound %0d), full wait queues %0d, longest wait %0d",
+             n_passed_max, GRANT_PASS_BOUND, n_wait_full, n_grant_wait_max);
     if (errors == 0) begin
       $display("PASS tb_req_in (%0d cycles)", cycle);
     end else begin
