@@ -1169,7 +1169,8 @@ class hn_test_stash extends hn_test_directed;
     expect_reg(REG_STASH_CTRL, 32'h0, "STASH_CTRL after a reset in mid-stash");
     expect_reg(REG_STASH_MASK, stash_mask_bits() & 32'hFFFF_FFFF,
                "STASH_MASK after a reset in mid-stash");
-    expect_reg(REG_STASH_MASK_HI, stash_mask_bits() >> 32, "STASH_MASK_HI after a reset in mid-stash");
+    expect_reg(REG_STASH_MASK_HI, stash_mask_bits() >> 32,
+               "STASH_MASK_HI after a reset in mid-stash");
     expect_reg(REG_STASH_KEPT, 32'h0, "STASH_KEPT after a reset in mid-stash");
     expect_reg(REG_STASH_DROPPED, 32'h0, "STASH_DROPPED after a reset in mid-stash");
     stash_mask_now = '1;

@@ -8,7 +8,7 @@ module tb_ras
   import pvh_pkg::*;
 #(
     parameter int unsigned AGENTS = 16,
-    parameter int unsigned SETS = 128
+    parameter int unsigned SETS   = 128
 );
 
   import "DPI-C" function int unsigned hdr_count();
