@@ -42,9 +42,9 @@ Units
    * - pvh_req_in
      - Per-source request queues, inbound credits, tracker allocation,
        RETRY and CRD_GRANT, reservations and caps
-     - 16 queues of 4 and the inbound credits (pvh_req_in_src), reservation
-       counters (pvh_req_in_pool), retry counts per source and class and
-       age-ordered wait queues (pvh_req_in_wait)
+     - a queue of 4 and the inbound credits per agent (pvh_req_in_src),
+       reservation counters (pvh_req_in_pool), retry counts per source and
+       class and age-ordered wait queues (pvh_req_in_wait)
    * - pvh_tt
      - 64 trackers: allocation, line CAM, wait chains, needs and sticky
        events, pass scheduling, reply checking, timeouts
@@ -333,6 +333,138 @@ holds in M. The recovery writes agent 2's line back with the new bytes 0 to
 3 already over it, because both sit in one slot, and the write then writes
 bytes 0 to 3 again with only those strobes. Nothing can read the line in
 between, since every other request for it waits behind the write.
+
+Request intake
+--------------
+
+Every agent has a queue of four requests in pvh_req_in_src, and the kind,
+class and grant flag of each queue's head sit in registers beside it. Each
+cycle the intake takes one request from the heads, the I/O port and the RAS
+engine, by round robin over AGENTS + 2 positions. An ordinary request gets
+a tracker or a RETRY in that cycle. A retried source waits in one of four
+wait queues (classes 0, 1 and 2, and atomics) in the order of its first
+retry. It sits in a queue once however many of its requests are retried,
+and its retry count for that queue is kept beside the queues. A grant takes
+the head of one queue, and the source goes to the back again if it still
+has retries of that kind. Which head is granted follows the rules of the
+interface specification.
+
+The grant choice only ever looks at four heads. It reads a registered flag
+for each head (past the age limit) and for each pair of heads (which is
+older), so it is the same few gates at any number of agents. The granted
+source is read from its queue by a registered pointer, a select of AGENTS
+to 1 that is ready before the choice.
+
+The round robin over the heads is split into groups of eight. Each group
+finds its lowest requesting head, both at or above the pointer and
+overall, together with that head's kind (tracker or RETRY, write-back,
+atomic, granted, class). The top then picks the lowest group in the same
+way and takes that group's kind. The winner is the one a flat round robin
+would pick, and an assertion compares the two in every run. At 64 agents
+the kind is ready after a prefix OR over eight heads, a prefix OR over the
+eight groups and two AND-OR selects of eight, where the flat form needs a
+prefix OR over 66 positions in seven levels and then an AND-OR of 64.
+pvh_req_in_pool works out the next room flags for every outcome of the
+pick before the pick is known, so the pick's claim only selects among them.
+No step of the decision walks the sources one a cycle.
+
+The flops kept per agent grow with AGENTS as below. The 16-agent column is
+the full build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Flops
+     - Per agent
+     - 16 agents
+     - 64 agents
+   * - Source queues (4 entries of 62 bits)
+     - 248
+     - 3,968
+     - 15,872
+   * - Queue pointers, counts and head flags
+     - 13
+     - 208
+     - 832
+   * - Inbound credits (REQ, RSP in, DATA in)
+     - 21
+     - 336
+     - 1,344
+   * - Retry counts (three classes and atomics, 9 bits each)
+     - 36
+     - 576
+     - 2,304
+   * - Wait queues (source id and 16-bit stamp, four queues)
+     - 4 × (id + 16)
+     - 1,280
+     - 5,632
+   * - Wait-queue pointers, counts, head ages and age order
+     -
+     - 216
+     - 240
+   * - Round-robin pointer
+     - 1
+     - 18
+     - 66
+   * - Total
+     -
+     - 6,602
+     - 26,290
+
+Grant bound
+~~~~~~~~~~~
+
+Entries enter a wait queue at the back, and at most one entry is pushed a
+cycle, so every waiting entry has an age of its own. We call a cycle a
+grant opportunity of a class when that class's pool has room for one more
+claim (for atomics the operand store as well), no write-back at a queue head
+can take a tracker, the response queue has room and the home is enabled.
+A grant is made in every such cycle.
+
+Take an entry that has waited AGE_LIMIT cycles, counted from the cycle its
+RETRY was decided, or from its previous grant if it went to the back
+again. In every grant opportunity of its class from then on, the grant goes
+to it or to an entry pushed before it. The oldest head past the limit wins,
+and the entry, or the older head of its own queue, is among the
+candidates. Entries pushed later never get ahead of it, and a source that is
+granted and goes to the back again is behind it. Each queue holds a source
+at most once, so at most 4 × AGENTS - 1 entries can be ahead. A retried
+source therefore has its CRD_GRANT no later than the 4 × AGENTS-th grant
+opportunity of its class after it has waited AGE_LIMIT cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Grant opportunities after AGE_LIMIT, at most
+     - 4 agents
+     - 16 agents
+     - 64 agents
+   * - Atomics waiting too
+     - 16
+     - 64
+     - 256
+   * - No atomic waiting
+     - 12
+     - 48
+     - 192
+
+In cycles this depends on how fast trackers come back. Let H be the longest
+a tracker stays claimed, from the grant or allocation that claims it to its
+free, and R the sum of the three reservations in RESERVE (4 at reset). Take
+a saturated slice in which no write-back reaches a queue head, the response
+queue never fills and classes 1 and 2 never fall short of their
+reservations while the source waits. Then every tracker outside the
+reservations that frees gives the class one grant opportunity in the next
+cycle, because a new request, the I/O port and RAS need room for two in a
+cycle with a grant. At least TRACKERS - R such trackers free in any H
+cycles, so a retried source waits at most AGE_LIMIT + ⌈N / (TRACKERS -
+R)⌉ × H + 1 cycles for its grant, with N the opportunities of the table. At
+64 agents with the reset values and no atomics that is AGE_LIMIT + 4 × H +
+1, for example 857 cycles with H = 150, and with atomics waiting AGE_LIMIT
++ 5 × H + 1. At 16 agents it is AGE_LIMIT + H + 1 without atomics and
+AGE_LIMIT + 2 × H + 1 with them.
 
 Trackers and serialization
 --------------------------
@@ -1342,6 +1474,12 @@ loads of the AR and FWD registers keep their one cycle.
        cycle after its decision. Under RSP-out back-pressure two messages
        can wait before the intake stops deciding, where one could before.
    * - pvh_req_in
+     - Each source queue's head has its write-back, atomic, granted and
+       class flags in registers, loaded from the entry behind the head or
+       from the arriving request, with the pop as the last select. The pick
+       starts from these flags rather than from a queue read.
+     - None. The flags always match the head.
+   * - pvh_req_in
      - The I/O request comes late from pvh_iocoh's operation table, so it
        stays out of the round robin over the queue heads and RAS. The
        registered pointer alone tells whether I/O would come first, and
@@ -1493,7 +1631,11 @@ third round's best figure was -496 ps.
 
 Since the fourth run, pvh_data's memory write take is decided from
 registers and the I/O and atomic read requests instead of behind their
-takes, which removes the unit's worst path above.
+takes, which removes the unit's worst path above. The intake now starts its
+pick from registered head flags, runs its round robin in groups of eight
+and lets the pick only select the next room flags (see "Request intake"),
+which shortens its path from a queue read to the room flags. Synthesis has
+not been run on these changes.
 
 A unit can also be synthesized alone at full size with ``make synth-unit
 UNIT=<unit>``, which writes ``build/synth_<unit>`` and its ``units.rpt``.

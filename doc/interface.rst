@@ -616,7 +616,7 @@ was poisoned the line is not changed and the result beat is poisoned.
 Retry, credit grants and reservations
 -------------------------------------
 
-pvh_req_in takes one request a cycle from the heads of the 16 source queues
+pvh_req_in takes one request a cycle from the heads of the AGENTS source queues
 and the internal I/O and RAS sources. An ordinary request (not PUTX or
 EJECT, not granted) gets a tracker or an immediate RETRY, so no queue ever
 waits for trackers. A class may take a tracker only when the trackers left
@@ -634,6 +634,8 @@ AGE_LIMIT cycles wins over every class. A grant reserves a tracker for the
 resend (and for an atomic-only grant an operand entry too), so a granted
 request is never retried. A resend marked granted for which no grant is
 outstanding is handled as a new request and logged as a protocol error.
+The design description states how long a retried source can wait for its
+grant (Request intake, Grant bound).
 
 PUTX and EJECT are never retried. A write-back waits at the head of its
 source queue only while the write-back pool and the shared trackers are all

@@ -237,6 +237,31 @@ below are from one ``make unit_dcache``, which passed.
      - none
      - 0.502 in every run, as the stall rules alone give
 
+Request intake unit test
+------------------------
+
+``make unit_req_in`` runs the intake's own bench at the full size (seeds 1
+to 3), at the reduced size (4 agents and 16 trackers, seeds 11 to 13) and
+at 64 agents (seeds 21 and 22), from random initial state with assertions
+on. Random agents send requests of every kind and class, resend with the
+grants they get, and send RSP and DATA transfers, some of them without a
+credit. A tracker pool frees trackers after short or long holds, and the
+I/O port and RAS raise requests beside them. A model of the intake,
+written from the interface specification, follows every cycle: each
+source's requests are taken in order, a request that its class has no room
+for is retried, a tracker that frees goes to a waiting write-back first
+and then to a grant, the grant goes to the oldest head past the age limit
+or else the highest class, reservations and caps hold, and every credit
+comes back to its own source. The age limit is lowered and restored under
+traffic, and a reset comes in the middle of the run.
+
+The model also checks the grant bound of the design description. For every
+waiting source that has waited the age limit, it counts the grants that go
+to others in cycles where the source's class could take one, and the count
+may pass neither the entries that were waiting when the source was pushed
+nor 4 x AGENTS - 1. In the runs of this tree the largest count was 9 at 4
+agents, 38 at 16 and 125 at 64.
+
 Line writes
 -----------
 
