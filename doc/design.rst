@@ -138,7 +138,8 @@ inverted so that unswept memory (all zeros) decodes as uncorrectable rather
 than as a valid I entry. Fields that a state does not use are zero. The
 sharer vector is a superset, because agents drop S lines silently. The
 owner is 6 bits in every build, like every agent id, and in a build of up
-to 16 agents sharer bit i stands for agent i.
+to 16 agents sharer bit i stands for agent i. In the 64-agent build bit g
+stands for agents 4g to 4g + 3 (see Coarse sharer vector).
 
 Protocol
 --------
@@ -315,13 +316,13 @@ RECALL are acknowledged to the home, and RECALL works in every agent state.
      - I
 
 A lookup that finds PS without a tracker, an entry with the recover bit, or
-an uncorrectable entry first runs the recovery. The entry becomes S with all
-16 sharers and recover set, RECALL goes to every agent, and once every reply
-is in a RECOVER pass writes I and the original request looks up again. The
-recovery's own look-up sends nothing to the requester. Before the second
-look-up the tracker empties its slot and forgets the recalled data and its
-memory write, so an ATOMIC gets its one DBID from the second look-up and its
-ALU waits for the line that this look-up reads.
+an uncorrectable entry first runs the recovery. The entry becomes S with
+every sharer bit of the build and recover set, RECALL goes to every agent,
+and once every reply is in a RECOVER pass writes I and the original request
+looks up again. The recovery's own look-up sends nothing to the requester.
+Before the second look-up the tracker empties its slot and forgets the
+recalled data and its memory write, so an ATOMIC gets its one DBID from the
+second look-up and its ALU waits for the line that this look-up reads.
 
 An I/O write cannot give up its slot in the same way, because the I/O port
 copies the write's data into the slot once, at allocation. Its slot is cut
@@ -882,6 +883,21 @@ DATA out credit returns reach the counters one cycle after the pulse.
 Tracker allocation is also registered, so a slot is cleared in the cycle
 after allocation, and writes that arrive in that cycle already carry the new
 generation.
+
+No write source can be held off, so the depth of the write queues rests on
+the rates of their sources. The I/O port hands a write's data over after
+the write's request is taken, as one or two beats in consecutive cycles,
+and it can make its next request only once the last beat has gone. A cycle
+without an I/O beat therefore follows every write. The beats of a write
+stay on one slot and never go back from beat 1 to beat 0, and the register
+that combines narrow I/O beats passes each write on as at most two
+entries. The I/O queue of four entries thus takes at most two entries in
+any three cycles, one for each bank in the case of a two-beat write. For
+example, writes A and B with beats in cycles 1, 2, 4 and 5 push A's beat 0
+in cycle 2, its beat 1 in cycle 3 and B's beats in cycles 5 and 6.
+pvh_data asserts these rules at its port (``a_io_wr_one_slot`` and
+``a_io_wr_gap``), and a beat that still finds the queue full is counted as
+a fatal error.
 
 A send job waits until its slot is full and its agent holds a credit. Ready
 jobs are registered, and the pick takes one of them into the candidate
@@ -1969,6 +1985,202 @@ it adds them, as it does the error counts. An event therefore shows in its
 counter two cycles after it reaches pvh_ras, and a write to a counter acts
 before the events that reach the counter in the write's cycle. The counters
 are added in two 16-bit halves like ERR_COUNT.
+
+Coarse sharer vector
+--------------------
+
+The 64-agent build (AGENTS = 64) keeps the 25-bit entry. Its 16 sharer bits
+name groups of 4 agents, bit g standing for agents 4g to 4g + 3, and the
+6-bit owner field stays exact, so P, PS, forwards, owner replies and the
+write-back races work as in the precise build. pvh_proto reads and writes
+group bits in the rows below, the marked groups are expanded into a 64-bit
+target vector, so pvh_fwd sends one multicast INV, and pvh_tt keeps a
+64-bit set of pending replies per tracker. Builds of 16 or fewer agents are
+unchanged.
+
+.. list-table:: Rows that change in the coarse build
+   :header-rows: 1
+   :widths: 12 24 30 34
+
+   * - State
+     - Event
+     - Precise
+     - Coarse
+   * - I
+     - GET_INSTR
+     - S{req}
+     - S{group(req)}
+   * - S
+     - GETS, GET_INSTR
+     - S + req
+     - S + group(req)
+   * - S
+     - GETX, UPGRADE served as GETX
+     - INV to the sharers but req, acks to req
+     - INV to every agent of every marked group but req, acks to req, ack
+       count = number of targets
+   * - S
+     - UPGRADE from a sharer
+     - UPG_ACK
+     - served as GETX (memory read, DATA_E with the ack count)
+   * - S
+     - ATOMIC
+     - INV to the sharers, req included, acks to the home
+     - INV to every agent of every marked group, req included, acks to the
+       home
+   * - S
+     - I/O write, flush, invalidate
+     - INV to the sharers, acks to the home
+     - INV to every agent of every marked group, acks to the home
+   * - P(o)
+     - GETS, GET_INSTR
+     - PS(o, {req})
+     - PS(o, {group(req)}), the tracker keeps req
+   * - PS(o, {r})
+     - ACCEPTS, PUTS
+     - S{o, r}
+     - S{group(o), group(r)}
+   * - PS(o, {r})
+     - EJECT, PUTX reply
+     - S{r}
+     - S{group(r)}
+   * - any
+     - uncorrectable entry
+     - S with every agent, RECALL to all
+     - S with all 16 groups, RECALL to all 64 agents
+
+GETS to a line in I still gives DATA_E and P(req). Recording S{group(req)}
+there would let the requester store silently in M while the entry names no
+owner. The UPGRADE row is the one real loss. A group bit can be set again
+by another member after an INV took the requester's copy, so a marked group
+does not prove that the requester holds the line, and answering UPG_ACK
+would make it the owner of data it does not have. Memory is current in S,
+so every UPGRADE in S reads the line and gets DATA_E, which costs one memory
+read. For an EJECT or PUTX reply to FWD_GETS we write S{group(r)} only,
+because the owner keeps no copy, and its group stays marked anyway when it
+is the requester's.
+
+With a target vector the ack count to the requester is the number of
+targets, at most 63, which fits the 6-bit count of DATA_E. A home operation
+can have 64 targets, so its tracker sets one bit per INV or RECALL target,
+clears it on the matching reply and goes on when the set is empty. It never
+counts. A multicast INV takes the FWD credit of every target, and the home's
+acks come back at up to one a cycle on RSP in, so a recovery at 64 agents
+waits at least 64 cycles for them.
+
+Groups include agents that never touched the line, so an INV can reach an
+agent in any state. The messages model found one such case that the
+precise build never sees: an agent whose EJECT was served still holds its
+E data until WB_ACK, and a group member's GET_INSTR marks the group, so the
+next GETX sends the agent an INV while it is in E. The agent drops the copy
+and acknowledges, which the agent rules already require. The model runs are
+described in the verification plan.
+
+How the mode is built
+~~~~~~~~~~~~~~~~~~~~~
+
+A build of 64 agents keeps the 25-bit entry and reads each of its 16 sharer
+bits as a group of four agents, so bit g stands for agents 4g to 4g + 3. The
+owner field stays exact, so P, PS, forwards and owner replies work as in the
+precise builds. The mode follows from AGENTS when the design is elaborated
+(``coarse_build`` in the package is true above 16 agents), and the interface
+specification gives the rows that change.
+
+All of the mode sits in pvh_proto. Two generate branches, ``g_precise`` and
+``g_coarse``, produce the same few signals, and the table below them is
+shared by both modes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Signal
+     - Precise build
+     - Coarse build
+   * - ``marked``
+     - sharer bits of agents of the build
+     - sharer bits of groups of the build
+   * - ``sharers``
+     - the agents of the marked bits
+     - every agent of every marked group (``group_agents``)
+   * - ``req_mark``, ``replier_mark``
+     - the agent's own bit
+     - the agent's group bit (``agent_group``)
+   * - ``others_acks``
+     - population count of the INV targets
+     - four times the marked groups, less one if the requester's group is
+       marked (``group_ack_count``)
+   * - ``upgrade_kept``
+     - the requester's bit is set
+     - zero, so every UPGRADE in S gets a memory read and DATA_E
+
+The precise branch computes exactly what the table computed before, so a
+build of 16 or fewer agents has the same logic and the same latency
+(``dv-latency-s1`` still gives 6 and 6 cycles). Every row that invalidates
+uses ``sharers``: a GETX or an UPGRADE masks out the requester's bit and
+sends the rest one INV with acks to the requester, and atomics, I/O writes,
+flushes and invalidates send INV to all of it with acks to the home. A read
+adds ``req_mark``. A PS entry records ``req_mark`` as its waiter, and its
+RESOLVE writes ``replier_mark | req_mark`` after ACCEPTS or PUTS and
+``req_mark`` alone after EJECT or PUTX. The tracker needs nothing new for
+that, because the pass already carries the requester (``src``) and the agent
+that replied (``owner``). A recovery marks every group of the build
+(``build_sharers``, also used for the entries that D3 and the fill path
+rebuild) and recalls every agent.
+
+The group expansion is wiring. Each group bit drives the bits of its four
+agents, so an INV set costs the same AND with the requester's decoded id as
+in a precise build, only 64 bits wide. It reads the entry and the pass from
+the D3 registers, which D2 loaded with the corrected entry. The ack count
+never counts 64 bits: it adds the 16 group bits, shifts the sum by two and
+subtracts the requester's own mark. That is exact because every marked group
+lies wholly inside the build, and an assertion compares it with the number of
+INV targets. The largest count is 63, a GETX with all 16 groups marked.
+
+Every 64-bit set that D3 produces is registered by the unit that keeps it,
+in the D3 cycle, and the wide checks that follow start from those
+registers. pvh_tt loads the set into the tracker's pending set, which
+every reply on RSP in is checked against and which must empty before the
+RESOLVE or RECOVER pass. A recovery therefore waits for 64 replies as a set,
+never as a count. pvh_fwd loads the targets into its job table or straight
+into the FWD output register, and the send takes one credit of each target
+at once. pvh_data keeps DATA_E's ack count in its send job. The one wide
+check inside the D3 cycle is pvh_fwd's direct load, which needs a credit for
+every target of the decision. It is an AND over 64 targets where a precise
+build has 16, and we have not measured its timing at 64 agents.
+
+The per-agent state grows with AGENTS as below. The pending and replied
+sets of pvh_tt are 64 bits in every build, but in a precise build the bits
+above AGENTS are loaded with zero and never change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Flops
+     - 16 agents
+     - 64 agents
+   * - pvh_tt pending sets, 64 trackers
+     - 1,024
+     - 4,096
+   * - pvh_tt replied sets (``acked``), 64 trackers
+     - 1,024
+     - 4,096
+   * - pvh_fwd FWD job targets, 64 trackers
+     - 1,024
+     - 4,096
+   * - pvh_fwd FWD and RSP credit counters (4 bits) and their input and
+       take registers
+     - 192
+     - 768
+   * - pvh_data DATA out credit counters (4 bits) and their return and take
+       registers
+     - 96
+     - 384
+
+The replied set only travels in the RESOLVE and RECOVER passes, which
+pvh_proto does not read. pvh_proto itself keeps no state and adds a
+16-input population count and a 7-bit subtract.
 
 Protocol models
 ---------------
