@@ -361,10 +361,11 @@ finds its lowest requesting head, both at or above the pointer and
 overall, together with that head's kind (tracker or RETRY, write-back,
 atomic, granted, class). The top then picks the lowest group in the same
 way and takes that group's kind. The winner is the one a flat round robin
-would pick, and an assertion compares the two in every run. At 64 agents
-the kind is ready after a prefix OR over eight heads, a prefix OR over the
-eight groups and two AND-OR selects of eight, where the flat form needs a
-prefix OR over 66 positions in seven levels and then an AND-OR of 64.
+would pick, and an assertion compares the two in every simulation. At 64
+agents the kind is ready after a prefix OR over eight heads, a prefix OR
+over the eight groups and two AND-OR selects of eight, where the flat form
+needs a prefix OR over 66 positions in seven levels and then an AND-OR of
+64.
 pvh_req_in_pool works out the next room flags for every outcome of the
 pick before the pick is known, so the pick's claim only selects among them.
 No step of the decision walks the sources one a cycle.
@@ -2177,6 +2178,8 @@ above AGENTS are loaded with zero and never change.
        registers
      - 96
      - 384
+
+The request intake's own per-agent flops are listed under Request intake.
 
 The replied set only travels in the RESOLVE and RECOVER passes, which
 pvh_proto does not read. pvh_proto itself keeps no state and adds a

@@ -793,7 +793,10 @@ depth 3 rather than 2, since a clocked assertion is compared a step after
 its expression. In two runs each on their own, at load averages of 17 to
 27 on the shared machine, req_in passed in 271 s and 299 s and
 req_in_cover in 51 s and 26 s. At 4 trackers and depth 2 req_in had taken
-24 s at a load of about 6.
+24 s at a load of about 6. The registered head flags of the source queues
+added the invariant ``h_head_flags`` (one a source), which ties them to
+the queue head. With it, req_in passed in 203 s and req_in_cover in 24 s,
+the two run together on the shared machine.
 
 The write-data FIFO changed pvh_axim after that run. The three axim runs
 then passed on their own on a machine shared with other jobs: axim_order
@@ -884,7 +887,7 @@ counts twice.
      - the other 15 harness assertions
      - all, to depth 13
    * - req_in
-     - 66 harness assertions, ``h_*`` invariants included
+     - 68 harness assertions, ``h_*`` invariants included
      - all, unbounded
    * - tt
      - 40 harness assertions (without ``a_head_offered`` and ``a_done_*``)
