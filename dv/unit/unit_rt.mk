@@ -1,6 +1,6 @@
 # Unit tests of pvh_req_in and pvh_tt, built with Verilator at the full
-# and the reduced size, and pvh_tt also at 64 agents, and run on fixed seeds
-# from random initial state.
+# size, the reduced size and 64 agents, and run on fixed seeds from random
+# initial state.
 
 UNIT_TESTS += unit_req_in unit_tt
 
@@ -51,7 +51,7 @@ endef
 .PHONY: unit_req_in unit_tt
 
 unit_req_in:
-	$(call unit_rt_recipe,unit_req_in,tb_req_in,$(UNIT_REQ_IN_SRC),$(UNIT_RT_PNR))
+	$(call unit_rt_recipe,unit_req_in,tb_req_in,$(UNIT_REQ_IN_SRC),$(UNIT_RT_PNR),-GAGENTS=64)
 
 unit_tt:
 	$(call unit_rt_recipe,unit_tt,tb_tt,$(UNIT_TT_SRC),$(UNIT_RT_PNR) -GSETS=16,-GAGENTS=64)
