@@ -172,7 +172,11 @@ module pvh_req_in_src
   // ---------------------------------------------------------------------
   // Source queues
   // ---------------------------------------------------------------------
-  req_entry_t q_mem_r[AGENTS][Q_DEPTH];
+  // Every head and the entry behind it are read in every cycle, so the
+  // queues are registers. The array is packed so that synthesis keeps it as
+  // registers and does not take the 64 queues of the 64-agent build for one
+  // memory over the size that the RAM wrapper maps to a macro.
+  req_entry_t [AGENTS-1:0][Q_DEPTH-1:0] q_mem_r;
   logic [QPTR_W-1:0] q_rd_r[AGENTS];
   logic [QPTR_W-1:0] q_wr_r[AGENTS];
   logic [QCNT_W-1:0] q_cnt_r[AGENTS];

@@ -67,7 +67,9 @@ module pvh_req_in_wait
 
   logic [RETRY_W-1:0] retry_r[AGENTS][QOS_CLASSES];
   logic [RETRY_W-1:0] amo_retry_r[AGENTS];
-  waiter_t wq_mem_r[WQ_N][AGENTS];
+  // Each queue is read at its head and further back in every cycle, so it
+  // is kept in registers, packed for the same reason as the request queues.
+  waiter_t [WQ_N-1:0][AGENTS-1:0] wq_mem_r;
   src_t wq_rd_r[WQ_N];
   src_t wq_wr_r[WQ_N];
   logic [WCNT_W-1:0] wq_cnt_r[WQ_N];
