@@ -948,6 +948,8 @@ class hn_agent;
         finish_other(r, "WB_ACK");
       end
       RSP_UPG_ACK: begin
+        if (cfg.coarse()) chk.error($sformatf("%s txn %0d line %h: UPG_ACK in the coarse build",
+                                              name(), r.txn, r.line));
         if (r.op != REQ_UPGRADE || r.lost || state(r.line) != CS_S || r.beats != 0) begin
           chk.error($sformatf(
                     "%s txn %0d line %h: UPG_ACK for %s, lost %0d, state %s",
@@ -1425,6 +1427,12 @@ class hn_agent;
     if (m.op == hold_fwd_op && t < hold_fwd_until) t = hold_fwd_until;
     fwd_in.push_back(m);
     fwd_in_t.push_back(t);
+  endfunction
+
+  // Forwards held by hold_fwd_op are taken from this cycle on
+  function void release_fwd();
+    hold_fwd_until = now;
+    foreach (fwd_in[i]) if (fwd_in[i].op == hold_fwd_op && fwd_in_t[i] > now) fwd_in_t[i] = now;
   endfunction
 
   function void recv_rsp(rsp_msg_t m);

@@ -17,6 +17,11 @@ class hn_test_coarse extends hn_test_stash;
   localparam longint ALL_GROUPS_BASE = 2400;
   localparam longint FLUSH_BASE = 2500;
   localparam longint STASH_BASE = 2600;
+  localparam longint EJECT_BASE = 2700;
+  localparam longint REGAINED_BASE = 2800;
+
+  // Cycles between the requests of the regained-group case
+  localparam int REGAINED_GAP = 20;
 
   function new(hn_cfg c, hn_env e, virtual hn_tb_if v, string name, longint unsigned s);
     super.new(c, e, v, name, s);
@@ -27,7 +32,8 @@ class hn_test_coarse extends hn_test_stash;
     return name inside {"coarse_random", "coarse_upgrade_regrouped", "coarse_atomic_sharer",
                         "coarse_gets_then_readers", "coarse_getx_all_groups",
                         "coarse_flush_all_groups", "coarse_recovery", "coarse_stash_63",
-                        "coarse_saturation"};
+                        "coarse_saturation", "coarse_inv_after_eject",
+                        "coarse_upgrade_regained_group"};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -136,10 +142,11 @@ class hn_test_coarse extends hn_test_stash;
     env.log_inbound = 1;
   endfunction
 
-  // The forwards of one kind for line x since the log started must reach
-  // exactly the agents in want, each once, all naming one tracker; returns
-  // that tracker
-  function int expect_fwd(line_addr_t x, fwd_op_e op, bit to_home, agent_vec_t want, string what);
+  // The forwards of one kind for line x since the log started (of tracker
+  // only_trk alone, when given) must reach exactly the agents in want, each
+  // once, all naming one tracker; returns that tracker
+  function int expect_fwd(line_addr_t x, fwd_op_e op, bit to_home, agent_vec_t want, string what,
+                          int only_trk = -1);
     agent_vec_t got;
     int trk;
     int parts;
@@ -150,6 +157,7 @@ class hn_test_coarse extends hn_test_stash;
       fwd_msg_t f;
       f = env.fwd_log[i];
       if (f.addr != x || f.op != op) continue;
+      if (only_trk >= 0 && int'(f.trk) != only_trk) continue;
       expect_that(f.to_home == to_home, $sformatf(
                   "%s: %s with to_home %0d", what, op.name(), f.to_home));
       expect_that((got & f.targets) == 0, $sformatf(
@@ -190,6 +198,13 @@ class hn_test_coarse extends hn_test_stash;
                 got,
                 want
                 ));
+  endfunction
+
+  function hn_op raw_request(int agent, req_op_e rop, line_addr_t x);
+    hn_op op;
+    op = mk(AOP_RAW, agent, x);
+    op.raw_op = rop;
+    return op;
   endfunction
 
   function void expect_uncached(line_addr_t x, string what);
@@ -661,6 +676,156 @@ class hn_test_coarse extends hn_test_stash;
     test_saturation(SAT_OPS * FULL_AGENTS / cfg.agents, 1);
   endtask
 
+  // ---------------------------------------------------------------------
+  // INV to an owner whose EJECT was served
+  // ---------------------------------------------------------------------
+
+  // Agent 4 holds E and sends EJECT, and its WB_ACK is held in the agent.
+  // Agent 5's GET_INSTR then marks group 1, so agent 9's GETX sends agent 4
+  // an INV while it still waits in E. Agent 9 can only complete with agent
+  // 4's INV_ACK, and must do so before the EJECT ends.
+  task eject_round(bit from_gets, longint idx);
+    hn_op op;
+    hn_op ev;
+    line_addr_t x;
+    longint t0;
+    string what;
+    x = ln(idx);
+    what = $sformatf("INV after agent 4's EJECT, its E from a %s", from_gets ? "GETS" : "GETX");
+    if (from_gets) begin
+      load(4, x, op);
+    end else begin
+      op = raw_request(4, REQ_GETX, x);
+      do_op(op);
+    end
+    expect_op(op, "DATA_E", CS_E, {what, ": agent 4 reads"});
+
+    // EJECT served, WB_ACK held
+    env.ag[4].hold_rsp_op = RSP_WB_ACK;
+    env.ag[4].hold_rsp_until = env.now + HOLD;
+    ev = start(AOP_EVICT, 4, x);
+    t0 = env.now;
+    while (env.ag[4].held_rsp.size() == 0 && env.now - t0 < SETUP_BOUND) @(negedge vif.clk);
+    expect_that(env.ag[4].held_rsp.size() == 1, {what, ": the home answered the EJECT"});
+    expect_state(4, x, CS_EVICT_E, {what, ": EJECT outstanding"});
+
+    ifetch(5, x, op);
+    expect_op(op, "DATA_S", CS_S, {what, ": GET_INSTR of agent 5"});
+    expect_entry_s(x, groups_of(agent_bit(5)), {what, ": after the GET_INSTR"});
+    expect_state(4, x, CS_EVICT_E, {what, ": EJECT outstanding after the GET_INSTR"});
+
+    // GETX of another group
+    start_log();
+    store(9, x, op);
+    expect_op(op, "DATA_E", CS_M, {what, ": GETX of agent 9"});
+    expect_acks(op, 4, {what, ": GETX of agent 9"});
+    void'(expect_fwd(x, FWD_INV, 0, groups_of(agent_bit(5)), {what, ": GETX of agent 9"}));
+    expect_that(!ev.done, $sformatf("%s: the EJECT ended before agent 9 completed", what));
+    expect_state(5, x, CS_I, {what, ": agent 5 after the INV"});
+
+    env.ag[4].hold_rsp_until = env.now;
+    wait_op(ev);
+    expect_op(ev, "WB_ACK", CS_I, {what, ": the EJECT"});
+    wait_idle();
+    check_directory();
+    load(4, x, op);
+    expect_op(op, "OWNER", CS_S, {what, ": agent 4 reads again"});
+    wait_idle();
+  endtask
+
+  task test_coarse_inv_after_eject();
+    require_coarse();
+    bring_up();
+    eject_round(0, EJECT_BASE);
+    eject_round(1, EJECT_BASE + 1);
+    check_no_error_logged("INV after a served EJECT");
+    finish_test();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // UPGRADE after its group was marked again
+  // ---------------------------------------------------------------------
+
+  // Agent 5 holds S and its INV is held in the agent. Agent 4's GETX, agent
+  // 9's GETS and agent 5's UPGRADE follow 20 cycles apart, and the INV goes
+  // on once the UPGRADE has left. Agent 4's answer to the forwarded GETS
+  // marks groups 1 and 2, so the UPGRADE finds its group marked although
+  // agent 5 holds nothing, and must get DATA_E with 7 acks from memory.
+  // The dirty round has agent 4 store first and answer PUTS with its data.
+  task regained_round(bit dirty, longint idx);
+    hn_op op;
+    hn_op wr;
+    hn_op rd;
+    hn_op up;
+    line_addr_t x;
+    longint t0;
+    agent_vec_t want;
+    string what;
+    x = ln(idx);
+    what = $sformatf("UPGRADE of agent 5 in a regained group, agent 4 %s", dirty ? "dirty" : "clean");
+    ifetch(5, x, op);
+    expect_op(op, "DATA_S", CS_S, {what, ": GET_INSTR of agent 5"});
+
+    env.ag[5].hold_fwd_op = FWD_INV;
+    env.ag[5].hold_fwd_until = env.now + HOLD;
+    start_log();
+    if (dirty) begin
+      wr = start(AOP_STORE, 4, x);
+    end else begin
+      wr = raw_request(4, REQ_GETX, x);
+      env.push(wr);
+    end
+    wait_cycles(REGAINED_GAP);
+    rd = start(AOP_LOAD, 9, x);
+    wait_cycles(REGAINED_GAP);
+    up = raw_request(5, REQ_UPGRADE, x);
+    env.push(up);
+
+    // the UPGRADE out while agent 5 still holds S
+    t0 = env.now;
+    while ((!env.ag[5].busy.exists(x) || env.ag[5].req_q.size() != 0) &&
+           env.now - t0 < SETUP_BOUND)
+      @(negedge vif.clk);
+    expect_that(env.ag[5].busy.exists(x) && env.ag[5].req_q.size() == 0, $sformatf(
+                "%s: the UPGRADE left agent 5", what));
+    expect_state(5, x, CS_S, {what, ": agent 5 when its UPGRADE leaves"});
+    expect_that(env.ag[5].fwd_in.size() == 1 && !wr.done, $sformatf(
+                "%s: agent 5 holds %0d forwards, agent 4 done %0d, want its INV held",
+                what,
+                env.ag[5].fwd_in.size(),
+                wr.done));
+    env.ag[5].release_fwd();
+
+    wait_op(wr);
+    expect_op(wr, "DATA_E", dirty ? CS_M : CS_E, {what, ": GETX of agent 4"});
+    expect_acks(wr, 3, {what, ": GETX of agent 4"});
+    void'(expect_fwd(x, FWD_INV, 0, groups_of(agent_bit(5)) & ~agent_bit(4),
+                     {what, ": GETX of agent 4"}, wr.trk));
+    wait_op(rd);
+    expect_op(rd, "OWNER", CS_S, {what, ": GETS of agent 9"});
+    expect_replies(rd.trk, dirty ? RSP_PUTS : RSP_ACCEPTS, dirty ? RSP_PUTS : RSP_ACCEPTS,
+                   agent_bit(4), {what, ": agent 4's answer"});
+
+    wait_op(up);
+    want = groups_of(agent_bit(4) | agent_bit(9)) & ~agent_bit(5);
+    expect_op(up, "DATA_E", CS_E, what);
+    expect_acks(up, 7, what);
+    void'(expect_fwd(x, FWD_INV, 0, want, what, up.trk));
+    wait_idle();
+    expect_state(4, x, CS_I, what);
+    expect_state(9, x, CS_I, what);
+    check_directory();
+  endtask
+
+  task test_coarse_upgrade_regained_group();
+    require_coarse();
+    bring_up();
+    regained_round(0, REGAINED_BASE);
+    regained_round(1, REGAINED_BASE + 1);
+    check_no_error_logged("UPGRADE in a regained group");
+    finish_test();
+  endtask
+
   task run_named(string name);
     case (name)
       "coarse_random": test_coarse_random();
@@ -672,6 +837,8 @@ class hn_test_coarse extends hn_test_stash;
       "coarse_recovery": test_coarse_recovery();
       "coarse_stash_63": test_coarse_stash_63();
       "coarse_saturation": test_coarse_saturation();
+      "coarse_inv_after_eject": test_coarse_inv_after_eject();
+      "coarse_upgrade_regained_group": test_coarse_upgrade_regained_group();
       default: ;
     endcase
   endtask
