@@ -282,8 +282,7 @@ Review of the coarse sharer vector
 A reader who had only the requirements and the plan worked cases through
 the coarse mode of the 64-agent build, where each sharer bit stands for a
 group of 4 agents. The plan was fixed for each finding. The 64-agent tests
-named here are planned in the verification plan and not written yet, so
-only the model runs have been run.
+named here are in the 64-agent test list and passed with seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -305,7 +304,7 @@ only the model runs have been run.
        requester included, with acks to the home, as in the precise build.
        Only GETX and an UPGRADE served as GETX leave the requester out. I/O
        writes, flushes and invalidates include everyone.
-     - coarse_atomic_sharer (not written), msg_coarse_one_line (with the
+     - dv64-coarse_atomic_sharer, msg_coarse_one_line (with the
        requester left out it breaks directory coverage in 6 steps)
    * - 33
      - The coarse row gave S + group(req) for a GETS in I too, which
@@ -317,7 +316,7 @@ only the model runs have been run.
      - GET_INSTR in I and GETS or GET_INSTR in S give S + group(req). GETS
        in I stays P(req). The checkers also require that an agent in E or
        M is the recorded owner of a P or PS entry.
-     - coarse_gets_then_readers (not written), msg_coarse and
+     - dv64-coarse_gets_then_readers, dv64-coarse_random, msg_coarse and
        msg_coarse_one_line (with S recorded both fail the ownership check
        in 3 steps)
    * - 34
@@ -328,6 +327,6 @@ only the model runs have been run.
      - minor
      - DATA_E and UPG_ACK carry a 6-bit count (at most 63). The home waits
        on its tracker's 64-bit set of pending replies and never counts.
-     - coarse_getx_all_groups and coarse_flush_all_groups (not written).
-       The model's trackers wait on a set of replies, but no run has more
-       than 3 targets.
+     - dv64-coarse_getx_all_groups, dv64-coarse_flush_all_groups. The
+       model's trackers wait on a set of replies, but no run has more than
+       3 targets.

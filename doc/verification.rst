@@ -259,6 +259,17 @@ marked again meanwhile), and the agent models accept that in this build only.
        other agent of those groups, never UPG_ACK, and the INV must reach
        exactly them. The last round is the interface specification's
        example (a = 2, w = 1, r = 9, 7 acks)
+   * - test_coarse_upgrade_regained_group
+     - the model's UPGRADE counterexample at its own timing: agent 5's
+       UPGRADE leaves while it holds S with its INV held, and waits at the
+       home behind agent 4's GETX and agent 9's GETS. It must get DATA_E with
+       7 acks, never UPG_ACK, once agent 4's answer has marked groups 1 and
+       2 (clean and dirty owner rounds)
+   * - test_coarse_inv_after_eject
+     - the model's EJECT counterexample: an INV reaches agent 4 in E with
+       its EJECT served and the WB_ACK held, and agent 4 must acknowledge to
+       agent 9's GETX (DATA_E with 4 acks) before its EJECT ends (E from a
+       GETX and from a GETS)
    * - test_coarse_atomic_sharer
      - an ATOMIC ADD from an agent that holds S in a group with other
        sharers (and from one that holds nothing in a marked group): INV to
@@ -314,7 +325,10 @@ mutants are not run on the 64-agent build, and ``make test-sim`` has no
 The list was run with seed 1 on the design with the coarse sharer vector,
 first with the intake as it was for 16 agents and then with the intake
 widened for 64 sources, and every test passed in both. test_coarse_random
-also passed with seeds 2 and 3. The first run of test_coarse_stash_63
+also passed with seeds 2 and 3. test_coarse_inv_after_eject and
+test_coarse_upgrade_regained_group came later and passed with seed 1 on the
+design with the widened intake, as did a rerun of every other coarse test
+with the agents' new UPG_ACK check. The first run of test_coarse_stash_63
 found a fault of the reference model, which took a stash's DATA out credit
 from the wrong agents for targets of 31 and above. Before the bound above
 was stated, test_coarse_saturation held the wait to the 16-agent test's
@@ -1683,47 +1697,59 @@ test_stash_bench
 
 The tests below run in the 64-agent build, where groups hold 4 agents
 (agent 5 is in group 1 with agents 4, 6 and 7, agent 9 in group 2). They
-come from the coarse runs of the messages model and are not written yet.
-The first two are the model's counterexamples, and the other two are its
-traces with a review fault put back. Besides these, coarse_getx_all_groups
-(a GETX to a line with all 16 groups marked gets DATA_E with 63 acks) and
+come from the coarse runs of the messages model. The first two are the
+model's counterexamples, and the other two are its traces with a review
+fault put back. Besides these, coarse_getx_all_groups (a GETX to a line
+with all 16 groups marked gets DATA_E with 63 acks) and
 coarse_flush_all_groups (a flush of such a line waits for 64 INV_ACKs)
 cover the ack count, which no model run reaches. The reference model
-predicts every message, and no protocol error may be logged.
+predicts every message, no protocol error may be logged, and the agent
+model fails any coarse test that sees an UPG_ACK. All four passed with
+seed 1.
 
 coarse_inv_after_eject
    Agent 4 gets DATA_E for a GETX to a line in I and sends EJECT, and the
-   agent model holds its WB_ACK back. Agent 5 sends GET_INSTR and gets
-   DATA_S. Agent 9 then sends GETX. INV goes to agents 4 to 7, and agent 4
-   gets it while it holds E with its EJECT outstanding. It must drop the
-   line and send INV_ACK to agent 9, which gets DATA_E with 4 acks and
-   completes. Agent 4's EJECT then ends with WB_ACK. Repeat with agent 4's
-   copy from a GETS to a line in I.
+   agent model holds its WB_ACK back once the home has sent it. Agent 5
+   sends GET_INSTR and gets DATA_S, and the entry is S with group 1. Agent
+   9 then sends GETX, and INV must reach exactly agents 4 to 7. Agent 4
+   takes it in EVICT_E and sends INV_ACK to agent 9, which must get DATA_E
+   with 4 acks and complete while agent 4's EJECT is still open. The EJECT
+   then ends with WB_ACK, the line is I in agent 4, and its next GETS is
+   answered by agent 9. A second round takes agent 4's E copy from a GETS
+   to a line in I.
 
 coarse_upgrade_regained_group
    Agent 5 gets DATA_S for a GET_INSTR to a line in I, and the agent model
-   holds its FWD input. Agent 4 sends GETX, agent 9 sends GETS 20 cycles
-   later, and 20 cycles after that agent 5 sends UPGRADE while it still
-   holds S. Then agent 5's INV is released. Agent 4 gets DATA_E with 3
-   acks, agent 9 gets OWNER_DATA from agent 4, and agent 4 answers
-   ACCEPTS, so groups 1 and 2 are marked. Agent 5's UPGRADE must get
-   DATA_E with 7 acks (INV to agents 4, 6, 7 and 8 to 11), never UPG_ACK,
-   and agent 5 ends in E with the line's current data. No UPG_ACK may
-   appear in any coarse test.
+   holds its INV. Agent 4 sends GETX, agent 9 sends GETS 20 cycles later,
+   and 20 cycles after that agent 5 sends UPGRADE while it still holds S.
+   Once the UPGRADE is on REQ, agent 5's INV is released. Agent 4 must get
+   DATA_E with 3 acks (INV to agents 5 to 7), agent 9 OWNER_DATA from agent
+   4, and agent 4 must answer ACCEPTS, so groups 1 and 2 are marked. Agent
+   5's UPGRADE must then get DATA_E with 7 acks and INV to exactly agents
+   4, 6, 7 and 8 to 11, and agent 5 ends in E with the line's current data.
+   A second round has agent 4 store first, so it answers PUTS with the
+   dirty line and agent 5's DATA_E from memory must carry that store.
+   Unlike coarse_upgrade_regrouped, which keeps the UPGRADE in the agent
+   until the entry is S again, here the UPGRADE waits at the home behind
+   the GETX and the GETS.
 
 coarse_atomic_sharer
-   Agents 4 and 5 get DATA_S for GET_INSTR, and agent 5 sends ATOMIC ADD
-   +1. INV goes to agents 4 to 7, agent 5 included, with acks to the home.
-   ATOMIC_RESULT returns the old value, memory holds the new one and the
-   line ends I. A GETX from agent 9 then gets DATA_E with 0 acks and the
-   new value, and a later GETS from agent 5 gets OWNER_DATA from agent 9.
-   No load of agent 5 may return the old value.
+   An ATOMIC ADD +1 from an agent that holds S in a group with other
+   sharers (agent 5 with agents 4 and 6, and four other layouts, one with
+   a requester that holds nothing in a marked group). INV must reach every
+   agent of every marked group, the requester included, with one INV_ACK
+   each to the home. ATOMIC_RESULT returns the old value and the line ends
+   I in every agent. The requester's next GETS then gets DATA_E with the
+   new value from memory, and a former holder reads the new value through
+   it.
 
 coarse_gets_then_readers
-   Agent 5 gets DATA_E for a GETS to a line in I and stores to it. Agent 6
-   (of the same group) then sends GETS, which is forwarded to agent 5, and
-   agent 6 gets the stored value. Agent 5 answers PUTS with its data. A
-   GETS from agent 9 gets DATA_S with the stored value, and a GETX from
-   agent 12 gets DATA_E with 8 acks. The data checker sees agent 5's store
-   on every load. A random round with GETS to lines in I and later
-   readers follows, with the ownership checker on.
+   Agent 5 gets DATA_E for a GETS to a line in I, the entry is P(5), and
+   agent 5 stores silently. Agent 9's GETS is forwarded to agent 5 and gets
+   the stored value, and the entry is S with groups 1 and 2. A GETX from
+   agent 12 gets DATA_E with 8 acks, and later readers of agent 5's group
+   and of another group see agent 12's store. Rounds with a reader of the
+   owner's own group, a GETS in I after the owner's EJECT and a reader from
+   memory after a write-back follow, then 30 random operations per agent,
+   80% of them on 64 shared lines. The data checker checks every load and
+   fill, and the ownership checker every E or M copy.
