@@ -2132,7 +2132,10 @@ can have 64 targets, so its tracker sets one bit per INV or RECALL target,
 clears it on the matching reply and goes on when the set is empty. It never
 counts. A multicast INV takes the FWD credit of every target, and the home's
 acks come back at up to one a cycle on RSP in, so a recovery at 64 agents
-waits at least 64 cycles for them.
+waits at least 64 cycles for them. Its completion bound is the one that the
+testbench applies to every request in every build, 20,000 cycles from the
+request, and the recoveries of ``dv64-coarse_recovery-s1`` took 357 to 381
+cycles from request to completion.
 
 Groups include agents that never touched the line, so an INV can reach an
 agent in any state. The messages model found one such case that the
