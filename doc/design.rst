@@ -1672,8 +1672,90 @@ registers and the I/O and atomic read requests instead of behind their
 takes, which removes the unit's worst path above. The intake now starts its
 pick from registered head flags, runs its round robin in groups of eight
 and lets the pick only select the next room flags (see "Request intake"),
-which shortens its path from a queue read to the room flags. Synthesis has
-not been run on these changes.
+which shortens its path from a queue read to the room flags.
+
+``make synth`` of the tree as it ships, with these changes, stashing, the
+banks, the write-data FIFO and the coarse mode, gives 502,362 cells and
+-193.7 ps with 2,552 failing endpoints, and ``make synth SYNTH_AGENTS=64``
+gives the 64-agent build 659,423 cells and -415.8 ps with 11,785. The table
+gives each unit's worst endpoint slack and failing endpoints in both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 10 12 10 44
+
+   * - Unit
+     - 16 agents (ps)
+     - Failing
+     - 64 agents (ps)
+     - Failing
+     - Worst path at 16 agents, start to end
+   * - pvh_tt
+     - -194
+     - 501
+     - -281
+     - 805
+     - D3's valid register to the tracker control
+   * - pvh_data
+     - -185
+     - 275
+     - -203
+     - 626
+     - the intake's enable register to the kept slot's one-hot register
+   * - pvh_fwd
+     - -176
+     - 381
+     - -416
+     - 2,114
+     - the credit take register to the credits left; at 64 agents D3's hit register to the credits left
+   * - pvh_req_in
+     - -162
+     - 1,344
+     - -302
+     - 8,033
+     - the enable register to the wait queues' counts
+   * - pvh_axim
+     - -145
+     - 16
+     - -77
+     - 44
+     - R's ID to the count of reads out
+   * - pvh_dmem
+     - -106
+     - 30
+     - -84
+     - 43
+     - the fill queue's read pointer to the fill state
+   * - pvh_iocoh
+     - -56
+     - 1
+     - -65
+     - 35
+     - the read response's ready register to AR ready
+   * - pvh_dcache
+     - -21
+     - 4
+     - -302
+     - 85
+     - the allocation register to D1's pending flags; at 64 agents the
+       trackers' pass candidate to D1's set register
+   * - pvh_ras
+     - +155
+     - 0
+     - +88
+     - 0
+     - 
+   * - pvh_atomic
+     - +256
+     - 0
+     - +277
+     - 0
+     - 
+
+At 64 agents the forward sender's direct load ANDs the credits of up to 64
+targets behind D3's hit, and the intake's wait queues and round robin span
+66 sources, which is where the build loses most. Neither is pipelined
+further yet.
 
 A unit can also be synthesized alone at full size with ``make synth-unit
 UNIT=<unit>``, which writes ``build/synth_<unit>`` and its ``units.rpt``.
