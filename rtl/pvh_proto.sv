@@ -602,6 +602,16 @@ module pvh_proto
 
   assign invalidated = (o_act.fwd_valid && (o_act.fwd_op == FWD_INV)) ? o_act.fwd_targets : '0;
 
+  // The formal front end takes neither $countones nor $onehot0
+  function automatic int count_agents(agent_vec_t agents);
+    int count;
+    count = 0;
+    for (int a = 0; a < $bits(agent_vec_t); a++) begin
+      count += int'(agents[a]);
+    end
+    return count;
+  endfunction
+
   // The module has no clock, so the invariants are immediate assertions
   always_comb begin
     if (!i_valid) begin
@@ -647,10 +657,10 @@ module pvh_proto
       a_inv_every_holder : assert (o_act.fwd_targets == sharers);
     end
     if (o_act.valid && o_act.send_valid && (o_act.send_op == DAT_DATA_E)) begin
-      a_ack_count : assert (int'(o_act.send_acks) == $countones(invalidated));
+      a_ack_count : assert (int'(o_act.send_acks) == count_agents(invalidated));
     end
     if (o_entry_we && (o_entry.state == DIR_PS)) begin
-      a_ps_one : assert ($onehot0(o_entry.sharers));
+      a_ps_one : assert ((o_entry.sharers & (o_entry.sharers - 1'b1)) == '0);
     end
     if (COARSE && o_act.valid && o_act.rsp_valid) begin
       a_coarse_no_upg_ack : assert (o_act.rsp_op != RSP_UPG_ACK);
