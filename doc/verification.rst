@@ -1072,7 +1072,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 ``formal/faults.tsv`` lists one-line faults, at least one for each
-property the proof runs check (92 rows), and ``formal/faults.py`` plants
+property the proof runs check (93 rows), and ``formal/faults.py`` plants
 each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
 the named proof once, two at a time (``make formal-faults``, or the script
 with row ids or run names). A fault passes the check when its proof fails,
@@ -1149,6 +1149,14 @@ their cap on a trace from reset.
 
 T20, added with ``a_beat_drop_unwaited``, was run on its own and ends the
 tt proof undecided at that assertion.
+
+The coarse mode rewrote the lines of six transition-table rows (P02, P03,
+P05, P09, P10 and P21), and the registered FIFO head moved F03's line. Each
+was given the same fault on its new line, and F06 was added for the
+registered head's next entry. All 25 proto rows and all six fifo rows were
+then run (``python3 formal/faults.py proto`` and ``fifo``), and every one
+stops its proof. The proto proof runs the 16-agent build, so the coarse
+branch of the table is checked in simulation only.
 
 Gate level
 ----------
