@@ -301,25 +301,6 @@ module pvh_req_in
     return acc;
   endfunction
 
-  function automatic logic [GROUP-1:0] lowest_member(logic [GROUP-1:0] vec);
-    logic [GROUP-1:0] acc;
-    acc = vec;
-    for (int unsigned step = 1; step < GROUP; step = step * 2) begin
-      acc = acc | (acc << step);
-    end
-    return vec & ~(acc << 1);
-  endfunction
-
-  // The shift is a concatenation, because one group is a single bit
-  function automatic logic [GROUPS-1:0] lowest_group(logic [GROUPS-1:0] vec);
-    logic [GROUPS-1:0] acc;
-    acc = vec;
-    for (int unsigned step = 1; step < GROUPS; step = step * 2) begin
-      acc = acc | (acc << step);
-    end
-    return vec & ~GROUPS'({acc, 1'b0});
-  endfunction
-
   always_comb begin
     if (any_wb) begin
       arb_req = {2'b00, wb_elig};
@@ -371,8 +352,8 @@ module pvh_req_in
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      member_masked[g] = lowest_member(pad_masked[g*GROUP+:GROUP]);
-      member_req[g] = lowest_member(pad_req[g*GROUP+:GROUP]);
+      member_masked[g] = GROUP'(lowest_onehot(pick_vec_t'(pad_masked[g*GROUP+:GROUP])));
+      member_req[g] = GROUP'(lowest_onehot(pick_vec_t'(pad_req[g*GROUP+:GROUP])));
       group_masked[g] = (pad_masked[g*GROUP+:GROUP] != '0);
       group_req[g] = (pad_req[g*GROUP+:GROUP] != '0);
       kind_masked[g] = '0;
@@ -388,8 +369,8 @@ module pvh_req_in
     end
   end
 
-  assign top_masked = lowest_group(group_masked);
-  assign top_req = lowest_group(group_req);
+  assign top_masked = GROUPS'(lowest_onehot(pick_vec_t'(group_masked)));
+  assign top_req = GROUPS'(lowest_onehot(pick_vec_t'(group_req)));
   assign heads_masked = (group_masked != '0);
   assign heads_req = (group_req != '0);
   assign any_masked = heads_masked || arb_masked[ARB_RAS];
