@@ -230,8 +230,11 @@ module pvh_data
   // A beat taken at the port waits in pvh_data_in's port register for a
   // cycle, where the trackers' late drop finds it
   logic        dat_take_r;
+  logic [15:0] dat_info;
   logic [15:0] dat_info_r;
   logic        dat_late;
+
+  assign dat_info = 16'({i_dat_in.op, i_dat_in.src, i_dat_in.trk});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,7 +246,7 @@ module pvh_data
 
   always_ff @(posedge i_clk) begin
     if (i_dat_in_valid) begin
-      dat_info_r <= 16'({i_dat_in.op, i_dat_in.src, i_dat_in.trk});
+      dat_info_r <= dat_info;
     end
   end
 
@@ -893,7 +896,7 @@ module pvh_data
       .i_rd_info      (rd_info),
       .i_rd_addr      (rd_addr),
       .i_dat_bad      (dat_bad),
-      .i_dat_info     (16'({i_dat_in.op, i_dat_in.src, i_dat_in.trk})),
+      .i_dat_info     (dat_info),
       .i_dat_late     (dat_late),
       .i_dat_late_info(dat_info_r),
       .o_err          (o_err),
