@@ -6,7 +6,7 @@ FORMAL_MK := $(lastword $(MAKEFILE_LIST))
 BUILD ?= build
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := fifo axim_order axim_flow axim_cover req_in req_in_cover tt tt_offer tt_cover tt_stash_cover \
-  proto proto_cover tt_done dcache_park dcache_park_cover dcache_decide dcache_decide_cover
+  proto proto_cover proto64 proto64_cover tt_done dcache_park dcache_park_cover dcache_decide dcache_decide_cover
 FORMAL_JOBS ?= $(shell nproc)
 
 .PHONY: formal $(FORMAL_PROOFS:%=formal-%)
