@@ -5,6 +5,8 @@ Lines are drawn with shuf from a fixed seed, half from control logic and
 half from data logic (a pool too small for its half leaves the rest to the
 other), and each gets the first operator of the fixed list
 that applies to it. Rows already in the table are kept and never redrawn.
+With --functions the lines come from the bodies of the package's functions
+instead of the units' module bodies.
 """
 import argparse
 import pathlib
@@ -66,6 +68,31 @@ def candidate_lines(path):
             yield number, code
 
 
+def function_lines(path):
+    """Yield (function name, line number, text) of statements in function bodies."""
+    name = None
+    in_body = False
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        stripped = text.strip()
+        header = re.match(r"function\s+automatic\s+.*?(\w+)\s*\(", stripped)
+        if header:
+            name = header.group(1)
+            in_body = stripped.endswith(");")
+            continue
+        if name and not in_body:
+            in_body = stripped.endswith(");")
+            continue
+        if stripped.startswith("endfunction"):
+            name = None
+            in_body = False
+            continue
+        if not name or not stripped or stripped.startswith("//"):
+            continue
+        code = stripped.split("//")[0]
+        if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+            yield name, number, code
+
+
 def changed_lines(path, rev):
     """Line numbers of path that git diff shows as added since rev."""
     out = subprocess.run(["git", "diff", "-U0", rev, "--", str(path)],
@@ -101,8 +128,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--units", nargs="+", required=True,
+    parser.add_argument("--units", nargs="+", default=[],
                         help="unit=test pairs, e.g. pvh_tt=unit_tt")
+    parser.add_argument("--functions", nargs="+", default=[],
+                        help="function=test pairs: draw from the bodies of these functions "
+                             "of --package instead of from the units, e.g. "
+                             "group_ack_count=unit_proto. A function with a candidate line "
+                             "that is not named stops the draw, so that none is left out "
+                             "unseen.")
+    parser.add_argument("--package", default="rtl/pvh_pkg.sv")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--since", metavar="REV",
                         help="draw only from lines added or changed since this revision")
@@ -118,21 +152,39 @@ def main():
         if table.exists() else []
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows}
 
-    tests = dict(pair.split("=") for pair in args.units)
+    if bool(args.units) == bool(args.functions):
+        parser.error("give either --units or --functions")
     pools = {"control": [], "data": []}
+
+    def keep(path, number, code, changed):
+        if (str(path), str(number)) in taken:
+            return False
+        if changed is not None and number not in changed:
+            return False
+        return not args.match or re.search(args.match, code, re.IGNORECASE)
+
+    tests = dict(pair.split("=") for pair in args.units)
     for unit in tests:
         for path in sorted(pathlib.Path("rtl").glob(f"{unit}*.sv")):
             changed = changed_lines(path, args.since) if args.since else None
             for number, code in candidate_lines(path):
-                if (str(path), str(number)) in taken:
-                    continue
-                if changed is not None and number not in changed:
-                    continue
-                if args.match and not re.search(args.match, code, re.IGNORECASE):
-                    continue
+                if keep(path, number, code, changed):
+                    kind = "data" if is_data(code) else "control"
+                    pools[kind].append(f"{unit}\t{path}\t{number}\t{code}\t{tests[unit]}")
+
+    if args.functions:
+        function_tests = dict(pair.split("=") for pair in args.functions)
+        path = pathlib.Path(args.package)
+        changed = changed_lines(path, args.since) if args.since else None
+        unnamed = set()
+        for name, number, code in function_lines(path):
+            if name not in function_tests:
+                unnamed.add(name)
+            elif keep(path, number, code, changed):
                 kind = "data" if is_data(code) else "control"
-                unit_name = unit
-                pools[kind].append(f"{unit_name}\t{path}\t{number}\t{code}")
+                pools[kind].append(f"{path.stem}\t{path}\t{number}\t{code}\t{function_tests[name]}")
+        if unnamed:
+            parser.error(f"no test named for {', '.join(sorted(unnamed))}")
 
     drawn = []
     counts = {"control": args.count // 2, "data": args.count - args.count // 2}
@@ -149,10 +201,10 @@ def main():
         if not rows:
             out.write(HEADER)
         for kind, item in drawn:
-            unit, path, number, code = item.split("\t")
+            unit, path, number, code, test = item.split("\t")
             name, new = apply_operator(code)
             out.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{name}\t"
-                      f"{code}\t{new}\t{tests[unit]}\n")
+                      f"{code}\t{new}\t{test}\n")
             next_id += 1
 
 
