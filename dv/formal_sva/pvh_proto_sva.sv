@@ -217,6 +217,153 @@ module pvh_proto_sva
           !o_act.rsp_valid && !o_act.send_valid && !o_act.mem_rd && (o_act.wr_cond == WR_NONE) &&
           (o_act.need == '0) && !o_act.stash_refused);
 
+  // Coarse rows of the 64-agent build. The groups are expanded here by a
+  // loop of our own rather than by the package's functions.
+  if (COARSE) begin : g_coarse
+    localparam int unsigned GROUP_SIZE = 4;
+
+    function automatic agent_vec_t members(sharer_vec_t groups);
+      agent_vec_t agents;
+      agents = '0;
+      for (int unsigned group = 0; group < SHARERS_W; group++) begin
+        for (int unsigned member = 0; member < GROUP_SIZE; member++) begin
+          agents[group*GROUP_SIZE+member] = groups[group];
+        end
+      end
+      return agents & ALL_AGENTS;
+    endfunction
+
+    function automatic agent_vec_t coarse_holders(dir_entry_t e);
+      unique case (e.state)
+        DIR_I:   return '0;
+        DIR_S:   return members(e.sharers);
+        DIR_P:   return agent_vec_t'(1) << e.owner;
+        default: return members(e.sharers) | (agent_vec_t'(1) << e.owner);
+      endcase
+    endfunction
+
+    logic        read_op;
+    logic        resolve;
+    logic        owner_reply;
+    logic        owner_keeps;
+    logic        settled;
+    logic        in_s;
+    logic        in_p;
+    agent_vec_t  prior;
+    agent_vec_t  after;
+    agent_vec_t  written;
+    agent_vec_t  removed;
+    agent_vec_t  dropped;
+    agent_vec_t  handed;
+    agent_vec_t  resolved;
+    agent_vec_t  others;
+    int          others_count;
+    sharer_vec_t req_group;
+    sharer_vec_t replier_group;
+    dir_entry_t  result;
+
+    assign read_op = (i_pass.op == OP_GETS) || (i_pass.op == OP_GET_INSTR);
+    assign resolve = (i_pass.kind == PASS_RESOLVE);
+    assign owner_reply = (i_pass.reply == RSP_ACCEPTS) || (i_pass.reply == RSP_PUTS) ||
+        (i_pass.reply == RSP_EJECT) || (i_pass.reply == RSP_PUTX);
+    assign owner_keeps = (i_pass.reply == RSP_ACCEPTS) || (i_pass.reply == RSP_PUTS);
+    assign settled = i_valid && lookup && i_hit && !i_entry_ue && !i_entry.recover &&
+        !i_pass.bad_addr;
+    assign in_s = settled && (i_entry.state == DIR_S);
+    assign in_p = settled && (i_entry.state == DIR_P);
+
+    // Copies before and after the decision
+    assign prior = coarse_holders(i_entry);
+    assign result = o_entry_we ? o_entry : i_entry;
+    assign after = coarse_holders(result);
+    assign written = coarse_holders(o_entry);
+    assign removed = (o_act.fwd_valid && ((o_act.fwd_op == FWD_INV) ||
+                                          (o_act.fwd_op == FWD_GETX) ||
+                                          (o_act.fwd_op == FWD_RECALL))) ? o_act.fwd_targets : '0;
+    assign dropped = ((i_pass.op == OP_PUTX) || (i_pass.op == OP_EJECT)) ? req_bit : '0;
+    assign others = prior & ~req_bit;
+    assign others_count = $countones(others);
+    assign req_group = sharer_vec_t'(1) << (i_pass.src >> 2);
+    assign replier_group = sharer_vec_t'(1) << (i_pass.owner >> 2);
+
+    // Copies handed out: data or an upgrade to the requester, straight or
+    // through the owner, and a stash to its target
+    always_comb begin
+      handed = '0;
+      if (o_act.valid && (read_op || (i_pass.op == OP_GETX) || (i_pass.op == OP_UPGRADE))) begin
+        if ((o_act.send_valid && ((o_act.send_op == DAT_DATA_S) ||
+                                  (o_act.send_op == DAT_DATA_E))) ||
+            (o_act.rsp_valid && (o_act.rsp_op == RSP_UPG_ACK)) ||
+            (o_act.fwd_valid && !o_act.fwd_to_home && (o_act.fwd_op != FWD_INV))) begin
+          handed = req_bit;
+        end
+      end
+      if (stash_grant) begin
+        handed = handed | (agent_vec_t'(1) << o_act.stash_target);
+      end
+    end
+
+    assign resolved = (read_op ? req_bit : '0) |
+        (owner_keeps ? (agent_vec_t'(1) << i_pass.owner) : '0) | handed;
+
+    // Directory coverage by the owner and the marked groups
+    a_covered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && lookup && o_act.valid |-> ((prior & ~removed & ~dropped | handed) & ~after) == '0);
+    a_resolve_covered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && resolve && o_act.valid && owner_reply && (read_op || (i_pass.op == OP_IO_READ))
+        |-> o_entry_we && ((resolved & ~written) == '0));
+
+    // An atomic in S invalidates its own requester too, acks to the home
+    a_atomic_inv :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_s && (i_pass.op == OP_ATOMIC) && (i_entry.sharers != '0) && o_act.valid
+        |-> o_act.fwd_valid && (o_act.fwd_op == FWD_INV) && o_act.fwd_to_home &&
+            (o_act.fwd_targets == prior) && o_act.need.replies && (o_act.reply_from == prior));
+
+    // Every UPGRADE in S is served as a GETX with memory data
+    a_upgrade_data :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_s && (i_pass.op == OP_UPGRADE) && o_act.valid
+        |-> o_act.mem_rd && o_act.send_valid && (o_act.send_op == DAT_DATA_E) &&
+            !(o_act.rsp_valid && (o_act.rsp_op == RSP_UPG_ACK)) && !o_act.error);
+    a_getx_inv :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_s && ((i_pass.op == OP_GETX) || (i_pass.op == OP_UPGRADE)) && o_act.valid
+        |-> ((others == '0) ? !o_act.fwd_valid :
+             (o_act.fwd_valid && (o_act.fwd_op == FWD_INV) && !o_act.fwd_to_home &&
+              (o_act.fwd_targets == others))));
+    a_getx_acks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_s && ((i_pass.op == OP_GETX) || (i_pass.op == OP_UPGRADE)) && o_act.valid
+        |-> o_act.send_valid && (int'(o_act.send_acks) == others_count));
+    a_getx_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_s && ((i_pass.op == OP_GETX) || (i_pass.op == OP_UPGRADE)) && o_act.valid
+        |-> o_entry_we && (o_entry.state == DIR_P) && (o_entry.owner == i_pass.src) &&
+            (o_entry.sharers == '0));
+
+    // A read of a line in P waits in PS with its requester's group, and
+    // the RESOLVE marks that group and the group of an owner that kept S
+    a_ps_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_p && read_op && (i_pass.src != i_entry.owner) && o_act.valid
+        |-> o_entry_we && (o_entry.state == DIR_PS) && (o_entry.owner == i_entry.owner) &&
+            (o_entry.sharers == req_group) && !o_entry.recover);
+    a_ps_forward :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_p && read_op && (i_pass.src != i_entry.owner) && o_act.valid
+        |-> o_act.fwd_valid && (o_act.fwd_targets == (agent_vec_t'(1) << i_entry.owner)) &&
+            !o_act.fwd_to_home &&
+            (o_act.fwd_op == ((i_pass.op == OP_GETS) ? FWD_GETS : FWD_GET_INSTR)));
+    a_ps_resolve :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && resolve && read_op && owner_reply && o_act.valid
+        |-> o_entry_we && (o_entry.state == DIR_S) && (o_entry.owner == '0) && !o_entry.recover &&
+            (o_entry.sharers == (req_group | (owner_keeps ? replier_group : '0))));
+  end
+
 endmodule
 
 bind pvh_top pvh_proto_sva #(
