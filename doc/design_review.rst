@@ -305,7 +305,8 @@ named here are in the 64-agent test list and passed with seed 1.
        Only GETX and an UPGRADE served as GETX leave the requester out. I/O
        writes, flushes and invalidates include everyone.
      - dv64-coarse_atomic_sharer, msg_coarse_one_line (with the
-       requester left out it breaks directory coverage in 6 steps)
+       requester left out it breaks directory coverage in 6 steps), formal
+       proto64
    * - 33
      - The coarse row gave S + group(req) for a GETS in I too, which
        answers DATA_E. Agent 5 gets E and stores silently to M, a GETS from
@@ -318,7 +319,7 @@ named here are in the 64-agent test list and passed with seed 1.
        M is the recorded owner of a P or PS entry.
      - dv64-coarse_gets_then_readers, dv64-coarse_random, msg_coarse and
        msg_coarse_one_line (with S recorded both fail the ownership check
-       in 3 steps)
+       in 3 steps), formal proto64
    * - 34
      - The ack count stayed 5 bits wide while a GETX to a line with all 16
        groups marked needs 63 acks in DATA_E. A flush, I/O write, atomic or
@@ -327,6 +328,6 @@ named here are in the 64-agent test list and passed with seed 1.
      - minor
      - DATA_E and UPG_ACK carry a 6-bit count (at most 63). The home waits
        on its tracker's 64-bit set of pending replies and never counts.
-     - dv64-coarse_getx_all_groups, dv64-coarse_flush_all_groups. The
-       model's trackers wait on a set of replies, but no run has more than
-       3 targets.
+     - dv64-coarse_getx_all_groups, dv64-coarse_flush_all_groups, formal
+       proto64 (the count in DATA_E). The model's trackers wait on a set of
+       replies, but no run has more than 3 targets.

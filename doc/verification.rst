@@ -891,6 +891,35 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        RECALL_DATA, a hint refused at RESOLVE, the RESOLVE after a drop
      - cover
      - pass, 2 s
+   * - proto64
+     - pvh_proto, 64 agents (coarse sharer vector)
+     - every entry written: P has no sharer, PS at most one waiting group,
+       S no owner and at least one group, I nobody; P is written only by a
+       look-up that grants the requester the line exclusive or by a stash
+       to its target; such a grant records the requester as the one owner
+       and reaches every other agent of the marked groups with FWD_INV or
+       FWD_GETX; after a look-up every copy that was kept or handed out
+       lies with the owner or in a marked group, and after the RESOLVE of a
+       read or an I/O read so do the reader and an owner that kept S; an
+       atomic in S sends INV to every agent of every marked group, its
+       requester included, with acks to the home; every UPGRADE in S gets a
+       memory read and DATA_E, never UPG_ACK; a GETX or UPGRADE in S
+       invalidates every agent of the marked groups but the requester and
+       gives their number as the ack count; a read of a line in P(o) from
+       another agent writes PS(o) with the requester's group as the one
+       waiter and forwards to o, and its RESOLVE marks exactly the
+       requester's group and, after ACCEPTS or PUTS, the owner's
+     - unbounded (combinational, every pass and entry)
+     - pass, 30 s
+   * - proto64_cover
+     - as proto64
+     - an atomic whose requester is among more than 8 agents invalidated,
+       an UPGRADE whose group is no longer marked and one to all 16 groups,
+       an owner forwarded to, a PS waiter, a RESOLVE to two groups and one
+       to the requester's group alone, an I/O read whose owner kept S, a
+       read that leaves other copies in place, a stash
+     - cover
+     - pass, 12 s
    * - dcache_park
      - pvh_dcache_state, 2 trackers, 16 sets
      - a pass parks on a fill only while its install is still to be
@@ -960,6 +989,15 @@ average of about 35 on 8 cores both bounded runs ran past their 560 s
 limit, as the previous design's axim_order did under the same load, and
 without the limit they passed in 894 s and 488 s.
 
+The proto64 rows came last. Their times come from one run of the two with
+``make -f formal/formal.mk -j2`` on the shared machine at a load average of
+about 13. At a load of about 5 they had taken 11 s and 5 s. The harness expands
+the groups with a loop of its own, not with the package's
+``group_agents``, so a fault in the package's group functions shows as a
+difference between the table and the harness. At 64 agents every 6-bit
+agent id lies inside the build, so the harness needs no assumption on the
+passes or the entries.
+
 The proofs rest on these rules of the neighbouring units, each of which is
 checked by an assertion in simulation, in the unit or in its simulation
 form. A directory entry that pvh_proto
@@ -1000,6 +1038,15 @@ Since then the whole test list has run with them, in ``make test`` and
 takes in the atomic grants still in the response queue, as the
 proof does, and dv-smoke-s1, dv-saturation-s1 and dv-atomic_retry-s1
 passed with it in Verilator.
+
+The coarse properties of proto64 sit in a generate block of
+``pvh_proto_sva`` that only a coarse build elaborates, so the 64-agent
+testbench (``-DPVH_AGENTS64``) is the one that checks them. Its entry and
+grant properties are those of proto, whose simulation form already reads
+the sharer bits as groups in a coarse build. dv64-coarse_random-s1 passed
+with them in Verilator, and with G10's fault (below) planted in a copy of
+the tree the same test stopped at ``a_ps_resolve``, its first error. They
+have not been run in the simulator.
 
 What the runs read
 ~~~~~~~~~~~~~~~~~~
@@ -1053,6 +1100,11 @@ counts twice.
    * - proto
      - 18 harness assertions and 24 of pvh_proto (12 in each instance)
      - all, unbounded
+   * - proto64
+     - 18 harness assertions and 15 of pvh_proto (of its 17 without
+       ``a_reply_data``, ``a_owner`` and ``a_p_clean`` fold to true at 64
+       agents)
+     - all, unbounded
    * - dcache_park
      - 36 harness assertions
      - all, unbounded
@@ -1072,7 +1124,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 ``formal/faults.tsv`` lists one-line faults, at least one for each
-property the proof runs check (93 rows), and ``formal/faults.py`` plants
+property the proof runs check (112 rows), and ``formal/faults.py`` plants
 each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
 the named proof once, two at a time (``make formal-faults``, or the script
 with row ids or run names). A fault passes the check when its proof fails,
@@ -1155,8 +1207,16 @@ P05, P09, P10 and P21), and the registered FIFO head moved F03's line. Each
 was given the same fault on its new line, and F06 was added for the
 registered head's next entry. All 25 proto rows and all six fifo rows were
 then run (``python3 formal/faults.py proto`` and ``fifo``), and every one
-stops its proof. The proto proof runs the 16-agent build, so the coarse
-branch of the table is checked in simulation only.
+stops its proof. The proto proof runs the 16-agent build, and the coarse
+branch of the table is proved by proto64.
+
+G01 to G19 were added with proto64, one for each of its 18 harness
+properties and one (G19) that reads the group bits as single agents. They
+were run one at a time (``python3 formal/faults.py --jobs 1 proto64``, 3 to
+6 s each), and every one fails the proof with a counterexample at its row's
+property. Most also fail other properties, for example G03 (the atomic's
+INV leaves out its requester) fails ``a_atomic_inv``, ``a_covered`` and
+pvh_proto's own ``a_inv_every_holder`` and ``a_reply_from``.
 
 Gate level
 ----------
@@ -1220,7 +1280,7 @@ would need the same check.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 40 deliberate one-line faults, each with
+``dv/mutants/mutants.tsv`` holds 46 deliberate one-line faults, each with
 its file, line, old text, new text and the test that should catch it.
 ``dv/mutants/draw.py`` draws lines with shuf from a fixed seed, half from
 control logic and half from data logic, and gives each the first operator
@@ -1272,11 +1332,32 @@ of them control logic. pvh_tt and pvh_fwd changed only in assertions,
 pvh_dcache and pvh_dmem only in their recovered-entry constants (and
 pvh_dcache in an assertion), and the group functions of
 pvh_pkg (group_agents, group_ack_count) are outside any module body, which
-draw.py never draws from. Two data lines of the pool, M43's among them,
-sit in the precise branch that the change rewrote. Every row names
+a draw over the units never reaches. Two data lines of the pool, M43's
+among them, sit in the precise branch that the change rewrote. Every row names
 unit_proto, which runs its 16-, 4- and 64-agent builds in turn. In the
 64-agent build upgrade_kept is a constant 0, so M41 and M43 can only show
 in the precise builds.
+
+Six rows, M45 to M50, come from the function bodies of the package. With
+``--functions`` the draw takes its lines from the body of every function
+in ``rtl/pvh_pkg.sv`` and needs a test for each function that has a line
+to draw, which we take as the unit test of a unit that calls it. The draw
+was::
+
+   python3 dv/mutants/draw.py --count 5 --functions wr_at=unit_ras \
+     slice_bits=unit_ras dir_block_addr=unit_dmem prefix_or=unit_fwd \
+     lowest_onehot=unit_req_in round_robin_onehot=unit_fwd \
+     onehot_index=unit_fwd group_ack_count=unit_proto ack_count=unit_proto
+
+The pool held 11 lines in nine functions, two of them data logic.
+group_agents, agent_group, build_sharers and the other functions hold no
+line that an operator of the list applies to, because their statements
+only select bits, shift, cast or compare by size, so no draw can reach
+them. The five rows fell on onehot_index (twice), prefix_or,
+dir_block_addr and wr_at, and none on the coarse functions. We then drew one more row from the coarse lines of the
+package by the rule of M40 to M44, with the same pairs and
+``--count 1 --since b81e53b``. That pool was the two lines of
+group_ack_count, and M50 took the sum of the marked groups.
 
 .. list-table::
    :header-rows: 1
@@ -1334,6 +1415,30 @@ in the precise builds.
      - ``pvh_proto.sv`` 96
      - every group of the 64-agent build taken as marked
      - ``unit_proto`` (64 agents, 57 s)
+   * - M45
+     - ``pvh_pkg.sv`` 691 (onehot_index)
+     - each index bit taken from the positions where that bit is clear
+     - ``unit_fwd`` (assertion ``a_fwd_cand_pending``, 130 s)
+   * - M46
+     - ``pvh_pkg.sv`` 670 (prefix_or)
+     - the prefix OR built with AND, which gives zero for every vector
+     - ``unit_fwd`` (assertion ``a_grant_requested``, 97 s)
+   * - M47
+     - ``pvh_pkg.sv`` 693 (onehot_index)
+     - every index bit set, whatever the one-hot input
+     - ``unit_fwd`` (assertion ``a_fwd_cand_pending``, 100 s)
+   * - M48
+     - ``pvh_pkg.sv`` 637 (dir_block_addr)
+     - a directory block's address taken below DIR_BASE instead of above
+     - ``unit_dmem`` (assertion ``a_sweep_address``, 74 s)
+   * - M49
+     - ``pvh_pkg.sv`` 577 (wr_at)
+     - an APB write taken by every register except the one addressed
+     - ``unit_ras`` (30 s)
+   * - M50
+     - ``pvh_pkg.sv`` 763 (group_ack_count)
+     - the marked groups subtracted from the count instead of added
+     - ``unit_proto`` (assertion ``a_ack_count``, 64 agents, 111 s)
 
 ``make mutants`` (``dv/mutants/run.py``) applies each fault to a copy of
 the tree, builds the test without coverage and runs it, with a unit test
@@ -1348,7 +1453,9 @@ transition table reads only in RESOLVE and RECOVER passes. In the last
 the wall-clock limit, and the 35 rows took 767 seconds with four at a
 time. M40 to M44 were then run one at a time with
 ``make mutants MUTANTS=<id>``, and each was killed with the time in the
-table above.
+table above. M45 to M50 were run in the same way after their rows were
+committed, and each was killed, so none needed a new test. Planted in the
+proto64 proof, M50 also fails ``a_getx_acks``.
 
 Status
 ------
