@@ -59,7 +59,8 @@ DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conf
 # test:seed, 64-agent build
 DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic_sharer:1 \
   coarse_gets_then_readers:1 coarse_getx_all_groups:1 coarse_flush_all_groups:1 coarse_recovery:1 \
-  coarse_stash_63:1 coarse_saturation:1 coarse_inv_after_eject:1 coarse_upgrade_regained_group:1
+  coarse_stash_63:1 coarse_saturation:1 coarse_inv_after_eject:1 coarse_upgrade_regained_group:1 \
+  coarse_random:2 coarse_random:3 random_amo_io:1 reset_mid:1 ecc_double:1 timeout:1
 
 dv_name = $(firstword $(subst :, ,$(1)))-s$(lastword $(subst :, ,$(1)))
 DV_FULL := $(foreach t,$(DV_LIST),dv-$(call dv_name,$(t)))
