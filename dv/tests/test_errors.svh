@@ -1181,6 +1181,10 @@ class hn_test_errors extends hn_test_base;
     hn_op op;
     line_addr_t x;
     line_addr_t y;
+    int d;
+    longint t0;
+    longint counted;
+    longint replied;
     bring_up();
     cfg.watchdog = OWNER_REPLY_DELAY * 2;
 
@@ -1205,9 +1209,41 @@ class hn_test_errors extends hn_test_base;
     clear_log();
     mark_counts();
     cfg.out_delay[0] = OWNER_REPLY_DELAY;
-    load(ag(1), x, op);
+    env.rsp_in_log.delete();
+    env.rsp_in_log_t.delete();
+    env.log_inbound = 1;
+    op = mk(AOP_LOAD, ag(1), x);
+    env.push(op);
+    t0 = env.now;
+
+    // The requester has its data from the owner long before the owner's
+    // reply reaches the home, so the count is read back to back until it
+    // rises rather than until the request is done
+    counted = -1;
+    while (counted < 0 && env.now - t0 < OWNER_REPLY_DELAY) begin
+      count_since(ERR_TIMEOUT, d);
+      if (d > 0) counted = env.now - t0;
+    end
+    wait_op(op);
     expect_op(op, "OWNER", CS_S, "GETS to P with a late owner reply");
     wait_idle();
+    env.log_inbound = 0;
+
+    // owner reply at the home
+    replied = -1;
+    foreach (env.rsp_in_log[i]) begin
+      if (replied < 0 && int'(env.rsp_in_log[i].src) == ag(0)) replied = env.rsp_in_log_t[i] - t0;
+    end
+    expect_that(replied >= 0, "the late owner reply reached the home");
+    expect_that(counted >= 0 && counted < replied, $sformatf(
+                "timeout counted %0d cycles after the request, the owner replied after %0d",
+                counted,
+                replied
+                ));
+    $display("METRIC timeout_requester_done=%0d", op.t_done - t0);
+    $display("METRIC timeout_counted=%0d", counted);
+    $display("METRIC timeout_owner_reply=%0d", replied);
+    $display("METRIC timeout_completion_bound=%0d", cfg.watchdog);
     cfg.out_delay[0] = 0;
     expect_count(ERR_TIMEOUT, 1, 1, "late owner reply");
     expect_status(bit_of(ERR_TIMEOUT), bit_of(ERR_TIMEOUT), "late owner reply");
