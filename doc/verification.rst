@@ -316,23 +316,59 @@ marked again meanwhile), and the agent models accept that in this build only.
        to the request's COMP_ACK handshake. That H leaves out the cycles a
        tracker needs to free after COMP_ACK, so the check is slightly
        tighter than the design's bound
+   * - test_random_amo_io, test_reset_mid, test_ecc_double, test_timeout
+     - the full build's tests as they are, since they take their agents
+       from the build: random traffic with atomics and I/O from all 64
+       agents, a reset in mid-traffic, double-bit errors whose recoveries
+       recall all 64 agents, and the tracker timeout with a late owner reply
 
-The coarse tests fail at once on any other build. The rest of the test
-list, the unit benches, the gate-level test, the formal proofs and the
-mutants are not run on the 64-agent build, and ``make test-sim`` has no
+The coarse tests fail at once on any other build. The rest of the full
+build's list, the unit benches, the gate-level test, the formal proofs and
+the mutants are not run on the 64-agent build, and ``make test-sim`` has no
 64-agent build.
 
-The list was run with seed 1 on the design with the coarse sharer vector,
-first with the intake as it was for 16 agents and then with the intake
-widened for 64 sources, and every test passed in both. test_coarse_random
-also passed with seeds 2 and 3. test_coarse_inv_after_eject and
-test_coarse_upgrade_regained_group came later and passed with seed 1 on the
-design with the widened intake, as did a rerun of every other coarse test
-with the agents' new UPG_ACK check. The first run of test_coarse_stash_63
-found a fault of the reference model, which took a stash's DATA out credit
-from the wrong agents for targets of 31 and above. Before the bound above
-was stated, test_coarse_saturation held the wait to the 16-agent test's
-1,024 cycles and failed with 1,120.
+The first list was run with seed 1 on the design with the coarse sharer
+vector, first with the intake as it was for 16 agents and then with the
+intake widened for 64 sources, and every test passed in both.
+test_coarse_inv_after_eject and test_coarse_upgrade_regained_group came
+later and passed with seed 1 on the design with the widened intake, as did
+a rerun of every other coarse test with the agents' new UPG_ACK check. The
+first run of test_coarse_stash_63 found a fault of the reference model,
+which took a stash's DATA out credit from the wrong agents for targets of
+31 and above. Before the bound above was stated, test_coarse_saturation
+held the wait to the 16-agent test's 1,024 cycles and failed with 1,120.
+
+test_coarse_random on seeds 2 and 3 and the four tests of the full build
+joined the list last. They passed with no change for 64 agents. test_timeout
+then gained the figures below and a check that the timeout is counted
+before the owner's reply reaches the home, and passes in the full and the
+64-agent build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Run
+     - Cycles
+     - Result
+   * - ``dv64-coarse_random-s2``
+     - 28,483
+     - pass, 9,142 requests with 4,209 retried
+   * - ``dv64-coarse_random-s3``
+     - 28,890
+     - pass, 9,240 requests with 4,250 retried
+   * - ``dv64-random_amo_io-s1``
+     - 37,813
+     - pass, 18,026 requests with 7,939 retried
+   * - ``dv64-reset_mid-s1``
+     - 29,531
+     - pass, 13,498 requests
+   * - ``dv64-ecc_double-s1``
+     - 35,612
+     - pass, 15 uncorrectable errors counted under random traffic
+   * - ``dv64-timeout-s1``
+     - 63,992
+     - pass
 
 .. list-table::
    :header-rows: 1
@@ -357,6 +393,13 @@ was stated, test_coarse_saturation held the wait to the 16-agent test's
    * - requests accepted a cycle while the trackers are full
        (test_coarse_saturation)
      - 0.238 (0.263 in the 16-agent test_saturation)
+   * - TIMEOUT = 1, GETS to the count's rise, with the owner's reply held
+       (test_timeout)
+     - 99 cycles, as in the full build. The first 256-cycle unit of the
+       shared prescaler can be short
+   * - the same GETS to the owner's reply at the home, and to the
+       requester's completion (test_timeout)
+     - 30,009 and 9 cycles, against the test's completion bound of 60,000
 
 Directory-cache unit test
 -------------------------
