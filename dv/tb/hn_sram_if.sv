@@ -1,17 +1,18 @@
 // Testbench reach into the home's SRAM macro models: read and write strobes
-// of the directory-cache data, tag and data-buffer macros, bit flips through
-// the models' flip_bit hook, row peeks, the directory-cache pipeline's D1
-// hold and the interrupt pin. Only this file names instance paths inside the
-// design.
+// of the directory-cache data and data-buffer macros and of the tag RAMs,
+// bit flips through the models' flip_bit hook, row peeks, the
+// directory-cache pipeline's D1 hold and the interrupt pin. Only this file
+// names instance paths inside the design.
 
+`define HN_TAG_RAM(copy) tb_top.u_dut.u_dcache.u_tags.copy
 `ifdef PVH_REDUCED
 `define HN_DCD_MACRO(b) tb_top.u_dut.u_dcache.u_data.g_bank[b].u_ram.g_macro.g_col[0].g_64.u_macro
-`define HN_TAG_MACRO(copy, c) tb_top.u_dut.u_dcache.u_tags.copy.g_macro.g_col[c].g_32.u_macro
-`define HN_DBUF_MACRO(b, c) tb_top.u_dut.u_data.g_bank[b].u_bank.u_ram.g_macro.g_col[c].g_32.u_macro
+`define HN_TAG_MACRO(copy, bank, c) `HN_TAG_RAM(copy).g_macro.g_bank[bank].g_col[c].g_32.u_macro
+`define HN_DBUF_MACRO(b, c) tb_top.u_dut.u_data.g_bank[b].u_bank.u_ram.g_macro.g_bank[0].g_col[c].g_32.u_macro
 `else
 `define HN_DCD_MACRO(b) tb_top.u_dut.u_dcache.u_data.g_bank[b].u_ram.g_macro.g_col[0].g_256.u_macro
-`define HN_TAG_MACRO(copy, c) tb_top.u_dut.u_dcache.u_tags.copy.g_macro.g_col[c].g_128.u_macro
-`define HN_DBUF_MACRO(b, c) tb_top.u_dut.u_data.g_bank[b].u_bank.u_ram.g_macro.g_col[c].g_64.u_macro
+`define HN_TAG_MACRO(copy, bank, c) `HN_TAG_RAM(copy).g_macro.g_bank[bank].g_col[c].g_64.u_macro
+`define HN_DBUF_MACRO(b, c) tb_top.u_dut.u_data.g_bank[b].u_bank.u_ram.g_macro.g_bank[0].g_col[c].g_64.u_macro
 `endif
 
 interface hn_sram_if (
@@ -32,12 +33,14 @@ interface hn_sram_if (
 `ifdef PVH_REDUCED
   localparam int DCD_ROWS = PNR_SETS * WORDS_PER_BLOCK / 2;  // one set parity a bank
   localparam int TAG_ROWS = PNR_SETS;
+  localparam int TAG_BANK_ROWS = 32;
   localparam int DBUF_ROWS = PNR_TRACKERS;
   localparam int COL_W = 46;
   localparam int COLS = 7;
 `else
   localparam int DCD_ROWS = FULL_SETS * WORDS_PER_BLOCK / 2;
   localparam int TAG_ROWS = FULL_SETS;
+  localparam int TAG_BANK_ROWS = 64;
   localparam int DBUF_ROWS = FULL_TRACKERS;
   localparam int COL_W = 64;
   localparam int COLS = 5;
@@ -108,14 +111,16 @@ interface hn_sram_if (
   assign d1_hold_write = tb_top.u_dut.u_dcache.u_front.hold &&
       tb_top.u_dut.u_dcache.u_front.hold_write;
 
-  assign tag_rd[0] = `HN_TAG_MACRO(u_copy_a, 0).ren_in;
-  assign tag_wr[0] = `HN_TAG_MACRO(u_copy_a, 0).wen_in;
-  assign tag_raddr[0] = int'(`HN_TAG_MACRO(u_copy_a, 0).raddr_in);
-  assign tag_waddr[0] = int'(`HN_TAG_MACRO(u_copy_a, 0).waddr_in);
-  assign tag_rd[1] = `HN_TAG_MACRO(u_copy_b, 0).ren_in;
-  assign tag_wr[1] = `HN_TAG_MACRO(u_copy_b, 0).wen_in;
-  assign tag_raddr[1] = int'(`HN_TAG_MACRO(u_copy_b, 0).raddr_in);
-  assign tag_waddr[1] = int'(`HN_TAG_MACRO(u_copy_b, 0).waddr_in);
+  // The tag strobes are taken at the wrapper, whose row numbers run across
+  // its macro banks
+  assign tag_rd[0] = `HN_TAG_RAM(u_copy_a).i_re;
+  assign tag_wr[0] = `HN_TAG_RAM(u_copy_a).i_we;
+  assign tag_raddr[0] = int'(`HN_TAG_RAM(u_copy_a).i_raddr);
+  assign tag_waddr[0] = int'(`HN_TAG_RAM(u_copy_a).i_waddr);
+  assign tag_rd[1] = `HN_TAG_RAM(u_copy_b).i_re;
+  assign tag_wr[1] = `HN_TAG_RAM(u_copy_b).i_we;
+  assign tag_raddr[1] = int'(`HN_TAG_RAM(u_copy_b).i_raddr);
+  assign tag_waddr[1] = int'(`HN_TAG_RAM(u_copy_b).i_waddr);
 
   for (genvar b = 0; b < BEATS; b++) begin : g_dbuf
     assign dbuf_rd[b] = `HN_DBUF_MACRO(b, 0).ren_in;
@@ -203,6 +208,8 @@ interface hn_sram_if (
   function automatic void flip(int kind, int unit, int addr, int bit_index);
     int col;
     int b;
+    int bank;
+    int row;
 `ifdef PVH_GLS
     $fatal(1, "hn_sram_if: no macro flips in the gate-level build");
 `else
@@ -230,24 +237,37 @@ interface hn_sram_if (
     col = bit_index / COL_W;
     b   = bit_index % COL_W;
     if (kind == KIND_TAG) begin
-      case (unit * 8 + col)
-        0: `HN_TAG_MACRO(u_copy_a, 0).flip_bit(addr, b);
-        1: `HN_TAG_MACRO(u_copy_a, 1).flip_bit(addr, b);
-        2: `HN_TAG_MACRO(u_copy_a, 2).flip_bit(addr, b);
-        3: `HN_TAG_MACRO(u_copy_a, 3).flip_bit(addr, b);
-        4: `HN_TAG_MACRO(u_copy_a, 4).flip_bit(addr, b);
+      bank = addr / TAG_BANK_ROWS;
+      row  = addr % TAG_BANK_ROWS;
+      case (unit * 16 + bank * 8 + col)
+        0: `HN_TAG_MACRO(u_copy_a, 0, 0).flip_bit(row, b);
+        1: `HN_TAG_MACRO(u_copy_a, 0, 1).flip_bit(row, b);
+        2: `HN_TAG_MACRO(u_copy_a, 0, 2).flip_bit(row, b);
+        3: `HN_TAG_MACRO(u_copy_a, 0, 3).flip_bit(row, b);
+        4: `HN_TAG_MACRO(u_copy_a, 0, 4).flip_bit(row, b);
+        16: `HN_TAG_MACRO(u_copy_b, 0, 0).flip_bit(row, b);
+        17: `HN_TAG_MACRO(u_copy_b, 0, 1).flip_bit(row, b);
+        18: `HN_TAG_MACRO(u_copy_b, 0, 2).flip_bit(row, b);
+        19: `HN_TAG_MACRO(u_copy_b, 0, 3).flip_bit(row, b);
+        20: `HN_TAG_MACRO(u_copy_b, 0, 4).flip_bit(row, b);
 `ifdef PVH_REDUCED
-        5: `HN_TAG_MACRO(u_copy_a, 5).flip_bit(addr, b);
-        6: `HN_TAG_MACRO(u_copy_a, 6).flip_bit(addr, b);
-        13: `HN_TAG_MACRO(u_copy_b, 5).flip_bit(addr, b);
-        14: `HN_TAG_MACRO(u_copy_b, 6).flip_bit(addr, b);
+        5: `HN_TAG_MACRO(u_copy_a, 0, 5).flip_bit(row, b);
+        6: `HN_TAG_MACRO(u_copy_a, 0, 6).flip_bit(row, b);
+        21: `HN_TAG_MACRO(u_copy_b, 0, 5).flip_bit(row, b);
+        22: `HN_TAG_MACRO(u_copy_b, 0, 6).flip_bit(row, b);
+`else
+        8: `HN_TAG_MACRO(u_copy_a, 1, 0).flip_bit(row, b);
+        9: `HN_TAG_MACRO(u_copy_a, 1, 1).flip_bit(row, b);
+        10: `HN_TAG_MACRO(u_copy_a, 1, 2).flip_bit(row, b);
+        11: `HN_TAG_MACRO(u_copy_a, 1, 3).flip_bit(row, b);
+        12: `HN_TAG_MACRO(u_copy_a, 1, 4).flip_bit(row, b);
+        24: `HN_TAG_MACRO(u_copy_b, 1, 0).flip_bit(row, b);
+        25: `HN_TAG_MACRO(u_copy_b, 1, 1).flip_bit(row, b);
+        26: `HN_TAG_MACRO(u_copy_b, 1, 2).flip_bit(row, b);
+        27: `HN_TAG_MACRO(u_copy_b, 1, 3).flip_bit(row, b);
+        28: `HN_TAG_MACRO(u_copy_b, 1, 4).flip_bit(row, b);
 `endif
-        8: `HN_TAG_MACRO(u_copy_b, 0).flip_bit(addr, b);
-        9: `HN_TAG_MACRO(u_copy_b, 1).flip_bit(addr, b);
-        10: `HN_TAG_MACRO(u_copy_b, 2).flip_bit(addr, b);
-        11: `HN_TAG_MACRO(u_copy_b, 3).flip_bit(addr, b);
-        12: `HN_TAG_MACRO(u_copy_b, 4).flip_bit(addr, b);
-        default: $fatal(1, "hn_sram_if: no tag column %0d", col);
+        default: $fatal(1, "hn_sram_if: no tag row %0d column %0d", addr, col);
       endcase
     end else begin
       case (unit * 8 + col)
@@ -277,6 +297,7 @@ interface hn_sram_if (
   function automatic row_t peek(int kind, int unit, int addr);
     row_t r;
     logic [COL_W-1:0] c[COLS];
+    int row;
     r = '0;
 `ifdef PVH_GLS
     $fatal(1, "hn_sram_if: no macro reads in the gate-level build");
@@ -302,25 +323,39 @@ interface hn_sram_if (
       endcase
       return r;
     end
-    if (kind == KIND_TAG && unit == 0) begin
-      c[0] = `HN_TAG_MACRO(u_copy_a, 0).mem[addr];
-      c[1] = `HN_TAG_MACRO(u_copy_a, 1).mem[addr];
-      c[2] = `HN_TAG_MACRO(u_copy_a, 2).mem[addr];
-      c[3] = `HN_TAG_MACRO(u_copy_a, 3).mem[addr];
-      c[4] = `HN_TAG_MACRO(u_copy_a, 4).mem[addr];
+    row = addr % TAG_BANK_ROWS;
+    if (kind == KIND_TAG && unit == 0 && addr < TAG_BANK_ROWS) begin
+      c[0] = `HN_TAG_MACRO(u_copy_a, 0, 0).mem[row];
+      c[1] = `HN_TAG_MACRO(u_copy_a, 0, 1).mem[row];
+      c[2] = `HN_TAG_MACRO(u_copy_a, 0, 2).mem[row];
+      c[3] = `HN_TAG_MACRO(u_copy_a, 0, 3).mem[row];
+      c[4] = `HN_TAG_MACRO(u_copy_a, 0, 4).mem[row];
 `ifdef PVH_REDUCED
-      c[5] = `HN_TAG_MACRO(u_copy_a, 5).mem[addr];
-      c[6] = `HN_TAG_MACRO(u_copy_a, 6).mem[addr];
+      c[5] = `HN_TAG_MACRO(u_copy_a, 0, 5).mem[row];
+      c[6] = `HN_TAG_MACRO(u_copy_a, 0, 6).mem[row];
 `endif
-    end else if (kind == KIND_TAG) begin
-      c[0] = `HN_TAG_MACRO(u_copy_b, 0).mem[addr];
-      c[1] = `HN_TAG_MACRO(u_copy_b, 1).mem[addr];
-      c[2] = `HN_TAG_MACRO(u_copy_b, 2).mem[addr];
-      c[3] = `HN_TAG_MACRO(u_copy_b, 3).mem[addr];
-      c[4] = `HN_TAG_MACRO(u_copy_b, 4).mem[addr];
+    end else if (kind == KIND_TAG && addr < TAG_BANK_ROWS) begin
+      c[0] = `HN_TAG_MACRO(u_copy_b, 0, 0).mem[row];
+      c[1] = `HN_TAG_MACRO(u_copy_b, 0, 1).mem[row];
+      c[2] = `HN_TAG_MACRO(u_copy_b, 0, 2).mem[row];
+      c[3] = `HN_TAG_MACRO(u_copy_b, 0, 3).mem[row];
+      c[4] = `HN_TAG_MACRO(u_copy_b, 0, 4).mem[row];
 `ifdef PVH_REDUCED
-      c[5] = `HN_TAG_MACRO(u_copy_b, 5).mem[addr];
-      c[6] = `HN_TAG_MACRO(u_copy_b, 6).mem[addr];
+      c[5] = `HN_TAG_MACRO(u_copy_b, 0, 5).mem[row];
+      c[6] = `HN_TAG_MACRO(u_copy_b, 0, 6).mem[row];
+`else
+    end else if (kind == KIND_TAG && unit == 0) begin
+      c[0] = `HN_TAG_MACRO(u_copy_a, 1, 0).mem[row];
+      c[1] = `HN_TAG_MACRO(u_copy_a, 1, 1).mem[row];
+      c[2] = `HN_TAG_MACRO(u_copy_a, 1, 2).mem[row];
+      c[3] = `HN_TAG_MACRO(u_copy_a, 1, 3).mem[row];
+      c[4] = `HN_TAG_MACRO(u_copy_a, 1, 4).mem[row];
+    end else if (kind == KIND_TAG) begin
+      c[0] = `HN_TAG_MACRO(u_copy_b, 1, 0).mem[row];
+      c[1] = `HN_TAG_MACRO(u_copy_b, 1, 1).mem[row];
+      c[2] = `HN_TAG_MACRO(u_copy_b, 1, 2).mem[row];
+      c[3] = `HN_TAG_MACRO(u_copy_b, 1, 3).mem[row];
+      c[4] = `HN_TAG_MACRO(u_copy_b, 1, 4).mem[row];
 `endif
     end else if (unit == 0) begin
       c[0] = `HN_DBUF_MACRO(0, 0).mem[addr];
@@ -368,4 +403,5 @@ endinterface
 
 `undef HN_DCD_MACRO
 `undef HN_TAG_MACRO
+`undef HN_TAG_RAM
 `undef HN_DBUF_MACRO

@@ -264,24 +264,31 @@ class hn_sram_inject;
     return int'(k & 24'hFF_FFFF);
   endfunction
 
-  // Every bit position of one row of each macro, flipped and restored at
-  // once, shows up where peek puts it
+  // Every bit position of the first and the last row of each RAM, flipped
+  // and restored at once, shows up where peek puts it. The two rows sit in
+  // different macros where a RAM is split by rows.
   function bit self_check();
     bit ok;
     ok = 1;
     for (int kind = 0; kind < KINDS; kind++) begin
       for (int unit = 0; unit < vif.unit_count(kind); unit++) begin
-        sram_row_t was;
-        was = vif.peek(kind, unit, 0);
-        for (int b = 0; b < vif.width(kind); b++) begin
-          sram_row_t want;
-          want = was;
-          want[b] = ~want[b];
-          vif.flip(kind, unit, 0, b);
-          if (vif.peek(kind, unit, 0) !== want) ok = 0;
-          vif.flip(kind, unit, 0, b);
+        int ends[2];
+        ends = '{0, vif.rows(kind) - 1};
+        foreach (ends[e]) begin
+          sram_row_t was;
+          int addr;
+          addr = ends[e];
+          was  = vif.peek(kind, unit, addr);
+          for (int b = 0; b < vif.width(kind); b++) begin
+            sram_row_t want;
+            want = was;
+            want[b] = ~want[b];
+            vif.flip(kind, unit, addr, b);
+            if (vif.peek(kind, unit, addr) !== want) ok = 0;
+            vif.flip(kind, unit, addr, b);
+          end
+          if (vif.peek(kind, unit, addr) !== was) ok = 0;
         end
-        if (vif.peek(kind, unit, 0) !== was) ok = 0;
       end
     end
     return ok;

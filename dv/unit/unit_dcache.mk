@@ -7,7 +7,7 @@ UNIT_DCACHE_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_se
   rtl/common/pvh_secded_dec.sv rtl/common/pvh_fifo.sv \
   rtl/ram/models/fakeram7_256x256.sv rtl/ram/models/fakeram7_64x256.sv \
   rtl/ram/models/fakeregfile_32x46.sv rtl/ram/models/fakeregfile_64x64.sv \
-  rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_sp.sv rtl/ram/pvh_ram_1r1w.sv \
+  rtl/ram/pvh_ram_sp.sv rtl/ram/pvh_ram_1r1w.sv \
   rtl/pvh_dcache_tags.sv rtl/pvh_dcache_state.sv rtl/pvh_dcache_data.sv \
   rtl/pvh_dcache_fill.sv rtl/pvh_dcache_err.sv rtl/pvh_dcache_front.sv rtl/pvh_dcache_check.sv \
   rtl/pvh_dcache_decide.sv \

@@ -7,7 +7,7 @@ UNIT_TESTS += unit_data unit_fwd unit_atomic
 UNIT_DFA_COMMON := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_secded_enc.sv \
   rtl/common/pvh_secded_dec.sv rtl/common/pvh_fifo.sv rtl/common/pvh_arb_rr.sv
 UNIT_DFA_RAM := rtl/ram/models/fakeregfile_32x46.sv rtl/ram/models/fakeregfile_64x64.sv \
-  rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_1r1w.sv
+  rtl/ram/pvh_ram_1r1w.sv
 UNIT_DFA_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style $(UNIT_VL_OPT) $(COV_VFLAGS)
 UNIT_DFA_SMALL := -GAGENTS=4 -GTRACKERS=16
 

@@ -6,7 +6,7 @@ UNIT_DMEM_DIR := $(BUILD)/unit_dmem
 UNIT_DMEM_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_secded_enc.sv \
   rtl/common/pvh_secded_dec.sv rtl/common/pvh_fifo.sv rtl/common/pvh_arb_rr.sv \
   rtl/ram/models/fakeregfile_32x46.sv rtl/ram/models/fakeregfile_64x64.sv \
-  rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_1r1w.sv rtl/pvh_dmem_addr.sv \
+  rtl/ram/pvh_ram_1r1w.sv rtl/pvh_dmem_addr.sv \
   rtl/pvh_dmem_err.sv rtl/pvh_dmem_fill.sv rtl/pvh_dmem_wr.sv rtl/pvh_dmem.sv
 UNIT_DMEM_TB := dv/unit/dmem/tb_dmem.sv
 UNIT_DMEM_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_dmem \

@@ -7,7 +7,7 @@ UNIT_TESTS += unit_lw
 UNIT_LW_SRC := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_secded_enc.sv \
   rtl/common/pvh_secded_dec.sv rtl/common/pvh_fifo.sv rtl/common/pvh_arb_rr.sv \
   rtl/ram/models/fakeregfile_32x46.sv rtl/ram/models/fakeregfile_64x64.sv \
-  rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_1r1w.sv rtl/pvh_data_in.sv \
+  rtl/ram/pvh_ram_1r1w.sv rtl/pvh_data_in.sv \
   rtl/pvh_data_bank.sv rtl/pvh_data_pipe.sv rtl/pvh_data_send.sv rtl/pvh_data_lw.sv \
   rtl/pvh_data_err.sv rtl/pvh_data.sv rtl/pvh_axim_first.sv rtl/pvh_axim_rd.sv \
   rtl/pvh_axim_wr.sv rtl/pvh_axim.sv dv/unit/lw/tb_lw.sv

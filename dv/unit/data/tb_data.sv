@@ -174,20 +174,20 @@ module tb_data;
       case ({
         bank[0], 3'(col)
       })
-        4'h0: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[0].g_32.u_macro.flip_bit(slot, bit_index);
-        4'h1: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[1].g_32.u_macro.flip_bit(slot, bit_index);
-        4'h2: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[2].g_32.u_macro.flip_bit(slot, bit_index);
-        4'h3: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[3].g_32.u_macro.flip_bit(slot, bit_index);
-        4'h4: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[4].g_32.u_macro.flip_bit(slot, bit_index);
-        4'h5: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[5].g_32.u_macro.flip_bit(slot, bit_index);
-        4'h6: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[6].g_32.u_macro.flip_bit(slot, bit_index);
-        4'h8: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[0].g_32.u_macro.flip_bit(slot, bit_index);
-        4'h9: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[1].g_32.u_macro.flip_bit(slot, bit_index);
-        4'hA: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[2].g_32.u_macro.flip_bit(slot, bit_index);
-        4'hB: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[3].g_32.u_macro.flip_bit(slot, bit_index);
-        4'hC: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[4].g_32.u_macro.flip_bit(slot, bit_index);
-        4'hD: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[5].g_32.u_macro.flip_bit(slot, bit_index);
-        4'hE: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[6].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h0: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[0].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h1: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[1].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h2: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[2].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h3: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[3].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h4: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[4].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h5: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[5].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h6: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[6].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h8: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[0].g_32.u_macro.flip_bit(slot, bit_index);
+        4'h9: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[1].g_32.u_macro.flip_bit(slot, bit_index);
+        4'hA: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[2].g_32.u_macro.flip_bit(slot, bit_index);
+        4'hB: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[3].g_32.u_macro.flip_bit(slot, bit_index);
+        4'hC: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[4].g_32.u_macro.flip_bit(slot, bit_index);
+        4'hD: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[5].g_32.u_macro.flip_bit(slot, bit_index);
+        4'hE: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[6].g_32.u_macro.flip_bit(slot, bit_index);
         default: $fatal(1, "no macro column %0d", col);
       endcase
     endtask
@@ -198,16 +198,16 @@ module tb_data;
       case ({
         bank[0], 3'(col)
       })
-        4'h0: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[0].g_64.u_macro.flip_bit(slot, bit_index);
-        4'h1: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[1].g_64.u_macro.flip_bit(slot, bit_index);
-        4'h2: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[2].g_64.u_macro.flip_bit(slot, bit_index);
-        4'h3: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[3].g_64.u_macro.flip_bit(slot, bit_index);
-        4'h4: dut.g_bank[0].u_bank.u_ram.g_macro.g_col[4].g_64.u_macro.flip_bit(slot, bit_index);
-        4'h8: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[0].g_64.u_macro.flip_bit(slot, bit_index);
-        4'h9: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[1].g_64.u_macro.flip_bit(slot, bit_index);
-        4'hA: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[2].g_64.u_macro.flip_bit(slot, bit_index);
-        4'hB: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[3].g_64.u_macro.flip_bit(slot, bit_index);
-        4'hC: dut.g_bank[1].u_bank.u_ram.g_macro.g_col[4].g_64.u_macro.flip_bit(slot, bit_index);
+        4'h0: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_macro.flip_bit(slot, bit_index);
+        4'h1: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[1].g_64.u_macro.flip_bit(slot, bit_index);
+        4'h2: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[2].g_64.u_macro.flip_bit(slot, bit_index);
+        4'h3: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[3].g_64.u_macro.flip_bit(slot, bit_index);
+        4'h4: dut.g_bank[0].u_bank.u_ram.g_macro.g_bank[0].g_col[4].g_64.u_macro.flip_bit(slot, bit_index);
+        4'h8: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[0].g_64.u_macro.flip_bit(slot, bit_index);
+        4'h9: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[1].g_64.u_macro.flip_bit(slot, bit_index);
+        4'hA: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[2].g_64.u_macro.flip_bit(slot, bit_index);
+        4'hB: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[3].g_64.u_macro.flip_bit(slot, bit_index);
+        4'hC: dut.g_bank[1].u_bank.u_ram.g_macro.g_bank[0].g_col[4].g_64.u_macro.flip_bit(slot, bit_index);
         default: $fatal(1, "no macro column %0d", col);
       endcase
     endtask

@@ -19,9 +19,10 @@ module tb_dcache;
   localparam int unsigned MAX_LATENCY = 12;
 
   // Tag macro geometry, as the RAM wrapper picks it
-  localparam int unsigned TM_DEPTH = (SETS <= 32) ? 32 : (SETS <= 64) ? 64 : 128;
+  localparam int unsigned TM_DEPTH = (SETS <= 32) ? 32 : 64;
   localparam int unsigned TM_W = (TM_DEPTH == 32) ? 46 : 64;
   localparam int unsigned TM_COLS = (ROW_W + TM_W - 1) / TM_W;
+  localparam int unsigned TM_BANKS = (SETS + TM_DEPTH - 1) / TM_DEPTH;
   localparam agent_vec_t AGENT_MASK = agent_vec_t'((64'd1 << AGENTS) - 1);
   localparam sharer_vec_t SHARER_MASK = sharer_vec_t'(AGENT_MASK);
   localparam dir_entry_t REBUILT = '{
@@ -791,37 +792,32 @@ module tb_dcache;
     end
   end
 
-  for (genvar c = 0; c < TM_COLS; c++) begin : g_tflip
-    if (TM_DEPTH == 32) begin : g_32
-      always @(negedge clk) begin
-        if (tflip_req) begin
-          for (int i = c * TM_W; i < (c + 1) * TM_W && i < ROW_W; i++) begin
-            if (tflip_bits_a[i])
-              dut.u_tags.u_copy_a.g_macro.g_col[c].g_32.u_macro.flip_bit(tflip_addr, i - c * TM_W);
-            if (tflip_bits_b[i])
-              dut.u_tags.u_copy_b.g_macro.g_col[c].g_32.u_macro.flip_bit(tflip_addr, i - c * TM_W);
+  for (genvar bank = 0; bank < TM_BANKS; bank++) begin : g_tflip
+    for (genvar c = 0; c < TM_COLS; c++) begin : g_col
+      if (TM_DEPTH == 32) begin : g_32
+        always @(negedge clk) begin
+          if (tflip_req && tflip_addr / TM_DEPTH == bank) begin
+            for (int i = c * TM_W; i < (c + 1) * TM_W && i < ROW_W; i++) begin
+              if (tflip_bits_a[i])
+                dut.u_tags.u_copy_a.g_macro.g_bank[bank].g_col[c].g_32.u_macro.flip_bit(
+                    tflip_addr % TM_DEPTH, i - c * TM_W);
+              if (tflip_bits_b[i])
+                dut.u_tags.u_copy_b.g_macro.g_bank[bank].g_col[c].g_32.u_macro.flip_bit(
+                    tflip_addr % TM_DEPTH, i - c * TM_W);
+            end
           end
         end
-      end
-    end else if (TM_DEPTH == 64) begin : g_64
-      always @(negedge clk) begin
-        if (tflip_req) begin
-          for (int i = c * TM_W; i < (c + 1) * TM_W && i < ROW_W; i++) begin
-            if (tflip_bits_a[i])
-              dut.u_tags.u_copy_a.g_macro.g_col[c].g_64.u_macro.flip_bit(tflip_addr, i - c * TM_W);
-            if (tflip_bits_b[i])
-              dut.u_tags.u_copy_b.g_macro.g_col[c].g_64.u_macro.flip_bit(tflip_addr, i - c * TM_W);
-          end
-        end
-      end
-    end else begin : g_128
-      always @(negedge clk) begin
-        if (tflip_req) begin
-          for (int i = c * TM_W; i < (c + 1) * TM_W && i < ROW_W; i++) begin
-            if (tflip_bits_a[i])
-              dut.u_tags.u_copy_a.g_macro.g_col[c].g_128.u_macro.flip_bit(tflip_addr, i - c * TM_W);
-            if (tflip_bits_b[i])
-              dut.u_tags.u_copy_b.g_macro.g_col[c].g_128.u_macro.flip_bit(tflip_addr, i - c * TM_W);
+      end else begin : g_64
+        always @(negedge clk) begin
+          if (tflip_req && tflip_addr / TM_DEPTH == bank) begin
+            for (int i = c * TM_W; i < (c + 1) * TM_W && i < ROW_W; i++) begin
+              if (tflip_bits_a[i])
+                dut.u_tags.u_copy_a.g_macro.g_bank[bank].g_col[c].g_64.u_macro.flip_bit(
+                    tflip_addr % TM_DEPTH, i - c * TM_W);
+              if (tflip_bits_b[i])
+                dut.u_tags.u_copy_b.g_macro.g_bank[bank].g_col[c].g_64.u_macro.flip_bit(
+                    tflip_addr % TM_DEPTH, i - c * TM_W);
+            end
           end
         end
       end
