@@ -16,7 +16,7 @@ export SDC_FILE = $(SYN_DIR)constraints.sdc
 # can pick and otherwise the same settings.
 ifeq ($(PNR_SIZE),full)
 export VERILOG_TOP_PARAMS =
-MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_32x46
 else
 export VERILOG_TOP_PARAMS = AGENTS 4 TRACKERS 16 SETS 16 AXI_READS 16 AXI_WRITES 16
 MACROS = fakeram7_64x256 fakeregfile_32x46
