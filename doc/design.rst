@@ -1871,7 +1871,7 @@ Every array over 4,096 bits sits behind the project's RAM wrapper.
    * - Directory-cache tags, two copies
      - 128 × 8 × 35 bits each
      - 1R1W
-     - 5 × fakeregfile_128x64 per copy
+     - 10 × fakeregfile_64x64 per copy, two banks of 5
    * - Data buffer, two banks
      - 64 × 288 bits each
      - 1R1W
@@ -1885,6 +1885,25 @@ bits, which the wrapper would keep in flops. The 16 banks would then add
 65,536 registers to the layout, so the wrapper's FORCE_MACRO parameter maps
 every bank to a fakeram7_64x256, of which it uses 16 rows. ``syn/config.mk``
 lists the macros of the reduced build.
+
+The tag copies are the only array deeper than 64 rows in register-file
+macros. The wrapper splits such an array into banks of 64 rows, so each
+copy holds sets 0 to 63 in one bank of five fakeregfile_64x64 and sets 64
+to 127 in another. Only the addressed bank is read, and a registered copy
+of the set's top bit, one per macro column, picks the bank's word at the
+output. The read keeps its one-cycle latency, the tag compare in D1 gains
+one mux level, and a read of the row being written still returns the old
+word, because that is what each macro does.
+
+We do not use fakeregfile_128x64, although its pins are spread more thinly
+(210 signal pins over 31.8 µm of one edge, against 208 over 25.6 µm on the
+64x64). All of them are on M4 along the left edge, and the 128x64 abstract
+starts its M4 power straps 24 nm from the inner end of those pins, where
+the 64x64 and the 32x46 leave 72 nm. Both full-size layouts with the
+128x64 tags (2 µm and 8 µm macro halo) stopped with router violations at
+those pins. The banks cost ten more macros per slice (about 1,800 µm² of
+macro area) and put twice the macro load on the tags' read address, which
+layout buffers.
 
 A beat of the data buffer sits in whole macros, so one beat is written
 without touching the other and AXI read data may interleave beats of
