@@ -23,8 +23,8 @@ CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
-MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 \
-  fakeregfile_64x64 fakeregfile_32x46
+MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 \
+  fakeregfile_32x46
 MACRO_LIBS = $(foreach m,$(MACRO_NAMES),$(ASAP7_LIB_DIR)/$(m).lib)
 CELL_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef \
   $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef
