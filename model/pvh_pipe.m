@@ -9,6 +9,20 @@ const
   NE: 2;
   NVB: 1;
   RECHECK: true;
+  -- way partitioning, with a way mask per client standing for its class
+  WAYPART: false;
+  CLAIMS: true;
+  LATEWAKE: true;
+  NWRITE: 2;
+  -- masks are written only before the first tracker starts
+  WRITE_IDLE: false;
+  NMASK: 3;
+  POSTED: true;
+  -- read-only lookups on every block, else on the last block alone
+  READ_ANY: true;
+  READS: true;
+  -- without AGES a write leaves every other copy current
+  AGES: true;
 
 type
   Client: scalarset(NC);
@@ -23,6 +37,11 @@ type
   -- age of an entry copy: 0 holds the last write, 1 is older
   Age: 0..1;
   Word: array[Ent] of Age;
+  Mask: array[WayI] of boolean;
+  -- a way that frees is withheld while its claim is decided
+  ClaimSt: enum {UNCLAIMED, DECIDING, CLAIMED};
+  -- place in the park order of PARK_WAY and PARK_VCRD, 0 when not parked
+  Rank: 0..NC;
 
   -- KREAD leaves the entry as it was (a non-owner's write-back, say)
   Kind: enum {KLOOK, KREAD, KRES};
@@ -39,6 +58,7 @@ type
     way: WayI;
     vok: boolean;
     data: Word;
+    mask: Mask;
   end;
 
   Way: record
@@ -48,6 +68,8 @@ type
     pend: boolean;
     prot: 0..NC;
     data: Word;
+    claim: ClaimSt;
+    claimer: Client;
   end;
 
   WBuf: record
@@ -90,6 +112,7 @@ type
     protw: boolean;
     prs: SetI;
     prw: WayI;
+    rank: Rank;
   end;
 
 var
@@ -103,6 +126,12 @@ var
   d1: Pass;
   d2: Pass;
   d3: Pass;
+  classmask: array[Client] of Mask;
+  writesleft: 0..NWRITE;
+  wakeheld: boolean;
+  reserved: boolean;
+  reservedfor: Client;
+  stolen: boolean;
 
 -- ---------------------------------------------------------------------
 -- helpers
@@ -130,9 +159,45 @@ begin
   return !cache[s][w].pend & cache[s][w].prot = 0;
 end;
 
+-- a candidate that client c may take under mask m; a claimed way is
+-- withheld from every pass but its claimer's
+function victimfor(c: Client; m: Mask; s: SetI; w: WayI): boolean;
+begin
+  if !candidate(s, w) then return false; end;
+  if !WAYPART then return true; end;
+  if !m[w] then return false; end;
+  if !CLAIMS then return true; end;
+  return cache[s][w].claim = UNCLAIMED
+    | (cache[s][w].claim = CLAIMED & cache[s][w].claimer = c);
+end;
+
 function vbfree(): boolean;
 begin
   return exists i: VbI do !vbuf[i].valid end;
+end;
+
+-- a free buffer entry that client c may take
+function creditfor(c: Client): boolean;
+begin
+  return vbfree() & (!WAYPART | !reserved | reservedfor = c);
+end;
+
+function maskbit(v: 0..NMASK; w: WayI): boolean;
+var x: 0..NMASK;
+begin
+  x := v;
+  for i: WayI do
+    if i < w then x := x / 2; end;
+  end;
+  return x % 2 = 1;
+end;
+
+-- a pass in D1..D3 that read another mask than its class now has
+function stalepass(): boolean;
+begin
+  return (d1.valid & d1.mask != classmask[d1.c])
+    | (d2.valid & d2.mask != classmask[d2.c])
+    | (d3.valid & d3.mask != classmask[d3.c]);
 end;
 
 function vbof(b: Blk): boolean;
@@ -151,6 +216,7 @@ end;
 -- a write ages every other copy of the entry
 procedure age(b: Blk; e: Ent);
 begin
+  if !AGES then return; end;
   mem[b][e] := 1;
   for s: SetI do
     for w: WayI do
@@ -192,21 +258,173 @@ begin
   cl[c].st := CWANT;
 end;
 
+-- park order: a pass joins at the back and the ones behind it move up
+procedure enqueue(c: Client);
+var n: Rank;
+begin
+  if WAYPART then
+    n := 0;
+    for x: Client do
+      if x != c & cl[x].rank > 0 then n := n + 1; end;
+    end;
+    cl[c].rank := n + 1;
+  end;
+end;
+
+procedure dequeue(c: Client);
+begin
+  if WAYPART & cl[c].rank > 0 then
+    for x: Client do
+      if cl[x].rank > cl[c].rank then cl[x].rank := cl[x].rank - 1; end;
+    end;
+    cl[c].rank := 0;
+  end;
+end;
+
 procedure park(c: Client; on: ParkOn; s: SetI; w: WayI);
 begin
   cl[c].st := CPARK;
   cl[c].park := on;
   cl[c].ps := s;
-  if on = PFILL then cl[c].pw := w; end;
+  if on = PFILL then cl[c].pw := w; else enqueue(c); end;
+end;
+
+procedure unpark(c: Client);
+begin
+  dequeue(c);
+  cl[c].st := CWANT;
+  undefine cl[c].park;
+  undefine cl[c].ps;
 end;
 
 procedure wakeway(s: SetI);
 begin
   for c2: Client do
     if cl[c2].st = CPARK & cl[c2].park = PWAY & cl[c2].ps = s then
-      cl[c2].st := CWANT;
-      undefine cl[c2].park;
-      undefine cl[c2].ps;
+      unpark(c2);
+    end;
+  end;
+end;
+
+function waitsfor(c: Client; s: SetI; w: WayI): boolean;
+begin
+  return cl[c].st = CPARK & cl[c].park = PWAY & cl[c].ps = s & classmask[c][w];
+end;
+
+-- the longest parked pass for a victim on set s whose mask holds way w
+function oldestfor(c: Client; s: SetI; w: WayI): boolean;
+begin
+  return waitsfor(c, s, w)
+    & !exists x: Client do x != c & waitsfor(x, s, w) & cl[x].rank < cl[c].rank end;
+end;
+
+procedure decide(s: SetI; w: WayI);
+begin
+  cache[s][w].claim := UNCLAIMED;
+  undefine cache[s][w].claimer;
+  for c: Client do
+    if cache[s][w].claim = UNCLAIMED & oldestfor(c, s, w) then
+      cache[s][w].claim := CLAIMED;
+      cache[s][w].claimer := c;
+      if CLAIMS then unpark(c); end;
+    end;
+  end;
+end;
+
+-- way w of set s has become a candidate. Without CLAIMS every waiter
+-- wakes, and the claim is kept only to check that its holder gets the way.
+procedure freed(s: SetI; w: WayI);
+begin
+  if !WAYPART then
+    wakeway(s);
+  elsif CLAIMS then
+    assert cache[s][w].claim = UNCLAIMED "a claimed way freed again";
+    cache[s][w].claim := DECIDING;
+  else
+    decide(s, w);
+    wakeway(s);
+  end;
+end;
+
+procedure dropclaim(c: Client);
+begin
+  if WAYPART then
+    for s: SetI do
+      for w: WayI do
+        if cache[s][w].claim = CLAIMED & cache[s][w].claimer = c then
+          undefine cache[s][w].claimer;
+          if CLAIMS then
+            cache[s][w].claim := DECIDING;
+          else
+            cache[s][w].claim := UNCLAIMED;
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+function holdsclaim(c: Client): boolean;
+begin
+  return exists s: SetI do exists w: WayI do
+    cache[s][w].claim = CLAIMED & cache[s][w].claimer = c end end;
+end;
+
+function oldestvcrd(c: Client): boolean;
+begin
+  return cl[c].st = CPARK & cl[c].park = PVCRD
+    & !exists x: Client do x != c & cl[x].st = CPARK & cl[x].park = PVCRD
+        & cl[x].rank < cl[c].rank end;
+end;
+
+-- a free credit goes to the pass that parked for one first
+procedure givecredit();
+begin
+  if WAYPART & !reserved & vbfree() then
+    for c: Client do
+      if !reserved & oldestvcrd(c) then
+        reserved := true;
+        reservedfor := c;
+        unpark(c);
+      end;
+    end;
+  end;
+end;
+
+procedure usecredit(c: Client);
+begin
+  if WAYPART & reserved & reservedfor = c then
+    reserved := false;
+    undefine reservedfor;
+  end;
+end;
+
+procedure dropcredit(c: Client);
+begin
+  if WAYPART & reserved & reservedfor = c then
+    reserved := false;
+    undefine reservedfor;
+    givecredit();
+  end;
+end;
+
+-- the wake of a mask write: every pass parked for a victim replays, and a
+-- claim on a way outside its claimer's mask goes to the next waiter
+procedure maskwake();
+begin
+  for c: Client do
+    if cl[c].st = CPARK & cl[c].park = PWAY then unpark(c); end;
+  end;
+  for s: SetI do
+    for w: WayI do
+      if cache[s][w].claim = CLAIMED & !classmask[cache[s][w].claimer][w] then
+        undefine cache[s][w].claimer;
+        if CLAIMS then
+          cache[s][w].claim := DECIDING;
+        else
+          cache[s][w].claim := UNCLAIMED;
+        end;
+      end;
     end;
   end;
 end;
@@ -218,7 +436,7 @@ begin
     assert cache[cl[c].prs][cl[c].prw].prot > 0 "protection count underflow";
     cache[cl[c].prs][cl[c].prw].prot := cache[cl[c].prs][cl[c].prw].prot - 1;
     if cache[cl[c].prs][cl[c].prw].prot = 0 then
-      wakeway(cl[c].prs);
+      freed(cl[c].prs, cl[c].prw);
     end;
     cl[c].protw := false;
     undefine cl[c].prs;
@@ -242,6 +460,15 @@ begin
     c := p.c;
     s := setof(p.b);
     passdone(c);
+
+    -- a claim or a reserved credit is kept only by an allocation, or by a
+    -- claimer that waits for a credit
+    if p.hit | p.kind = KRES | !p.vok then
+      dropclaim(c);
+    end;
+    if p.hit then
+      dropcredit(c);
+    end;
 
     if p.hit & p.hpend then
       -- way is waiting for its fill
@@ -293,7 +520,10 @@ begin
           vbuf[i].data[p.e] := 0;
         end;
       end;
-      if !got then
+      if got then
+        dropcredit(c);
+      elsif creditfor(c) then
+        usecredit(c);
         for i: VbI do
           if !got & !vbuf[i].valid then
             got := true;
@@ -313,15 +543,16 @@ begin
         undefine cl[c].kind;
         undefine cl[c].b;
         undefine cl[c].e;
-      elsif RECHECK & vbfree() then
+      elsif RECHECK & creditfor(c) then
         replay(c);
       else
         park(c, PVCRD, s, 0);
       end;
 
     elsif !p.vok then
-      -- no victim candidate in the set
-      avail := exists x: WayI do candidate(s, x) end;
+      -- no victim candidate in the set, re-checked under the pass's mask
+      dropcredit(c);
+      avail := exists x: WayI do victimfor(c, p.mask, s, x) end;
       if RECHECK & avail then
         replay(c);
       else
@@ -331,9 +562,23 @@ begin
     else
       w := p.way;
       olddirty := cache[s][w].valid & cache[s][w].dirty;
-      if olddirty & !vbfree() then
+      if olddirty & !creditfor(c) then
         park(c, PVCRD, s, 0);
       else
+        assert candidate(s, w) "victim no longer a candidate in D3";
+        -- the way was owed to another pass; one that waits for this very
+        -- block is served by this fill instead
+        if WAYPART & (cache[s][w].claim = DECIDING
+           | (cache[s][w].claim = CLAIMED & cache[s][w].claimer != c
+              & cl[cache[s][w].claimer].b != p.b)) then
+          stolen := true;
+        end;
+        if WAYPART & cache[s][w].claim = CLAIMED & cache[s][w].claimer = c then
+          cache[s][w].claim := UNCLAIMED;
+          undefine cache[s][w].claimer;
+        end;
+        dropclaim(c);
+        if olddirty then usecredit(c); else dropcredit(c); end;
         -- allocate: tag written, way pending, victim handed to pvh_dmem
         got := false;
         if olddirty then
@@ -365,6 +610,25 @@ begin
         fill[s][w].hasv := olddirty;
         if olddirty then fill[s][w].vb := vi; else undefine fill[s][w].vb; end;
         park(c, PFILL, s, w);
+
+        -- trackers of this block that wait for a victim or a credit now
+        -- wait for this fill instead, and count toward its protection
+        if WAYPART then
+          for c2: Client do
+            if c2 != c & cl[c2].st != CIDLE & cl[c2].b = p.b
+               & ((cl[c2].st = CPARK & (cl[c2].park = PWAY | cl[c2].park = PVCRD))
+                  | (cl[c2].st = CWANT
+                     & (holdsclaim(c2) | (reserved & reservedfor = c2)))) then
+              dequeue(c2);
+              cl[c2].st := CPARK;
+              cl[c2].park := PFILL;
+              cl[c2].ps := s;
+              cl[c2].pw := w;
+              dropclaim(c2);
+              dropcredit(c2);
+            end;
+          end;
+        end;
       end;
     end;
   end;
@@ -384,6 +648,7 @@ begin
       cache[s][w].dirty := false;
       cache[s][w].pend := false;
       cache[s][w].prot := 0;
+      cache[s][w].claim := UNCLAIMED;
       undefine fill[s][w];
       fill[s][w].st := FNONE;
     end;
@@ -403,10 +668,17 @@ begin
     undefine cl[c];
     cl[c].st := CIDLE;
     cl[c].protw := false;
+    cl[c].rank := 0;
+    for w: WayI do classmask[c][w] := true; end;
   end;
   clearpass(d1);
   clearpass(d2);
   clearpass(d3);
+  if WAYPART then writesleft := NWRITE; else writesleft := 0; end;
+  wakeheld := false;
+  reserved := false;
+  undefine reservedfor;
+  stolen := false;
 end;
 
 -- ---------------------------------------------------------------------
@@ -417,9 +689,11 @@ end;
 ruleset c: Client; b: Blk; e: Ent; k: Kind do
   rule "tracker starts on a line"
     cl[c].st = CIDLE & (e = 0 | b = 0) & k != KRES
+    & (READ_ANY | k = KLOOK | (READS & b = NB - 1))
     & !exists x: Client do cl[x].st != CIDLE & cl[x].b = b & cl[x].e = e end
   ==>
   begin
+    if WRITE_IDLE then writesleft := 0; end;
     cl[c].st := CWANT;
     cl[c].kind := k;
     cl[c].b := b;
@@ -439,11 +713,29 @@ ruleset c: Client do
   end;
 
   rule "tracker resolves"
-    cl[c].st = CWAIT
+    POSTED & cl[c].st = CWAIT
   ==>
   begin
     cl[c].st := CWANT;
     cl[c].kind := KRES;
+  end;
+end;
+
+-- Software writes a class mask between two cycles. Passes that enter D0
+-- after it read the new mask. With LATEWAKE its wake waits until no pass
+-- that read the old mask is left in D1..D3.
+ruleset c: Client; v: 1..NMASK do
+  rule "class mask write"
+    WAYPART & writesleft > 0
+  ==>
+  begin
+    writesleft := writesleft - 1;
+    for w: WayI do classmask[c][w] := maskbit(v, w); end;
+    if LATEWAKE & stalepass() then
+      wakeheld := true;
+    else
+      maskwake();
+    end;
   end;
 end;
 
@@ -515,6 +807,7 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
           p.hit := false;
           p.hpend := false;
           p.vok := false;
+          if WAYPART then p.mask := classmask[c]; end;
           for w2: WayI do
             if cache[s][w2].valid & cache[s][w2].tag = p.b then
               p.hit := true;
@@ -523,25 +816,34 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
             end;
           end;
           -- victim: an empty way, else the PLRU way if it is a
-          -- candidate, else any candidate
+          -- candidate, else any candidate, all within the class mask
           if !p.hit then
             for w2: WayI do
-              if !cache[s][w2].valid & !p.vok then
+              if !cache[s][w2].valid & !p.vok & victimfor(c, p.mask, s, w2) then
                 p.vok := true;
                 p.way := w2;
               end;
             end;
-            if !p.vok & candidate(s, plru[s]) then
+            if !p.vok & victimfor(c, p.mask, s, plru[s]) then
               p.vok := true;
               p.way := plru[s];
             end;
             for w2: WayI do
-              if !p.vok & candidate(s, w2) then
+              if !p.vok & victimfor(c, p.mask, s, w2) then
                 p.vok := true;
                 p.way := w2;
               end;
             end;
           end;
+        end;
+      end;
+    end;
+
+    -- claims of the ways freed last cycle, with the masks as they are now
+    if WAYPART & CLAIMS then
+      for s2: SetI do
+        for w2: WayI do
+          if cache[s2][w2].claim = DECIDING then decide(s2, w2); end;
         end;
       end;
     end;
@@ -609,7 +911,7 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
               end;
             end;
             cache[s2][w2].prot := n;
-            if n = 0 then wakeway(s2); end;
+            if n = 0 then freed(s2, w2); end;
           end;
         end;
       end;
@@ -624,11 +926,15 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
           end;
           undefine vbuf[i];
           vbuf[i].valid := false;
-          for c2: Client do
-            if cl[c2].st = CPARK & cl[c2].park = PVCRD then
-              cl[c2].st := CWANT;
-              undefine cl[c2].park;
-              undefine cl[c2].ps;
+          if WAYPART then
+            givecredit();
+          else
+            for c2: Client do
+              if cl[c2].st = CPARK & cl[c2].park = PVCRD then
+                cl[c2].st := CWANT;
+                undefine cl[c2].park;
+                undefine cl[c2].ps;
+              end;
             end;
           end;
         end;
@@ -676,6 +982,15 @@ ruleset x: 0..NC; r: 0..NSET*NW; acc: boolean do
         clearpass(d1);
       end;
     end;
+
+    -- a held mask wake goes out once the last pass that read the old
+    -- mask has left D3
+    if WAYPART & wakeheld then
+      if !stalepass() then
+        wakeheld := false;
+        maskwake();
+      end;
+    end;
   end;
 end;
 
@@ -714,8 +1029,55 @@ invariant "no pass parks on something that already happened"
     cl[c].st = CPARK ->
       ((cl[c].park = PFILL & cache[cl[c].ps][cl[c].pw].pend
         & cache[cl[c].ps][cl[c].pw].tag = cl[c].b)
-       | (cl[c].park = PWAY & !exists w: WayI do candidate(cl[c].ps, w) end)
-       | (cl[c].park = PVCRD & !vbfree()))
+       | (cl[c].park = PWAY
+          & ((!exists w: WayI do victimfor(c, classmask[c], cl[c].ps, w) end)
+             | wakeheld))
+       | (cl[c].park = PVCRD & !creditfor(c)))
+  end;
+
+invariant "no pass takes a way owed to another"
+  !stolen;
+
+invariant "a claimed way is free, in its claimer's mask, and its claimer is on its way"
+  forall s: SetI do
+    forall w: WayI do
+      (CLAIMS & cache[s][w].claim != UNCLAIMED -> candidate(s, w))
+      & (CLAIMS & cache[s][w].claim = CLAIMED ->
+           (classmask[cache[s][w].claimer][w] | wakeheld)
+           & (cl[cache[s][w].claimer].st = CWANT
+            | cl[cache[s][w].claimer].st = CPIPE
+            | (cl[cache[s][w].claimer].st = CPARK
+               & cl[cache[s][w].claimer].park = PVCRD))
+           & setof(cl[cache[s][w].claimer].b) = s)
+    end
+  end;
+
+invariant "a tracker holds at most one claim"
+  forall c: Client do
+    forall s: SetI do
+      forall w: WayI do
+        forall s2: SetI do
+          forall w2: WayI do
+            (cache[s][w].claim = CLAIMED & cache[s][w].claimer = c
+             & cache[s2][w2].claim = CLAIMED & cache[s2][w2].claimer = c)
+              -> (s = s2 & w = w2)
+          end
+        end
+      end
+    end
+  end;
+
+invariant "a reserved credit is free and its holder is on its way"
+  reserved ->
+    (vbfree() & (cl[reservedfor].st = CWANT | cl[reservedfor].st = CPIPE));
+
+invariant "the park order ranks exactly the passes parked for a way or a credit"
+  forall c: Client do
+    ((cl[c].rank > 0)
+      = (WAYPART & cl[c].st = CPARK & (cl[c].park = PWAY | cl[c].park = PVCRD)))
+    & forall x: Client do
+        (x != c & cl[c].rank > 0) -> cl[x].rank != cl[c].rank
+      end
   end;
 
 liveness "every pass completes"
