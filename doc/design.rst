@@ -2456,6 +2456,22 @@ buffer that does not drain.
      - 2,572,163
      - 328 s
      - no error
+   * - pvh_pipe.m, way partitioning (``pipe_wp``)
+     - 1,849,536
+     - 150 to 226 s
+     - no error
+   * - pvh_pipe.m, way partitioning, 3 trackers (``pipe_wp3``)
+     - 658,566
+     - 97 s
+     - no error
+   * - pvh_pipe.m, way partitioning without claims
+     - 117,907
+     - 5 to 7 s
+     - owed way taken, as required
+   * - pvh_pipe.m, way partitioning with the mask wake sent at once
+     - 11,211
+     - under 1 s
+     - park with a free way, as required
 
 The times were taken on a shared 8-core machine with other jobs running
 (load average 3 to 15), and most of each run is rumur's liveness check.
@@ -2463,6 +2479,9 @@ The pvh_pipe.m run with the data banks was made at a lower priority at a
 load average of 40 to 50, and a first run of the same model at 35 to 48
 took 1,442 s. With a write buffer per way it had explored the same number
 of states in 124 to 497 s.
+The way-partitioning runs were made with 4 threads (the two that must fail
+with one, so that their traces are shortest) at a load average of 8 to 20,
+through ``make MODEL_THREADS=4``.
 The stashing run and the last runs of the other two messages runs were made
 beside synthesis runs at a load average of 55 to 75, and they give the
 upper ends of the messages rows. Adding the stash fields, which stay idle without STASH, moved the
@@ -2478,6 +2497,117 @@ ignores a queued write of its block, no first stall rule, and no re-check
 before parking. Every one gave a counterexample. The stashing run was
 checked the same way with five faults, listed with their counterexamples
 as findings 5 to 9 below.
+
+Way partitioning model
+~~~~~~~~~~~~~~~~~~~~~~
+
+Way partitioning by QoS class is not in the RTL yet, and the rules below
+are the ones the model checks. Each of the three classes has an 8-bit way
+mask, all ones at reset, and a zero mask is refused. A miss may take a
+victim only among the ways of its tracker's class mask, even when other
+ways of the set are invalid. Look-ups still compare all ways, and hits
+update PLRU as before. D0 registers the class mask with the pass, D1 ANDs
+it into the victim candidates, and D3 re-checks the current candidates
+under the same registered mask before it parks a pass on PARK_WAY.
+
+A way that becomes a candidate while misses wait on PARK_WAY in its set is
+withheld from every pass for one cycle while its claim is decided. It is
+then claimed for the pass that parked first among those whose current
+class mask contains the way, and only that tracker is woken. When no
+waiter's mask contains it, the way becomes an ordinary candidate and
+nobody wakes, so a way that frees outside a waiter's mask costs that
+waiter nothing. Only the claimer's pass may take a claimed way. The claim
+ends when that pass allocates into it. Any other outcome (a hit, another
+victim, a park on a fill or on PARK_WAY) releases it, and the way is
+decided again for the next waiter. An error, a recovery, and the tracker
+completing, timing out or being reset release it as well, and the model
+has none of these. A claimer whose victim is dirty and finds no credit
+keeps its claim while it waits on PARK_VCRD.
+
+Buffer credits follow the same order. A credit that returns while passes
+wait on PARK_VCRD is reserved for the one that parked first, only that
+tracker is woken, and no new pass can take it. The reservation is used up
+when its holder allocates over a dirty victim or posts an entry write, and
+any other outcome passes it to the next waiter.
+
+When a miss allocates a block, every other tracker whose line lies in that
+block and that waits on PARK_WAY or PARK_VCRD, or has been woken with a
+claim or a credit and not yet replayed, drops its claim and credit and
+parks on the new way's fill. It then counts toward that way's protection
+like any pass that found the way pending.
+
+A mask write takes effect for passes that enter D0 after it, and it evicts
+and moves nothing. It wakes every pass on PARK_WAY and releases every claim
+on a way outside its claimer's new mask. That wake is held while any pass
+in D1 to D3 carries a mask other than its class's current one, so a pass
+that read the old mask and then parks in D3 is woken too (finding 11
+below).
+
+The runs set WAYPART in ``pvh_pipe.m``. Without it the file is the model of
+the pipe run, which explored the same 2,572,163 states after the change
+(395 s with 4 threads). In the main run, ``pipe_wp``, each of the 2
+trackers stands for a class of its own, and both masks start with both
+ways. Software may write either mask with any non-zero value between any
+two cycles, at most twice in a run, which is the fewest writes that can
+give both classes one way alone. Beside the checks of the pipe run, it
+checks that no pass allocates a way that is claimed for another tracker or
+still being decided (the owed-way check), that a claimed way stays a
+candidate in its claimer's mask (or a mask wake is held) and its claimer is
+woken or waits for a credit, that a tracker holds at most one claim, that a
+reserved credit is free and its holder woken, and that the park order ranks
+exactly the passes on PARK_WAY and PARK_VCRD. The parked-pass check now
+reads the waiter's current mask, and a held mask wake counts as an event
+still to come. The owed-way check passes over a pass that allocates the
+very block that the claimer waits for, because the claimer then re-parks on
+that fill and is served by it. The first run without claims stopped on
+exactly that case.
+
+With all of the pipe run's size it had explored 2.86 million states after
+150 s with 4 threads, and with one set and no posted writes it needed
+6,543,611 states and 373 s, most of it in the liveness check. The
+way-partitioning runs therefore leave out the following:
+
+* the second set, so a pass of another set never sits in D1 to D3 beside
+  one of this set, credits are never contended across sets, and stall
+  rule 2 and the banks' write buffers see one set only
+* posted entry writes (RESOLVE passes), and so every RESOLVE pass
+* read-only lookups except of block 2, so clean victims come from that
+  block alone
+* mask writes after the second
+* a third tracker, except in ``pipe_wp3`` below
+
+Cutting the banks' write buffers as well saved 8% of the states and made
+the liveness check slower, so the runs keep them.
+
+With 2 trackers, the one beside a waiter holds at most one way of the set
+pending or protected, so a way never frees outside a waiter's mask, and
+two passes never wait on PARK_WAY at once. A copy of the run whose claims
+ignore the mask explored the same states, and copies with either case as
+an invariant to break found neither. A second run, ``pipe_wp3``,
+therefore has 3 trackers (three classes) on the same set. To fit, at most
+two masks are set, to way 0 alone and before the first tracker starts,
+every lookup writes its entry, and it keeps no entry ages. It checks
+claims, parks, credits, deadlock and liveness but not data, and it
+reaches both cases above. ``pipe_wp`` checks the data and the mask writes
+in mid-traffic. With any two masks written before traffic, 3 trackers
+needed 1,783,891 states and 329 s.
+
+We put single faults into copies of the two runs to see that the checks can
+fail. A D0 that ignores claims in its PLRU choice, a claim decision that
+does not withhold the way, credits that a new pass may take although they
+are reserved, and (in ``pipe_wp3``) claims that ignore the waiter's mask
+each gave a counterexample. Three faults gave none. A claimer that drops
+its claim when it parks on PARK_VCRD is not seen, because the owed-way
+check follows the claim itself. Leaving out the re-park on allocation
+explored 1,954,026 states (892,144 in ``pipe_wp3``) without an error.
+Without it, a waiter whose block another pass allocates still hits when it
+replays, and what it loses is the block's protection until then, which no
+invariant here expresses. A D3 re-check under the class's current mask in
+place of the registered one explored the same states as ``pipe_wp``,
+because the held wake comes in the cycle in which the pass parks. With that
+re-check and the wake sent at once, the run explored 1,812,825 states
+without an error, so at this size a re-check under the current mask closes
+finding 11 as well as the held wake does.
 
 Decisions taken while modelling
 -------------------------------
@@ -2523,6 +2653,26 @@ Decisions taken while modelling
   meet the previous write's stash in the line's chain.
 * An agent whose one-line cache holds another line drops a stash, which is
   one of the reasons an agent may choose.
+* A claim is decided in the cycle after its way frees, from the waiters and
+  masks of that cycle, and D3's re-check sees the decisions of its own
+  cycle. A way freed by an install is thus decided after a pass that the
+  same install sent to PARK_WAY has parked, and that pass can get it.
+* PARK_WAY and PARK_VCRD share one park order. A pass that is woken leaves
+  it and joins at the back if it parks again, also after a mask write's
+  wake.
+* A claimer's D1 choice keeps the usual order (an invalid way, the PLRU
+  way, the lowest candidate) over its candidates, which include its claimed
+  way. It may therefore pick another way, which releases the claim.
+* A credit holder that allocates over a clean victim needs no entry, so it
+  passes the credit on.
+* The re-park on allocation also takes a posted entry write of the block
+  that waits on PARK_VCRD. It writes the cache after the fill instead.
+* The mask write's wake is held while a pass in D1 to D3 has a registered
+  mask other than its class's current one, compared per stage. A second
+  write that restores the old mask ends the hold early. That is safe,
+  because such a pass then parks under its class's current mask.
+* The model's mask writes may repeat the current value, and such a write
+  still wakes the passes on PARK_WAY.
 
 Model findings
 --------------
@@ -2593,3 +2743,28 @@ that the stashing design already had, and each becomes a directed test.
    the shortest trace does not show it. Fixed by completing only after the
    memory write has been handed to pvh_axim, on both paths. Test:
    test_stash_wstall.
+
+The way-partitioning runs found the two cases below before any of the
+RTL was written. The rules above close both.
+
+10. A waiter starved by newer misses (``pvh_pipe.m``, way partitioning
+    without claims, where a way that frees wakes every waiter of the set).
+    Both classes have way 0 alone. Tracker 0 misses block 2 and allocates
+    way 0, and tracker 1 misses block 0 and parks on PARK_WAY because way 0
+    is pending. The fill installs and protects way 0 for tracker 0, whose
+    replay hits and completes, and way 0 frees and wakes tracker 1. Tracker
+    0 then starts a miss of block 1 and reaches D0 before tracker 1
+    replays, so it takes way 0 again. Tracker 1 finds way 0 pending and
+    parks, and the same can repeat for as long as tracker 0's class keeps
+    missing in the set. In the RTL this is class 2 with way 7 alone and
+    class-0 misses that always reach D0 first. Fixed by claims. Test:
+    test_waypart_claim.
+11. A park under a replaced mask (``pvh_pipe.m``, way partitioning with the
+    mask write's wake sent at once). Tracker 1's class has way 0 alone.
+    Tracker 0 allocates way 0 for block 1, and tracker 1's miss of block 0
+    reads mask {0} in D0 while way 0 is pending. In the next cycle software
+    writes {1}, and the wake finds no pass parked. In D3 the pass re-checks
+    under its registered mask {0} and parks on PARK_WAY, while way 1 is
+    invalid and in its new mask. Way 1 is a candidate already and way 0 is
+    outside the mask, so neither will ever wake it. Fixed by holding the
+    wake until the pass has left D3. Test: test_waypart_mask_write.

@@ -1761,3 +1761,37 @@ coarse_gets_then_readers
    memory after a write-back follow, then 30 random operations per agent,
    80% of them on 64 shared lines. The data checker checks every load and
    fill, and the ownership checker every E or M copy.
+
+The two tests below come from the way-partitioning model (findings 10 and
+11 of the design document). They need the class way masks, which are not
+in the RTL yet. Set S below is one directory-cache set, and lines L and
+L + 2,048 have their directory blocks in the same set.
+
+test_waypart_claim
+   Class 2's mask holds way 7 alone, and classes 0 and 1 keep all 8 ways.
+   From reset, eight class-0 GETS to lines of eight blocks of set S fill
+   ways 0 to 7 in order, and the memory model holds every one of their
+   directory-block reads. A class-2 GETS to a ninth block of S then parks
+   for want of a victim. The memory model releases the eighth read alone
+   (way 7), and from a few cycles before that read returns, three agents
+   send class-0 GETS to new blocks of S back to back, so a new class-0 miss
+   is always ready for D0 when way 7 frees. The first directory-block read
+   of set S after way 7's fill must be the class-2 request's, and that
+   request must complete within the completion bound while the other seven
+   reads are still held. The memory model then releases the rest, and every
+   request completes. A second round keeps all masks at reset, where the
+   same race exists among all 8 ways, and releases one held read at a time.
+   The parked class-2 GETS must then be served by the first way that frees.
+
+test_waypart_mask_write
+   Class 2's mask holds way 7 alone. Class-0 GETS fill ways 0 to 7 of set
+   S, and the memory model releases way 6's read so that way 6 is a
+   candidate again and holds the others. A class-2 GETS to a new block of S
+   misses and finds way 7 pending, and an APB write sets class 2's mask to
+   way 6 alone. Each round starts from reset and moves the write by one
+   cycle against the request's REQ handshake, from 4 cycles before it to 8
+   after, which puts the write before D0, across D0 to D3 and after the
+   park. In every round the class-2 request's directory-block read must be
+   issued while way 7's read is still held, and the request must complete
+   within the completion bound. A request that parks under the old mask
+   waits for way 7 alone, and way 7 is no longer in its class's mask.
