@@ -2300,9 +2300,9 @@ check inside the D3 cycle is pvh_fwd's direct load, which needs a credit for
 every target of the decision. It is an AND over 64 targets where a precise
 build has 16, and we have not measured its timing at 64 agents.
 
-The per-agent state grows with AGENTS as below. The pending and replied
-sets of pvh_tt are 64 bits in every build, but in a precise build the bits
-above AGENTS are loaded with zero and never change.
+The per-agent state grows with AGENTS as below. The pending sets of pvh_tt
+are 64 bits in every build, but in a precise build the bits above AGENTS
+are loaded with zero and never change.
 
 .. list-table::
    :header-rows: 1
@@ -2312,9 +2312,6 @@ above AGENTS are loaded with zero and never change.
      - 16 agents
      - 64 agents
    * - pvh_tt pending sets, 64 trackers
-     - 1,024
-     - 4,096
-   * - pvh_tt replied sets (``acked``), 64 trackers
      - 1,024
      - 4,096
    * - pvh_fwd FWD job targets, 64 trackers
@@ -2331,9 +2328,8 @@ above AGENTS are loaded with zero and never change.
 
 The request intake's own per-agent flops are listed under Request intake.
 
-The replied set only travels in the RESOLVE and RECOVER passes, which
-pvh_proto does not read. pvh_proto itself keeps no state and adds a
-16-input population count and a 7-bit subtract.
+pvh_proto keeps no state and adds a 16-input population count and a 7-bit
+subtract.
 
 Protocol models
 ---------------

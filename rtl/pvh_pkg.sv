@@ -342,7 +342,6 @@ package pvh_pkg;
     agent_t      owner;       // RESOLVE: the agent that replied as owner
     rsp_op_e     reply;       // RESOLVE: the owner reply
     logic        reply_data;  // RESOLVE: a reply carried data to the slot
-    agent_vec_t  acked;       // RESOLVE: agents whose acks or replies came in
     logic        bad_addr;    // line outside this slice or the directory's range
     stash_hint_t hint;        // stash hint of an I/O write
   } pass_t;

@@ -398,7 +398,6 @@ module pvh_tt
             c.cack = 1'b1;
           end else begin
             c.pending[i_rsp_in.src] = 1'b0;
-            c.acked[i_rsp_in.src]   = 1'b1;
             if (i_rsp_in.op != RSP_INV_ACK && (rsp_is_data || !c.rdata)) begin
               c.owner = i_rsp_in.src;
               c.reply = rsp_as_data[t] ? rsp_data_op : i_rsp_in.op;
@@ -454,7 +453,6 @@ module pvh_tt
             if (i_act.need.replies || i_act.recover) begin
               c.rphase  = 1'b1;
               c.pending = i_act.reply_from & AGENT_MASK;
-              c.acked   = '0;
               c.owner   = '0;
               c.reply   = RSP_RETRY;
               c.rdata   = 1'b0;

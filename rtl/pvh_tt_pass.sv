@@ -126,7 +126,6 @@ module pvh_tt_pass
           owner: i_ctl[t].owner,
           reply: i_ctl[t].reply,
           reply_data: i_ctl[t].rdata,
-          acked: i_ctl[t].acked,
           bad_addr: i_bad_v[t],
           hint: i_info[t].hint
       };
@@ -134,7 +133,6 @@ module pvh_tt_pass
         one.owner = '0;
         one.reply = RSP_RETRY;
         one.reply_data = 1'b0;
-        one.acked = '0;
       end
       if (pick_r[t]) begin
         pick_pass = pick_pass | one;
@@ -157,7 +155,6 @@ module pvh_tt_pass
           owner: '0,
           reply: RSP_RETRY,
           reply_data: 1'b0,
-          acked: '0,
           bad_addr: 1'b0,
           hint: i_alloc.hint
       };

@@ -60,7 +60,6 @@ package pvh_tt_pkg;
     logic        recover;
     logic        relook;       // look up again once the RECOVER needs are met
     logic        rdata;
-    agent_vec_t  acked;
     agent_t      owner;
     rsp_op_e     reply;
     logic        stash_reply;  // stash answered: STASH_KEPT, STASH_DROPPED or a cancel

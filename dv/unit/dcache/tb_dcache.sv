@@ -668,7 +668,7 @@ module tb_dcache;
         proto_we = 1'b1;
         proto_entry_out.state = (proto_pass.kind == PASS_RECOVER) ? DIR_I : DIR_S;
         proto_entry_out.owner = (proto_pass.kind == PASS_RECOVER) ? '0 : proto_pass.owner;
-        proto_entry_out.sharers = sharer_vec_t'(proto_pass.acked & AGENT_MASK);
+        proto_entry_out.sharers = sharer_vec_t'({proto_pass.reply, proto_pass.txn, proto_pass.owner}) & SHARER_MASK;
       end
     end
   end
@@ -1308,7 +1308,6 @@ module tb_dcache;
       t_pass[t].owner = agent_t'($urandom_range(AGENTS - 1));
       t_pass[t].reply = rsp_op_e'($urandom_range(6, 12));
       t_pass[t].reply_data = 1'($urandom());
-      t_pass[t].acked = agent_vec_t'($urandom()) & AGENT_MASK;
       t_pass[t].txn = txn_t'($urandom());
       t_first[t] = 1'b0;
       t_resume[t] = int'(cycle) + $urandom_range(1, 150);

@@ -207,7 +207,6 @@ module tb_tt;
     bit          recover;
     bit          relook;
     bit          rdata;
-    agent_vec_t  acked;
     agent_t      owner;
     logic [3:0]  reply;
     stash_hint_t hint;
@@ -1634,7 +1633,6 @@ module tb_tt;
             beat_with_kind  = m[k].rkind;
           end
           m[k].pending[s] = 0;
-          m[k].acked[s] = 1;
           if (op == RSP_INV_ACK && m[k].op == OP_ATOMIC && s == int'(m[k].src)) n_inv_requester++;
           if (op != RSP_INV_ACK && (data || !m[k].rdata)) begin
             m[k].owner = rsp_in.src;
@@ -1729,14 +1727,11 @@ module tb_tt;
           if (m[k].flight) fail("second pass in flight");
           if (!at_head(k)) fail($sformatf("tracker %0d passed ahead of its line", k));
           if (pass.kind != PASS_LOOKUP && (pass.owner != m[k].owner || pass.reply != m[k].reply ||
-              pass.reply_data != m[k].rdata || pass.acked != m[k].acked)) begin
+              pass.reply_data != m[k].rdata)) begin
             fail("resolve fields");
           end
           // A recovery recalls every agent of the build and waits for each
-          if (pass.kind == PASS_RECOVER) begin
-            if (pass.acked != ALL_AGENTS) fail($sformatf("RECOVER pass after acks %h", pass.acked));
-            else n_recover_all++;
-          end
+          if (pass.kind == PASS_RECOVER) n_recover_all++;
           m[k].first_open = 0;
           m[k].due = 0;
           m[k].flight = 1;
@@ -1794,7 +1789,6 @@ module tb_tt;
           m[k].rphase = 1;
           m[k].pending = act.reply_from & ALL_AGENTS;
           if (act.fwd_op == FWD_INV && $countones(act.reply_from) > 4) n_group_inv++;
-          m[k].acked = '0;
           m[k].owner = '0;
           m[k].reply = RSP_RETRY;
           m[k].rdata = 0;
