@@ -301,6 +301,15 @@ module pvh_dcache_decide
     end else begin
       o_act = '0;
     end
+
+    // Both sources copy these from the pass, so they come straight from the
+    // D3 registers and stay off the late select by served
+    o_act.valid = is_trk;
+    o_act.trk   = is_trk ? d3_pass_r.trk : '0;
+    o_act.src   = is_trk ? d3_pass_r.src : '0;
+    o_act.txn   = is_trk ? d3_pass_r.txn : '0;
+    o_act.addr  = is_trk ? d3_pass_r.addr : '0;
+    o_act.op    = is_trk ? d3_pass_r.op : trk_op_e'(0);
   end
 
   // Protocol engine
@@ -470,7 +479,9 @@ module pvh_dcache_decide
   ));
   a_proto_act :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      served |-> i_proto_act.valid && (i_proto_act.trk == d3_pass_r.trk));
+      served |-> i_proto_act.valid && (i_proto_act.trk == d3_pass_r.trk) &&
+      (i_proto_act.src == d3_pass_r.src) && (i_proto_act.txn == d3_pass_r.txn) &&
+      (i_proto_act.addr == d3_pass_r.addr) && (i_proto_act.op == d3_pass_r.op));
   a_proto_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !served |-> !i_proto_act.valid);
   a_proto_agents :

@@ -328,17 +328,92 @@ module pvh_tt
       i_vcrd_free
   );
 
+  // D3 decision, decoded once for every tracker, so that each tracker only
+  // selects. A reply phase with no agent left to wait for asks for its
+  // RESOLVE or RECOVER pass at once.
+  tvec_t act_hit;
+  logic d3_park;
+  logic d3_serve;
+  logic d3_wait;
+  logic d3_wait_none;
+  logic d3_preq;
+  agent_vec_t d3_pending;
+  reply_kind_e d3_rkind;
+  pass_kind_e d3_next_kind;
+
+  assign d3_park = !i_act.replay && i_act.park;
+  assign d3_serve = !i_act.replay && !i_act.park;
+  assign d3_pending = i_act.reply_from & AGENT_MASK;
+  assign d3_wait = d3_serve && (i_act.need.replies || i_act.recover);
+  assign d3_wait_none = d3_wait && (d3_pending == '0);
+  assign d3_preq = i_act.replay || (d3_park && act_park_wake) || d3_wait_none;
+  assign d3_next_kind = i_act.recover ? PASS_RECOVER : PASS_RESOLVE;
+
+  always_comb begin
+    if (i_act.recover || (i_act.fwd_op == FWD_RECALL)) begin
+      d3_rkind = RK_RECALL;
+    end else if (i_act.fwd_op == FWD_INV) begin
+      d3_rkind = RK_INV;
+    end else begin
+      d3_rkind = RK_OWNER;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      act_hit[t] = i_act.valid && (i_act.trk == trk_t'(t));
+    end
+  end
+
+  // Pending sets empty after this cycle's reply. Whether a set holds one
+  // agent at most, and which, is worked out from registers, and the reply
+  // that empties it is the one the check takes from that agent. The reply
+  // then only compares its tracker, source and kind, and no set is reduced
+  // or indexed behind RSP in. The agent's id is an OR of the indexes of the
+  // set bits, which is exact for a set of one.
+  logic [3:0] rsp_kind;
+  tvec_t pend_none;
+  tvec_t pend_last;
+  agent_t [TRACKERS-1:0] last_agent;
+  tvec_t pend_empty;
+
+  assign rsp_kind[3] = 1'b0;
+  assign rsp_kind[RK_OWNER] = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_PUTS) ||
+      (i_rsp_in.op == RSP_EJECT) || (i_rsp_in.op == RSP_PUTX);
+  assign rsp_kind[RK_INV] = (i_rsp_in.op == RSP_INV_ACK);
+  assign rsp_kind[RK_RECALL] = (i_rsp_in.op == RSP_RECALL_DATA) || (i_rsp_in.op == RSP_RECALL_ACK);
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      pend_none[t] = (ctl_r[t].pending == '0);
+      pend_last[t] = ((PICK_W'(ctl_r[t].pending) & ~lowest_onehot(PICK_W'(ctl_r[t].pending))) ==
+                      '0);
+      last_agent[t] = '0;
+      for (int unsigned agent = 0; agent < AGENTS_MAX; agent++) begin
+        if (ctl_r[t].pending[agent]) begin
+          last_agent[t] = last_agent[t] | agent_t'(agent);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      pend_empty[t] = pend_none[t] ||
+          (i_rsp_in_valid && (i_rsp_in.trk == trk_t'(t)) && ctl_r[t].valid && ctl_r[t].rphase &&
+           pend_last[t] && (last_agent[t] == i_rsp_in.src) && rsp_kind[ctl_r[t].rkind]);
+    end
+  end
+
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       trk_ctl_t c;
-      logic act_hit;
       logic rsp_stash;
       logic stash_kept;
       logic stash_lost;
       logic rsp_is_data;
       c = ctl_r[t];
       rsp_is_data = rsp_as_data[t] || rsp_data_op_in;
-      act_hit = i_act.valid && (i_act.trk == trk_t'(t));
       rsp_stash = (i_rsp_in.op == RSP_STASH_KEPT) || (i_rsp_in.op == RSP_STASH_DROPPED);
       stash_kept = rsp_hit[t] && (i_rsp_in.op == RSP_STASH_KEPT);
       stash_lost = (rsp_hit[t] && (i_rsp_in.op == RSP_STASH_DROPPED)) ||
@@ -422,19 +497,28 @@ module pvh_tt
           c.rdata = 1'b0;
         end
 
-        // D3 decision
-        if (act_hit) begin
+        // Start of the atomic and end of the I/O operation
+        if (amo_grant[t]) begin
+          c.amo_sent = 1'b1;
+        end
+        if (io_grant[t]) begin
+          c.io_sent = 1'b1;
+        end
+
+        // D3 decision. The tracker's pass is in flight, so no wake-up,
+        // reply phase, look-up after a recovery or completion meets it,
+        // and the decision only selects what was decoded above.
+        if (act_hit[t]) begin
           c.flight = 1'b0;
-          if (i_act.replay) begin
-            c.preq = 1'b1;
-          end else if (i_act.park) begin
-            c.park_on = i_act.park_on;
+          c.preq   = d3_preq;
+          if (d3_park) begin
+            c.park_on  = i_act.park_on;
             c.park_set = set_t'(i_act.park_set[SET_W-1:0]);
             c.park_way = i_act.park_way;
             // A wake-up in the decision's own cycle is not missed
-            c.parked = !act_park_wake;
-            c.preq = act_park_wake;
-          end else begin
+            c.parked   = !act_park_wake;
+          end
+          if (d3_serve) begin
             c.need  = c.need | i_act.need;
             c.error = c.error | i_act.error;
             // The RESOLVE after a drop has left D3
@@ -450,77 +534,66 @@ module pvh_tt
               c.rsp_need = 1'b1;
               c.rsp_done = i_evt_rsp[t];
             end
-            if (i_act.need.replies || i_act.recover) begin
-              c.rphase  = 1'b1;
-              c.pending = i_act.reply_from & AGENT_MASK;
-              c.owner   = '0;
-              c.reply   = RSP_RETRY;
-              c.rdata   = 1'b0;
-              c.beat_in = 1'b0;
-              c.recover = i_act.recover;
-              if (i_act.recover || (i_act.fwd_op == FWD_RECALL)) begin
-                c.rkind = RK_RECALL;
-              end else if (i_act.fwd_op == FWD_INV) begin
-                c.rkind = RK_INV;
-              end else begin
-                c.rkind = RK_OWNER;
-              end
-            end
             if (c.pkind == PASS_RECOVER) begin
               c.relook = (info[t].op != OP_RECOVER);
             end
           end
-        end
+          if (d3_wait) begin
+            c.rphase  = !d3_wait_none;
+            c.pending = d3_pending;
+            c.owner   = '0;
+            c.reply   = RSP_RETRY;
+            c.rdata   = 1'b0;
+            c.beat_in = 1'b0;
+            c.recover = i_act.recover && !d3_wait_none;
+            c.rkind   = d3_rkind;
+          end
+          if (d3_wait_none) begin
+            c.pkind = d3_next_kind;
+          end
+        end else begin
+          // Parked pass woken
+          if (c.parked && park_wake(
+                  c.park_on,
+                  c.park_set,
+                  c.park_way,
+                  i_install_valid,
+                  install_set,
+                  i_install_way,
+                  i_way_free_valid,
+                  way_free_set,
+                  i_vcrd_free
+              )) begin
+            c.parked = 1'b0;
+            c.preq   = 1'b1;
+          end
 
-        // Parked pass woken
-        if (c.parked && !act_hit && park_wake(
-                c.park_on,
-                c.park_set,
-                c.park_way,
-                i_install_valid,
-                install_set,
-                i_install_way,
-                i_way_free_valid,
-                way_free_set,
-                i_vcrd_free
-            )) begin
-          c.parked = 1'b0;
-          c.preq   = 1'b1;
-        end
+          // Every expected reply in
+          if (c.rphase && pend_empty[t] && !c.flight && !c.preq) begin
+            c.rphase = 1'b0;
+            c.preq = 1'b1;
+            c.pkind = c.recover ? PASS_RECOVER : PASS_RESOLVE;
+            c.recover = 1'b0;
+          end
 
-        // Every expected reply in
-        if (c.rphase && (c.pending == '0) && !c.flight && !c.preq) begin
-          c.rphase = 1'b0;
-          c.preq = 1'b1;
-          c.pkind = c.recover ? PASS_RECOVER : PASS_RESOLVE;
-          c.recover = 1'b0;
-        end
+          // Recovery finished, look up the original operation again. The
+          // slot is emptied in this cycle, or cut back to an I/O write's
+          // own bytes, so the recalled data and its memory write no longer
+          // count, and an atomic waits for its own read.
+          if (relook_pick[t]) begin
+            c.relook = 1'b0;
+            c.preq = 1'b1;
+            c.pkind = PASS_LOOKUP;
+            c.need.mem_wr = 1'b0;
+            c.wr = 1'b0;
+            c.full = 1'b0;
+            c.rdata = 1'b0;
+            c.datin = 1'b0;
+          end
 
-        // Recovery finished, look up the original operation again. The slot
-        // is emptied in this cycle, or cut back to an I/O write's own bytes,
-        // so the recalled data and its memory write no longer count, and an
-        // atomic waits for its own read.
-        if (relook_pick[t]) begin
-          c.relook = 1'b0;
-          c.preq = 1'b1;
-          c.pkind = PASS_LOOKUP;
-          c.need.mem_wr = 1'b0;
-          c.wr = 1'b0;
-          c.full = 1'b0;
-          c.rdata = 1'b0;
-          c.datin = 1'b0;
-        end
-
-        // Start of the atomic and end of the I/O operation
-        if (amo_grant[t]) begin
-          c.amo_sent = 1'b1;
-        end
-        if (io_grant[t]) begin
-          c.io_sent = 1'b1;
-        end
-
-        if (comp_grant[t]) begin
-          c = '0;
+          if (comp_grant[t]) begin
+            c = '0;
+          end
         end
       end
       ctl_nxt[t] = c;
@@ -626,6 +699,12 @@ module pvh_tt
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         {ctl_r[t].preq, cand_hold[t], ctl_r[t].flight, ctl_r[t].parked}
     ));
+    // The D3 branch of the update leaves out the reply check, the wake-ups,
+    // the look-up after a recovery and completion
+    a_flight_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ctl_r[t].flight |-> !ctl_r[t].rphase && !ctl_r[t].relook && !ctl_r[t].blocked &&
+        !relook_pick[t] && !comp_grant[t] && !amo_grant[t]);
 
     // Stashing: pvh_data cancels only a DATA_STASH whose reply is awaited,
     // and never beside that reply. A drop finds the tracker with no pass,
@@ -673,6 +752,10 @@ module pvh_tt
     a_pending_in_phase :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !ctl_r[t].rphase |-> (ctl_r[t].pending == '0));
+    a_pending_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ctl_r[t].valid && !new_mask[t] && !act_hit[t] && !comp_grant[t] |->
+        (pend_empty[t] == (ctl_nxt[t].pending == '0)));
   end
 
   // A beat dropped beside a clean reply names a tracker that no longer

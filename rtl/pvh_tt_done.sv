@@ -225,26 +225,29 @@ module pvh_tt_done
   // ---------------------------------------------------------------------
   // Look-up after a recovery. The recalled data has been written back, so
   // the slot is emptied and the request reads memory like any other. One
-  // a cycle, and never beside an allocation, which clears a slot too.
+  // a cycle, and never beside an allocation, which clears a slot too. The
+  // allocation's pick comes late from the intake, so it only masks the
+  // result of the lowest-first choice.
   // ---------------------------------------------------------------------
   tvec_t relook_ready;
+  tvec_t relook_first;
   tvec_t slot_kept;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       relook_ready[t] = i_ctl[t].valid && i_ctl[t].relook && !i_ctl[t].flight &&
-          !i_ctl[t].preq && !i_cand_hold[t] && !i_ctl[t].rphase && !i_ctl[t].parked && met[t] &&
-          !i_alloc_valid;
+          !i_ctl[t].preq && !i_cand_hold[t] && !i_ctl[t].rphase && !i_ctl[t].parked && met[t];
       // The I/O port sends a write's data once, at allocation, so the slot
       // keeps the write's own bytes and drops only the recalled ones
       slot_kept[t] = (i_info[t].op == OP_IO_WR_FULL) || (i_info[t].op == OP_IO_WR_PART);
     end
   end
 
-  assign o_relook_pick = TRACKERS'(lowest_onehot(PICK_W'(relook_ready)));
-  assign o_clear_valid = ((o_relook_pick & ~slot_kept) != '0);
-  assign o_keep_valid  = ((o_relook_pick & slot_kept) != '0);
-  assign o_clear_trk   = trk_t'(lowest_index(PICK_W'(relook_ready)));
+  assign relook_first  = TRACKERS'(lowest_onehot(PICK_W'(relook_ready)));
+  assign o_relook_pick = i_alloc_valid ? '0 : relook_first;
+  assign o_clear_valid = !i_alloc_valid && ((relook_first & ~slot_kept) != '0);
+  assign o_keep_valid  = !i_alloc_valid && ((relook_first & slot_kept) != '0);
+  assign o_clear_trk   = i_alloc_valid ? '0 : trk_t'(lowest_index(PICK_W'(relook_ready)));
 
   // ---------------------------------------------------------------------
   // Completion, atomic start and I/O release, one of each a cycle. Nothing
