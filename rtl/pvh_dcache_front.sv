@@ -110,7 +110,6 @@ module pvh_dcache_front
   logic take_scrub;
   logic take;
   dset_t d0_set;
-  logic snap_pick;
 
   // D1
   logic d1_valid_r;
@@ -123,12 +122,18 @@ module pvh_dcache_front
   way_t d1_key_r;
   way_t d1_scrub_way_r;
   logic [TAG_W-1:0] d1_tag_r;
-  way_vec_t d1_valid_ways_r;
-  way_vec_t d1_dirty_r;
-  way_vec_t d1_pending_r;
-  way_vec_t d1_evicting_r;
-  way_vec_t d1_protected_r;
-  logic [PLRU_W-1:0] d1_plru_r;
+  way_vec_t [1:0] d1_snap_valid_r;
+  way_vec_t [1:0] d1_snap_dirty_r;
+  way_vec_t [1:0] d1_snap_pending_r;
+  way_vec_t [1:0] d1_snap_evicting_r;
+  way_vec_t [1:0] d1_snap_protected_r;
+  logic [1:0][PLRU_W-1:0] d1_snap_plru_r;
+  way_vec_t d1_valid_ways;
+  way_vec_t d1_dirty;
+  way_vec_t d1_pending;
+  way_vec_t d1_evicting;
+  way_vec_t d1_protected;
+  logic [PLRU_W-1:0] d1_plru;
   logic d1_kill_now;
   logic d1_dead;
   pass_t d1_pass;
@@ -240,10 +245,11 @@ module pvh_dcache_front
   assign pass_pick = i_pass_valid && !pass_busy && err_room;
   assign d0_set = pass_pick ? pass_set : scrub_set;
 
-  // Both candidate sets are read at once, so the choice selects only the
-  // result and stays off the long read mux
+  // Both candidate sets are read at once and both results are registered,
+  // and D1 selects by its own scrub flag. With one register for the chosen
+  // result, synthesis put the choice, and so the set compare, ahead of the
+  // read mux.
   assign o_snap_set = {scrub_set, pass_set};
-  assign snap_pick = !pass_pick;
 
   // A held D1 reads its own set again
   assign o_tag_re = take || hold;
@@ -272,18 +278,32 @@ module pvh_dcache_front
     if (hold) begin
       d1_pass_r.bad_addr <= d1_pass.bad_addr;
     end else begin
-      d1_pass_r       <= i_pass;
-      d1_set_r        <= d0_set;
-      d1_word_r       <= pass_pick ? pass_index[ENT_IDX_W-1] : i_scrub_word;
-      d1_key_r        <= bank_key(set_t'(d0_set));
-      d1_scrub_way_r  <= i_scrub_way;
-      d1_tag_r        <= pass_blk[SET_W+:TAG_W];
-      d1_valid_ways_r <= i_snap_valid[snap_pick];
-      d1_dirty_r      <= i_snap_dirty[snap_pick];
-      d1_pending_r    <= i_snap_pending[snap_pick];
-      d1_evicting_r   <= i_snap_evicting[snap_pick];
-      d1_protected_r  <= i_snap_protected[snap_pick];
-      d1_plru_r       <= i_snap_plru[snap_pick];
+      d1_pass_r              <= i_pass;
+      d1_set_r               <= d0_set;
+      d1_word_r              <= pass_pick ? pass_index[ENT_IDX_W-1] : i_scrub_word;
+      d1_key_r               <= bank_key(set_t'(d0_set));
+      d1_scrub_way_r         <= i_scrub_way;
+      d1_tag_r               <= pass_blk[SET_W+:TAG_W];
+      d1_snap_valid_r[0]     <= i_snap_valid[0];
+      d1_snap_dirty_r[0]     <= i_snap_dirty[0];
+      d1_snap_pending_r[0]   <= i_snap_pending[0];
+      d1_snap_evicting_r[0]  <= i_snap_evicting[0];
+      d1_snap_protected_r[0] <= i_snap_protected[0];
+      d1_snap_plru_r[0]      <= i_snap_plru[0];
+    end
+  end
+
+  // No scrub pass is taken while D1 holds one, so the scrub set's state
+  // loads whenever D1 has no scrub pass, and the late hold only enables
+  // the tracker set's registers, as many as before
+  always_ff @(posedge i_clk) begin
+    if (!(d1_valid_r && d1_scrub_r)) begin
+      d1_snap_valid_r[1]     <= i_snap_valid[1];
+      d1_snap_dirty_r[1]     <= i_snap_dirty[1];
+      d1_snap_pending_r[1]   <= i_snap_pending[1];
+      d1_snap_evicting_r[1]  <= i_snap_evicting[1];
+      d1_snap_protected_r[1] <= i_snap_protected[1];
+      d1_snap_plru_r[1]      <= i_snap_plru[1];
     end
   end
 
@@ -291,13 +311,20 @@ module pvh_dcache_front
   // D1: hit or victim, data read
   // ---------------------------------------------------------------------
 
-  assign o_tag_valid = d1_valid_ways_r;
-  assign o_tag = d1_tag_r;
+  assign d1_valid_ways = d1_snap_valid_r[d1_scrub_r];
+  assign d1_dirty      = d1_snap_dirty_r[d1_scrub_r];
+  assign d1_pending    = d1_snap_pending_r[d1_scrub_r];
+  assign d1_evicting   = d1_snap_evicting_r[d1_scrub_r];
+  assign d1_protected  = d1_snap_protected_r[d1_scrub_r];
+  assign d1_plru       = d1_snap_plru_r[d1_scrub_r];
+
+  assign o_tag_valid   = d1_valid_ways;
+  assign o_tag         = d1_tag_r;
 
   // The kill and the bad address flag name the tracker pass taken in the
   // cycle before
-  assign d1_kill_now = d1_first_r && i_pass_kill;
-  assign d1_dead = d1_kill_r || d1_kill_now;
+  assign d1_kill_now   = d1_first_r && i_pass_kill;
+  assign d1_dead       = d1_kill_r || d1_kill_now;
 
   always_comb begin
     d1_pass = d1_pass_r;
@@ -307,9 +334,9 @@ module pvh_dcache_front
   always_comb begin
     if (d1_scrub_r) begin
       rd_want = way_vec_t'(1) << d1_scrub_way_r;
-      rd_want = rd_want & d1_valid_ways_r & ~d1_pending_r & ~d1_evicting_r;
+      rd_want = rd_want & d1_valid_ways & ~d1_pending & ~d1_evicting;
     end else begin
-      rd_want = i_hit & ~d1_pending_r & {WAYS{!d1_pass.bad_addr}};
+      rd_want = i_hit & ~d1_pending & {WAYS{!d1_pass.bad_addr}};
     end
     rd_want = rd_want & {WAYS{d1_valid_r}};
   end
@@ -330,9 +357,9 @@ module pvh_dcache_front
   assign o_rd_row = {d1_set_r[SET_W-1:1], d1_word_r};
 
   // Victim: an empty way first, else pseudo-LRU among the candidates
-  assign cand = ~(d1_pending_r | d1_evicting_r | d1_protected_r);
-  assign cand_free = cand & ~d1_valid_ways_r;
-  assign victim_way = (cand_free != '0) ? first_way(cand_free) : plru_pick(d1_plru_r, cand);
+  assign cand = ~(d1_pending | d1_evicting | d1_protected);
+  assign cand_free = cand & ~d1_valid_ways;
+  assign victim_way = (cand_free != '0) ? first_way(cand_free) : plru_pick(d1_plru, cand);
 
   assign o_d1_go = d1_valid_r && !hold;
   assign o_d1_live = d1_valid_r && !hold && !d1_dead;
@@ -342,11 +369,11 @@ module pvh_dcache_front
   assign o_d1_word = d1_word_r;
   assign o_d1_way = d1_scrub_r ? d1_scrub_way_r : onehot_way(i_hit);
   assign o_d1_hit = (i_hit != '0);
-  assign o_d1_hit_pending = ((i_hit & d1_pending_r) != '0);
+  assign o_d1_hit_pending = ((i_hit & d1_pending) != '0);
   assign o_d1_rd = (rd_en != '0);
   assign o_d1_vic_ok = (cand != '0);
   assign o_d1_vic_way = victim_way;
-  assign o_d1_vic_evict = d1_valid_ways_r[victim_way] && d1_dirty_r[victim_way];
+  assign o_d1_vic_evict = d1_valid_ways[victim_way] && d1_dirty[victim_way];
   assign o_d1_tag = d1_tag_r;
 
   // Assertions
@@ -363,6 +390,8 @@ module pvh_dcache_front
       (!i_d2_valid || (d2_set_copy_r == i_d2_set)) && (!i_d3_valid || (d3_set_copy_r == i_d3_set)));
   a_pick_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (pass_pick == take_pass));
+  a_scrub_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d1_valid_r && d1_scrub_r |-> !take_scrub);
   a_tracker_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pass && take_scrub));
   // A second hit only comes with a tag error, and the pass then replays

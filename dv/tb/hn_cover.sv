@@ -1199,10 +1199,10 @@ module hn_cover_dcache_front
     input logic d1_scrub_r,
     input pass_t d1_pass_r,
     input logic [WAYS-1:0] i_hit,
-    input logic [WAYS-1:0] d1_valid_ways_r,
-    input logic [WAYS-1:0] d1_pending_r,
-    input logic [WAYS-1:0] d1_evicting_r,
-    input logic [WAYS-1:0] d1_protected_r,
+    input logic [WAYS-1:0] d1_valid_ways,
+    input logic [WAYS-1:0] d1_pending,
+    input logic [WAYS-1:0] d1_evicting,
+    input logic [WAYS-1:0] d1_protected,
     input logic hold_write
 );
 
@@ -1213,7 +1213,7 @@ module hn_cover_dcache_front
   c_victim_skips_protected_way :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
                   lookup_miss_d1 &&
-                  ((d1_protected_r & d1_valid_ways_r & ~d1_pending_r & ~d1_evicting_r) != '0));
+                  ((d1_protected & d1_valid_ways & ~d1_pending & ~d1_evicting) != '0));
 
   c_write_buffer_hold :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) d1_valid_r && hold_write);
