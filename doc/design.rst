@@ -619,6 +619,37 @@ Every tracker checks a reply on RSP in against its own state, and the
 reply's tracker id only selects the result. Selecting the tracker's state
 by the id first put a 64-to-1 select between RSP in and the check.
 
+The reply that ends a reply phase is found without reducing the pending
+set behind RSP in. From registers alone, each tracker works out whether its
+set is empty, whether it holds one agent at most, and that agent's id. The
+set is empty after this cycle if it was empty, or if the reply names the
+tracker, comes from that one agent and is of the kind the phase waits for,
+which is the reply the check takes. ``a_pending_empty`` compares the result
+with the updated set in every simulation.
+
+A D3 decision reaches every tracker in the cycle it is made, and pvh_tt
+decodes it once for all of them: replay or park, a wake-up in the same
+cycle, the new pending set, whether a reply phase starts, and whether that
+phase has no agent to wait for, so that its RESOLVE or RECOVER pass is due
+at once. The tracker whose pass it is only selects these values. The
+decision always finds its tracker with the pass in flight, so a park
+wake-up, the end of a reply phase, the look-up after a recovery and
+completion never come in the same cycle, and the update keeps them in a
+branch of their own (``a_flight_alone`` asserts this). pvh_dcache_decide
+takes the decision's valid bit, tracker and request copies straight from
+its D3 registers, because pvh_proto and the pipeline's own outcome both copy
+them from the pass, so each tracker finds its decision without waiting for
+the select between the two. Before these changes the decision went through
+the new pending set into its empty check in every tracker, and it missed the
+clock by 194 ps at 16 agents. The trackers used to keep a second set beside
+the pending one, the agents that had replied, and carried it in the RESOLVE
+and RECOVER passes. pvh_proto never read it, so it was removed.
+
+An allocation's pick also clears a slot, so it keeps the look-up after a
+recovery out of its cycle. The pick comes late from the intake, and it only
+masks the result of the lowest-first choice among the trackers that are
+ready to look up again, rather than entering that choice.
+
 In the same way a tracker keeps its pass request until its pass is loaded
 into the candidate. The pass arbiter therefore writes a registered pick,
 and the pick's pass is loaded into the candidate when the candidate is free,
@@ -659,8 +690,8 @@ few client classes.
    * - D0
      - Choose a client whose set is free, read both tag copies and the valid,
        dirty, pending, protected and PLRU flags of the set. The flags of the
-       tracker's set and of the scrubber's set are read together and the
-       choice only selects one of them.
+       tracker's set and of the scrubber's set are read together into
+       registers of their own, and D1 uses one of them by its scrub flag.
    * - D1
      - Compare copy A's raw tags for the 8 ways while both copies' ECC is
        checked, choose the hit way or a victim, read the word {set, L[3]}
@@ -1851,6 +1882,65 @@ constraints' input delay (see above), and its 92 ps move between the two
 runs is within the spread that unrelated logic gives. An earlier form of
 the outcome that compared every tracker's pending agents with the reply's
 source left RSP in to the tracker control at -8 ps.
+
+In the full synthesis of the shipped tree the trackers' worst path at 16
+agents ran from D3's valid register through pvh_proto and the decision's
+select into the tracker control (-194 ps), and at 64 agents from D3's scrub
+flag on the same way (-307 ps). At 16 agents the allocation register's line
+reached D1's pending flags at -21 ps. The trackers now decode the decision
+once, find an emptied pending set from registers, and let the pick only
+mask the look-up after a recovery (see "Trackers and serialization"). D1
+registers the way state of both sets that D0 reads, so the tracker pass's
+set compare no longer reaches the state read. We ran ``make synth-unit``
+for both units before and after these changes. The two pvh_dcache runs
+differ only in D1's registers, and the tracker's runs cover every change
+above, the removal of the replied sets included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+     - Start
+   * - pvh_tt: the D3 decision to the tracker control
+     - -63
+     - +303
+     - i_act
+   * - pvh_tt: RSP in to the tracker control
+     - +16
+     - +120
+     - RSP in
+   * - pvh_tt: the candidate to the relook's slot clear (output)
+     - +36
+     - -35
+     - cand_valid_r
+   * - pvh_tt: failing endpoints
+     - 16
+     - 5
+     -
+   * - pvh_tt: registers
+     - 17,060
+     - 13,281
+     -
+   * - pvh_dcache: the tracker pass to D1's way state
+     - +14
+     - +374
+     - i_pass
+   * - pvh_dcache: the pass's bad address flag to D1's valid register
+     - -3
+     - -62
+     - i_pass_bad
+
+Both worst paths after the changes start or end at a port that a register
+drives or loads inside the design, so the port delays make them read
+about 400 ps worse than they are. o_clear_valid goes to pvh_data's slot
+clear register, and i_pass_bad comes from the candidate's bad address
+register. The second path runs through the D1 hold, whose logic only
+gained the select of the registered way state, and its 59 ps move is
+within the spread between runs. The full synthesis of this tree has not
+been run.
 
 RAMs
 ----
