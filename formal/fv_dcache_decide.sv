@@ -187,6 +187,7 @@ module fv_dcache_decide
   way_t   vic_way_r;
   logic   vic_evict_r;
   logic   fixed_r;
+  pass_t  copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -203,6 +204,7 @@ module fv_dcache_decide
       bad_r         <= i_d2_pass.bad_addr;
       lookup_r      <= (i_d2_pass.kind == PASS_LOOKUP);
       trk_r         <= i_d2_pass.trk;
+      copy_r        <= i_d2_pass;
       set_r         <= i_d2_set;
       way_r         <= i_d2_way;
       hit_r         <= i_d2_hit;
@@ -263,8 +265,22 @@ module fv_dcache_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n) proto_valid == serve);
   a_serve_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) proto_hit == hit_serve);
+  // Its action is pvh_proto's, but for the request copies, which come
+  // from the pass itself
+  act_t served_act;
+
+  always_comb begin
+    served_act       = i_proto_act;
+    served_act.valid = 1'b1;
+    served_act.trk   = trk_r;
+    served_act.src   = copy_r.src;
+    served_act.txn   = copy_r.txn;
+    served_act.addr  = copy_r.addr;
+    served_act.op    = copy_r.op;
+  end
+
   a_serve_act :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve || (act == i_proto_act));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve || (act == served_act));
 
   // Every other tracker pass parks or replays with its own action
   a_own_act :
