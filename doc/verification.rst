@@ -1096,6 +1096,11 @@ After the req_in harness moved to 17 trackers, its 14 rows were run again
 (``python3 formal/faults.py req_in``, 213 s) and all of them stop the
 proof. The other rows use harnesses that this change left alone.
 
+The trackers' decoded D3 decision moved the text of T08 and T09, so both
+rows were rewritten to the new lines and run again (``python3
+formal/faults.py T08 T09``, 340 s). Both end the tt proof undecided at an
+invariant, T08 at ``h_one_pass`` and T09 at ``h_stash``.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 36 54
