@@ -619,6 +619,14 @@ Every tracker checks a reply on RSP in against its own state, and the
 reply's tracker id only selects the result. Selecting the tracker's state
 by the id first put a 64-to-1 select between RSP in and the check.
 
+In the same way a tracker keeps its pass request until its pass is loaded
+into the candidate. The pass arbiter therefore writes a registered pick,
+and the pick's pass is loaded into the candidate when the candidate is free,
+which keeps the 64-way choice and the wide pass multiplexer in separate
+cycles. A woken lookup, a replay or a RESOLVE pass reaches D0 one cycle
+later than it would with a single stage. A new tracker's first lookup still
+goes straight into the candidate whenever no pick is waiting.
+
 The reply that ends a reply phase is found without reducing the pending
 set behind RSP in. From registers alone, each tracker works out whether its
 set is empty, whether it holds one agent at most, and that agent's id. The
@@ -649,14 +657,6 @@ An allocation's pick also clears a slot, so it keeps the look-up after a
 recovery out of its cycle. The pick comes late from the intake, and it only
 masks the result of the lowest-first choice among the trackers that are
 ready to look up again, rather than entering that choice.
-
-In the same way a tracker keeps its pass request until its pass is loaded
-into the candidate. The pass arbiter therefore writes a registered pick,
-and the pick's pass is loaded into the candidate when the candidate is free,
-which keeps the 64-way choice and the wide pass multiplexer in separate
-cycles. A woken lookup, a replay or a RESOLVE pass reaches D0 one cycle
-later than it would with a single stage. A new tracker's first lookup still
-goes straight into the candidate whenever no pick is waiting.
 
 The timeouts are checked for one group of eight trackers a cycle. The
 group's ages are read and registered in one cycle and compared with the
