@@ -627,6 +627,37 @@ cycles. A woken lookup, a replay or a RESOLVE pass reaches D0 one cycle
 later than it would with a single stage. A new tracker's first lookup still
 goes straight into the candidate whenever no pick is waiting.
 
+The reply that ends a reply phase is found without reducing the pending
+set behind RSP in. From registers alone, each tracker works out whether its
+set is empty, whether it holds one agent at most, and that agent's id. The
+set is empty after this cycle if it was empty, or if the reply names the
+tracker, comes from that one agent and is of the kind the phase waits for,
+which is the reply the check takes. ``a_pending_empty`` compares the result
+with the updated set in every simulation.
+
+A D3 decision reaches every tracker in the cycle it is made, and pvh_tt
+decodes it once for all of them: replay or park, a wake-up in the same
+cycle, the new pending set, whether a reply phase starts, and whether that
+phase has no agent to wait for, so that its RESOLVE or RECOVER pass is due
+at once. The tracker whose pass it is only selects these values. The
+decision always finds its tracker with the pass in flight, so a park
+wake-up, the end of a reply phase, the look-up after a recovery and
+completion never come in the same cycle, and the update keeps them in a
+branch of their own (``a_flight_alone`` asserts this). pvh_dcache_decide
+takes the decision's valid bit, tracker and request copies straight from
+its D3 registers, because pvh_proto and the pipeline's own outcome both copy
+them from the pass, so each tracker finds its decision without waiting for
+the select between the two. Before these changes the decision went through
+the new pending set into its empty check in every tracker, and it missed the
+clock by 194 ps at 16 agents. The trackers used to keep a second set beside
+the pending one, the agents that had replied, and carried it in the RESOLVE
+and RECOVER passes. pvh_proto never read it, so it was removed.
+
+An allocation's pick also clears a slot, so it keeps the look-up after a
+recovery out of its cycle. The pick comes late from the intake, and it only
+masks the result of the lowest-first choice among the trackers that are
+ready to look up again, rather than entering that choice.
+
 The timeouts are checked for one group of eight trackers a cycle. The
 group's ages are read and registered in one cycle and compared with the
 timeout in the next, because the select, the subtract and the compare did
@@ -659,8 +690,8 @@ few client classes.
    * - D0
      - Choose a client whose set is free, read both tag copies and the valid,
        dirty, pending, protected and PLRU flags of the set. The flags of the
-       tracker's set and of the scrubber's set are read together and the
-       choice only selects one of them.
+       tracker's set and of the scrubber's set are read together into
+       registers of their own, and D1 uses one of them by its scrub flag.
    * - D1
      - Compare copy A's raw tags for the 8 ways while both copies' ECC is
        checked, choose the hit way or a victim, read the word {set, L[3]}
@@ -1852,6 +1883,65 @@ runs is within the spread that unrelated logic gives. An earlier form of
 the outcome that compared every tracker's pending agents with the reply's
 source left RSP in to the tracker control at -8 ps.
 
+In the full synthesis of the shipped tree the trackers' worst path at 16
+agents ran from D3's valid register through pvh_proto and the decision's
+select into the tracker control (-194 ps), and at 64 agents from D3's scrub
+flag on the same way (-307 ps). At 16 agents the allocation register's line
+reached D1's pending flags at -21 ps. The trackers now decode the decision
+once, find an emptied pending set from registers, and let the pick only
+mask the look-up after a recovery (see "Trackers and serialization"). D1
+registers the way state of both sets that D0 reads, so the tracker pass's
+set compare no longer reaches the state read. We ran ``make synth-unit``
+for both units before and after these changes. The two pvh_dcache runs
+differ only in D1's registers, and the tracker's runs cover every change
+above, the removal of the replied sets included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+     - Start
+   * - pvh_tt: the D3 decision to the tracker control
+     - -63
+     - +303
+     - i_act
+   * - pvh_tt: RSP in to the tracker control
+     - +16
+     - +120
+     - RSP in
+   * - pvh_tt: the candidate to the relook's slot clear (output)
+     - +36
+     - -35
+     - cand_valid_r
+   * - pvh_tt: failing endpoints
+     - 16
+     - 5
+     -
+   * - pvh_tt: registers
+     - 17,060
+     - 13,281
+     -
+   * - pvh_dcache: the tracker pass to D1's way state
+     - +14
+     - +374
+     - i_pass
+   * - pvh_dcache: the pass's bad address flag to D1's valid register
+     - -3
+     - -62
+     - i_pass_bad
+
+Both worst paths after the changes start or end at a port that a register
+drives or loads inside the design, so the port delays make them read
+about 400 ps worse than they are. o_clear_valid goes to pvh_data's slot
+clear register, and i_pass_bad comes from the candidate's bad address
+register. The second path runs through the D1 hold, whose logic only
+gained the select of the registered way state, and its 59 ps move is
+within the spread between runs. The full synthesis of this tree has not
+been run.
+
 RAMs
 ----
 
@@ -2319,9 +2409,9 @@ check inside the D3 cycle is pvh_fwd's direct load, which needs a credit for
 every target of the decision. It is an AND over 64 targets where a precise
 build has 16, and we have not measured its timing at 64 agents.
 
-The per-agent state grows with AGENTS as below. The pending and replied
-sets of pvh_tt are 64 bits in every build, but in a precise build the bits
-above AGENTS are loaded with zero and never change.
+The per-agent state grows with AGENTS as below. The pending sets of pvh_tt
+are 64 bits in every build, but in a precise build the bits above AGENTS
+are loaded with zero and never change.
 
 .. list-table::
    :header-rows: 1
@@ -2331,9 +2421,6 @@ above AGENTS are loaded with zero and never change.
      - 16 agents
      - 64 agents
    * - pvh_tt pending sets, 64 trackers
-     - 1,024
-     - 4,096
-   * - pvh_tt replied sets (``acked``), 64 trackers
      - 1,024
      - 4,096
    * - pvh_fwd FWD job targets, 64 trackers
@@ -2350,9 +2437,8 @@ above AGENTS are loaded with zero and never change.
 
 The request intake's own per-agent flops are listed under Request intake.
 
-The replied set only travels in the RESOLVE and RECOVER passes, which
-pvh_proto does not read. pvh_proto itself keeps no state and adds a
-16-input population count and a 7-bit subtract.
+pvh_proto keeps no state and adds a 16-input population count and a 7-bit
+subtract.
 
 Protocol models
 ---------------
