@@ -90,13 +90,16 @@ synth: $(SYNTH_NET)
 # quick look at that unit's paths. Its ports take the constraints' port
 # delays, which a unit's ports do not see inside the design, so paths that
 # start or end at a port read differently from the full synthesis.
+# UNIT_PARAMS sets the unit's parameters as name=value words (AGENTS=64
+# for the 64-agent build), into $(BUILD)/synth_<unit>_<words>.
 UNIT ?= pvh_tt
-UNIT_SYNTH_DIR := $(BUILD)/synth_$(UNIT)
+UNIT_PARAMS ?=
+UNIT_SYNTH_DIR := $(BUILD)/synth_$(UNIT)$(subst $(space),,$(foreach p,$(UNIT_PARAMS),_$(subst =,,$(p))))
 
 .PHONY: synth-unit
 synth-unit:
-	$(call run_synth,$(UNIT_SYNTH_DIR),,$(RTL_F),$(UNIT))
-	@echo "synthesis of $(UNIT), full size ($(UNIT_SYNTH_DIR))"
+	$(call run_synth,$(UNIT_SYNTH_DIR),$(UNIT_PARAMS),$(RTL_F),$(UNIT))
+	@echo "synthesis of $(UNIT), full size $(UNIT_PARAMS) ($(UNIT_SYNTH_DIR))"
 	@$(call synth_summary,$(UNIT_SYNTH_DIR),$(UNIT))
 
 # Reduced build: synthesis, layout, reports and equivalence. PNR_SIZE=full
