@@ -66,22 +66,30 @@ module pvh_fwd
   // ---------------------------------------------------------------------
   // Outbound credits. A counter leaves out the pulse registered last cycle
   // and the credit taken last cycle, and the credit check adds both back.
+  // A direct load's FWD credits are registered as its flag and its targets,
+  // so the decision's late credit check drives one flop.
   // ---------------------------------------------------------------------
   crd_t       [AGENTS-1:0] fwd_crd_r;
   crd_t       [AGENTS-1:0] rsp_crd_r;
   targets_t                fwd_in_r;
   targets_t                rsp_in_r;
-  targets_t                fwd_took_r;
+  targets_t                fwd_took_job_r;
+  logic                    fwd_took_act_r;
+  targets_t                fwd_act_targets_r;
+  targets_t                fwd_took;
   targets_t                rsp_took_r;
   targets_t                fwd_has_crd;
   targets_t                rsp_has_crd;
   agent_vec_t              rsp_has_crd_all;
-  targets_t                fwd_take;
+  targets_t                fwd_take_job;
+  logic                    fwd_take_act;
   targets_t                rsp_take;
+
+  assign fwd_took = fwd_took_job_r | (fwd_took_act_r ? fwd_act_targets_r : '0);
 
   always_comb begin
     for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-      fwd_has_crd[agent] = fwd_took_r[agent] ?
+      fwd_has_crd[agent] = fwd_took[agent] ?
           ((fwd_crd_r[agent] > crd_t'(1)) || ((fwd_crd_r[agent] != '0) && fwd_in_r[agent])) :
           ((fwd_crd_r[agent] != '0) || fwd_in_r[agent]);
       rsp_has_crd[agent] = rsp_took_r[agent] ?
@@ -94,22 +102,29 @@ module pvh_fwd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fwd_crd_r  <= '0;
-      rsp_crd_r  <= '0;
-      fwd_in_r   <= '0;
-      rsp_in_r   <= '0;
-      fwd_took_r <= '0;
+      fwd_crd_r <= '0;
+      rsp_crd_r <= '0;
+      fwd_in_r <= '0;
+      rsp_in_r <= '0;
+      fwd_took_job_r <= '0;
+      fwd_took_act_r <= 1'b0;
       rsp_took_r <= '0;
     end else begin
       for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-        fwd_crd_r[agent] <= fwd_crd_r[agent] + crd_t'(fwd_in_r[agent]) - crd_t'(fwd_took_r[agent]);
+        fwd_crd_r[agent] <= fwd_crd_r[agent] + crd_t'(fwd_in_r[agent]) - crd_t'(fwd_took[agent]);
         rsp_crd_r[agent] <= rsp_crd_r[agent] + crd_t'(rsp_in_r[agent]) - crd_t'(rsp_took_r[agent]);
       end
-      fwd_in_r   <= i_fwd_crd;
-      rsp_in_r   <= i_rsp_crd;
-      fwd_took_r <= fwd_take;
+      fwd_in_r <= i_fwd_crd;
+      rsp_in_r <= i_rsp_crd;
+      fwd_took_job_r <= fwd_take_job;
+      fwd_took_act_r <= fwd_take_act;
       rsp_took_r <= rsp_take;
     end
+  end
+
+  // Read only behind the flag
+  always_ff @(posedge i_clk) begin
+    fwd_act_targets_r <= targets_t'(i_act.fwd_targets);
   end
 
   // ---------------------------------------------------------------------
@@ -131,6 +146,9 @@ module pvh_fwd
   // FWD job table
   // ---------------------------------------------------------------------
   logic       [TRACKERS-1:0] fwd_pend_r;
+  logic       [TRACKERS-1:0] fwd_pend;
+  logic                      fwd_act_drop_r;
+  logic       [  SLOT_W-1:0] fwd_act_slot_r;
   targets_t   [TRACKERS-1:0] fwd_left_r;
   fwd_op_e    [TRACKERS-1:0] fwd_op_r;
   logic       [TRACKERS-1:0] fwd_to_home_r;
@@ -147,19 +165,16 @@ module pvh_fwd
   logic                      fwd_load_job;
   logic                      fwd_load_act;
   logic                      fwd_act_empty;
-  logic                      fwd_act_to_table;
   logic                      fwd_job_done;
   logic                      fwd_cand_sends;
   logic       [TRACKERS-1:0] fwd_slot_send;
-  logic       [TRACKERS-1:0] fwd_slot_done;
   targets_t                  fwd_cand_left;
   targets_t                  fwd_cand_send;
 
-  // Per job: some target holds a credit, and every target does
+  // Per job: some target holds a credit
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
       fwd_slot_send[slot] = ((fwd_left_r[slot] & fwd_has_crd) != '0);
-      fwd_slot_done[slot] = ((fwd_left_r[slot] & ~fwd_has_crd) == '0);
     end
   end
 
@@ -169,7 +184,7 @@ module pvh_fwd
   ) u_fwd_pick (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_pend       (fwd_pend_r),
+      .i_pend       (fwd_pend),
       .i_send_ok    (fwd_slot_send),
       .i_advance    (fwd_cand_free),
       .o_cand_valid (fwd_cand),
@@ -195,8 +210,8 @@ module pvh_fwd
   // A candidate whose targets lost their credits is dropped and picked again
   // later
   assign fwd_cand_send = fwd_cand_left & fwd_has_crd;
-  assign fwd_cand_sends = |(fwd_cand_onehot & fwd_slot_send);
-  assign fwd_job_done = |(fwd_cand_onehot & fwd_slot_done);
+  assign fwd_cand_sends = (fwd_cand_send != '0);
+  assign fwd_job_done = ((fwd_cand_left & ~fwd_has_crd) == '0);
 
   // The candidate goes first; the decision bypasses only an idle table, so
   // a steady stream of decisions cannot starve a split multicast.
@@ -204,28 +219,41 @@ module pvh_fwd
   assign fwd_load_job = fwd_out_free && fwd_cand_sends;
   assign fwd_load_act = fwd_out_free && !fwd_cand && !fwd_busy && act_fwd && !fwd_act_empty &&
       ((act_targets & ~fwd_has_crd) == '0);
-  assign fwd_act_to_table = act_fwd && !fwd_act_empty && !fwd_load_act;
-  assign fwd_take = fwd_load_job ? fwd_cand_send : fwd_load_act ? act_targets : '0;
+  assign fwd_take_job = fwd_load_job ? fwd_cand_send : '0;
+  assign fwd_take_act = fwd_load_act;
+
+  // Every forward decision marks its slot pending at once, and the
+  // registered drop takes the mark back in the next cycle when the decision
+  // loaded directly or had no targets, so the late checks drive one flop
+  assign fwd_pend = fwd_pend_r & ~(fwd_act_drop_r ? (TRACKERS'(1) << fwd_act_slot_r) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fwd_pend_r <= '0;
+      fwd_pend_r     <= '0;
+      fwd_act_drop_r <= 1'b0;
+      fwd_act_slot_r <= '0;
     end else begin
-      fwd_pend_r <= fwd_pend_r & ~({TRACKERS{fwd_load_job}} & fwd_cand_onehot & fwd_slot_done);
-      if (fwd_act_to_table) begin
+      fwd_pend_r <= fwd_pend & ~({TRACKERS{fwd_load_job && fwd_job_done}} & fwd_cand_onehot);
+      if (act_fwd) begin
         fwd_pend_r[act_slot] <= 1'b1;
       end
+      fwd_act_drop_r <= fwd_act_empty || fwd_load_act;
+      fwd_act_slot_r <= act_slot;
     end
   end
 
-  // Job fields hold no control state
+  // Job fields hold no control state. Every decision writes its job and
+  // the candidate writes back the targets it has not reached, so no credit
+  // check selects a write enable of the table. A candidate that loads
+  // leaves the targets without a credit, and one that is dropped has no
+  // target with a credit, so both write back the same mask.
   always_ff @(posedge i_clk) begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
-      if (fwd_load_job && fwd_cand_onehot[slot]) begin
-        fwd_left_r[slot] <= fwd_left_r[slot] & ~fwd_has_crd;
+      if (fwd_cand_onehot[slot]) begin
+        fwd_left_r[slot] <= fwd_cand_left & ~(fwd_out_free ? fwd_has_crd : '0);
       end
     end
-    if (fwd_act_to_table) begin
+    if (act_fwd) begin
       fwd_left_r[act_slot]    <= act_targets;
       fwd_op_r[act_slot]      <= i_act.fwd_op;
       fwd_to_home_r[act_slot] <= i_act.fwd_to_home;
@@ -270,10 +298,12 @@ module pvh_fwd
     end
   end
 
+  // The decision's fields load whenever the candidate does not, and valid
+  // says whether they count
   always_ff @(posedge i_clk) begin
     if (fwd_load_job) begin
       fwd_msg_r <= fwd_cand_msg;
-    end else if (fwd_load_act) begin
+    end else if (fwd_out_free) begin
       fwd_msg_r.op        <= i_act.fwd_op;
       fwd_msg_r.targets   <= agent_vec_t'(act_targets);
       fwd_msg_r.to_home   <= i_act.fwd_to_home;
@@ -312,7 +342,6 @@ module pvh_fwd
   logic                    rsp_load_rin;
   logic                    rsp_load_act;
   logic                    rsp_act_to_table;
-  agent_t                  rsp_load_dst;
 
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
@@ -376,16 +405,16 @@ module pvh_fwd
     rsp_cand_msg.trk = trk_t'(rsp_cand_slot);
   end
 
-  always_comb begin
-    rsp_load_dst = i_act.src;
-    if (rsp_load_rin) begin
-      rsp_load_dst = i_rin.dst;
-    end else if (rsp_load_job) begin
-      rsp_load_dst = rsp_cand_msg.dst;
-    end
-  end
+  // Each source's target is decoded before the load is known
+  targets_t rsp_rin_bit;
+  targets_t rsp_job_bit;
+  targets_t rsp_act_bit;
 
-  assign rsp_take = (rsp_load_rin || rsp_load_job || rsp_load_act) ? agent_bit(rsp_load_dst) : '0;
+  assign rsp_rin_bit = agent_bit(i_rin.dst);
+  assign rsp_job_bit = agent_bit(rsp_cand_msg.dst);
+  assign rsp_act_bit = agent_bit(i_act.src);
+  assign rsp_take = (rsp_load_rin ? rsp_rin_bit : '0) | (rsp_load_job ? rsp_job_bit : '0) |
+      (rsp_load_act ? rsp_act_bit : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,8 +427,9 @@ module pvh_fwd
     end
   end
 
+  // As on the FWD side, every decision writes its job
   always_ff @(posedge i_clk) begin
-    if (rsp_act_to_table) begin
+    if (act_rsp) begin
       rsp_op_r[act_slot]   <= i_act.rsp_op;
       rsp_dst_r[act_slot]  <= i_act.src;
       rsp_txn_r[act_slot]  <= i_act.txn;
@@ -428,7 +458,7 @@ module pvh_fwd
       rsp_msg_r <= i_rin;
     end else if (rsp_load_job) begin
       rsp_msg_r <= rsp_cand_msg;
-    end else if (rsp_load_act) begin
+    end else if (rsp_out_free) begin
       rsp_msg_r      <= '0;
       rsp_msg_r.op   <= i_act.rsp_op;
       rsp_msg_r.dst  <= i_act.src;
@@ -480,7 +510,7 @@ module pvh_fwd
   logic [TRACKERS-1:0] rsp_inflight;
 
   always_comb begin
-    fwd_inflight = fwd_pend_r;
+    fwd_inflight = fwd_pend;
     rsp_inflight = rsp_pend_r;
     if (fwd_valid_r && fwd_last_r) begin
       fwd_inflight[fwd_msg_r.trk[SLOT_W-1:0]] = 1'b1;
@@ -510,7 +540,7 @@ module pvh_fwd
   // One message takes one credit of every target it carries and of no other
   a_fwd_take_targets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_load_job || fwd_load_act |=> o_fwd_valid && (agent_vec_t'(fwd_took_r) == o_fwd.targets));
+      fwd_load_job || fwd_load_act |=> o_fwd_valid && (agent_vec_t'(fwd_took) == o_fwd.targets));
   a_fwd_targets_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       act_fwd |-> (i_act.fwd_targets & ~BUILD_AGENTS) == '0);
@@ -528,20 +558,20 @@ module pvh_fwd
   for (genvar agent = 0; agent < AGENTS; agent++) begin : g_crd_check
     a_fwd_crd_nonneg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fwd_take[agent] |-> fwd_has_crd[agent]);
+        (fwd_take_job[agent] || (fwd_take_act && act_targets[agent])) |-> fwd_has_crd[agent]);
     a_rsp_crd_nonneg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         rsp_take[agent] |-> rsp_has_crd[agent]);
     a_fwd_crd_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fwd_in_r[agent] && !fwd_took_r[agent] |-> fwd_crd_r[agent] != CRD_MAX);
+        fwd_in_r[agent] && !fwd_took[agent] |-> fwd_crd_r[agent] != CRD_MAX);
     a_rsp_crd_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         rsp_in_r[agent] && !rsp_took_r[agent] |-> rsp_crd_r[agent] != CRD_MAX);
   end
   a_fwd_cand_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_cand |-> fwd_pend_r[fwd_cand_slot] && $onehot(
+      fwd_cand |-> fwd_pend[fwd_cand_slot] && $onehot(
       fwd_cand_onehot
   ) && fwd_cand_onehot[fwd_cand_slot]);
   a_rsp_cand_pending :
