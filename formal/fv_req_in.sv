@@ -758,7 +758,11 @@ module fv_req_in
       logic [1:0] owed_count;
       owed_count = '0;
       for (int unsigned a = 0; a < AGENTS; a++) begin
-        dut_retry[q][a] = (q == QOS_CLASSES) ? u_req_in.u_wait.amo_retry_r[a] : u_req_in.u_wait.retry_r[a][q];
+        // The counts take a retry a cycle late, and the unit's reads add
+        // it back
+        dut_retry[q][a] = (q == QOS_CLASSES) ?
+            (9'(u_req_in.u_wait.amo_retry_r[a]) + 9'(u_req_in.u_wait.late_up_amo[a])) :
+            (9'(u_req_in.u_wait.retry_r[a][q]) + 9'(u_req_in.u_wait.late_up[q][a]));
         model_retry[q][a] = 9'((q == QOS_CLASSES) ? amo_owed_r[a] : owed_r[a][q]) +
             9'(unseen_retry[q][a]) - 9'(unseen_grant[q][a]);
         owed_count = owed_count + 2'(dut_retry[q][a] != '0);
@@ -831,6 +835,31 @@ module fv_req_in
       h_retry_count : assert (dut_retry == model_retry);
       h_wait_queues : assert (wq_ok == '1);
       h_grant_order : assert (grant_order_ok);
+    end
+  end
+
+  // Flags registered beside the counters they stand for, and the late
+  // retry of the counts: at most one source, of a class that exists
+  logic flag_regs_ok;
+
+  always_comb begin
+    flag_regs_ok = (u_req_in.q_ready == (u_req_in.en_r ? u_req_in.q_valid : '0)) &&
+        (u_req_in.u_pool.pend_amo_nz_r == (u_req_in.u_pool.pend_amo_r != '0)) &&
+        ((u_req_in.u_wait.late_hit_r & (u_req_in.u_wait.late_hit_r - 1'b1)) == '0) &&
+        (u_req_in.u_wait.late_cls_r != 2'd3);
+    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+      flag_regs_ok = flag_regs_ok &&
+          (u_req_in.u_pool.pend_nz_r[c] == (u_req_in.u_pool.pend_r[c] != '0));
+    end
+    for (int unsigned q = 0; q <= QOS_CLASSES; q++) begin
+      flag_regs_ok = flag_regs_ok &&
+          (u_req_in.u_wait.wq_nz_r[q] == (u_req_in.u_wait.wq_cnt_r[q] != '0));
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      h_flag_regs : assert (flag_regs_ok);
     end
   end
 

@@ -133,6 +133,7 @@ module pvh_req_in
   logic rsp_fire;
   logic dat_fire;
   logic [AGENTS-1:0] q_valid;
+  logic [AGENTS-1:0] q_ready;
   logic [AGENTS-1:0] q_wb;
   logic [AGENTS-1:0] q_amo;
   logic [AGENTS-1:0] q_granted;
@@ -151,6 +152,7 @@ module pvh_req_in
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_en          (en_r),
+      .i_en_nxt      (i_cfg.enable),
       .i_req_fire    (req_fire),
       .i_req         (i_req),
       .o_req_ok      (req_ok),
@@ -165,6 +167,7 @@ module pvh_req_in
       .o_dat_crd     (o_dat_in_crd),
       .i_pop         (q_pop),
       .o_head_valid  (q_valid),
+      .o_head_ready  (q_ready),
       .o_head_wb     (q_wb),
       .o_head_amo    (q_amo),
       .o_head_granted(q_granted),
@@ -202,8 +205,10 @@ module pvh_req_in
   logic [AGENTS-1:0] hd_retry_ok;
   logic [1:0] hd_cls[AGENTS];
   logic [QOS_CLASSES-1:0] can_new_cls;
+  logic [AGENTS-1:0] hd_other;
   logic [AGENTS-1:0] wb_elig;
   logic any_wb;
+  logic grant_ahead;
   logic io_elig;
   logic ras_elig;
 
@@ -212,7 +217,7 @@ module pvh_req_in
 
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
-      hd_valid[s] = en_r && q_valid[s];
+      hd_valid[s] = q_ready[s];
       hd_wb[s] = q_wb[s];
       hd_amo[s] = q_amo[s];
       hd_cls[s] = q_cls[s];
@@ -226,8 +231,11 @@ module pvh_req_in
 
   assign any_wb = (wb_elig != '0);
 
-  // A write-back that can go takes the tracker ahead of any grant
-  assign grant_now = grant_cand && !any_wb && rsp_free && en_r;
+  // A write-back that can go takes the tracker ahead of any grant. The
+  // heads' other requests are formed with the grant that goes when no
+  // write-back does, so they never wait for any_wb.
+  assign grant_ahead = grant_cand && rsp_free && en_r;
+  assign grant_now = grant_ahead && !any_wb;
 
   always_comb begin
     for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
@@ -241,7 +249,8 @@ module pvh_req_in
       hd_alloc_ok[s] = hd_valid[s] && i_alloc_avail &&
           (hd_wb[s] ? can1[POOL_WB] : (hd_grant_ok[s] || hd_new_ok[s]));
       hd_retry_ok[s] = hd_valid[s] && !hd_wb[s] && !hd_grant_ok[s] && !hd_new_ok[s] &&
-          rsp_free && !grant_now;
+          rsp_free && !grant_ahead;
+      hd_other[s] = (hd_alloc_ok[s] && !hd_wb[s]) || hd_retry_ok[s];
     end
   end
 
@@ -265,7 +274,19 @@ module pvh_req_in
     logic [1:0] cls;
   } kind_t;
 
+  // One round robin over the heads and RAS
+  typedef struct packed {
+    logic [ARB_N-1:0] early;
+    logic             head;
+    kind_t            kind;
+    logic             heads_masked;
+    logic             heads_req;
+    logic             any_masked;
+  } arb_pick_t;
+
   logic [ARB_N-1:0] arb_req;
+  logic [ARB_N-1:0] arb_wb_req;
+  logic [ARB_N-1:0] arb_other_req;
   logic [ARB_N-1:0] arb_masked;
   logic [ARB_N-1:0] arb_early;
   logic [ARB_N-1:0] arb_grant;
@@ -283,6 +304,7 @@ module pvh_req_in
   logic win_ras;
   logic win_alloc;
   logic win_retry;
+  logic [AGENTS-1:0] retry_hit;
   logic win_wb;
   logic win_amo;
   logic win_granted;
@@ -290,6 +312,10 @@ module pvh_req_in
   logic [1:0] win_cls;
   req_entry_t win_hd;
   src_t win_id;
+  kind_t [PAD-1:0] pad_kind;
+  kind_t early_kind;
+  arb_pick_t pick_wb;
+  arb_pick_t pick_other;
 
   // Bit i set when any bit at or below i is set, in log2 levels
   function automatic logic [ARB_N-1:0] prefix_or(logic [ARB_N-1:0] vec);
@@ -301,43 +327,86 @@ module pvh_req_in
     return acc;
   endfunction
 
-  always_comb begin
-    if (any_wb) begin
-      arb_req = {2'b00, wb_elig};
-    end else begin
-      arb_req = {ras_elig, 1'b0, hd_alloc_ok | hd_retry_ok};
-    end
-  end
+  // The lowest requesting head at or above the pointer wins, else RAS if it
+  // is above the pointer, else the lowest requesting head, else RAS. Each
+  // group finds its lowest head and that head's kind for both halves, and
+  // the top picks the lowest group, so the result is that of one flat round
+  // robin. The I/O request is left out.
+  function automatic arb_pick_t group_pick(logic [ARB_N-1:0] req, logic [ARB_N-1:0] mask,
+                                           kind_t [PAD-1:0] kinds);
+    logic [ARB_N-1:0] masked;
+    logic [PAD-1:0] pad_masked;
+    logic [PAD-1:0] pad_req;
+    logic [GROUP-1:0] member_masked[GROUPS];
+    logic [GROUP-1:0] member_req[GROUPS];
+    logic [GROUPS-1:0] group_masked;
+    logic [GROUPS-1:0] group_req;
+    kind_t kind_masked[GROUPS];
+    kind_t kind_req[GROUPS];
+    logic [GROUPS-1:0] top_masked;
+    logic [GROUPS-1:0] top_req;
+    kind_t top_kind_masked;
+    kind_t top_kind_req;
+    arb_pick_t result;
 
-  assign arb_masked = arb_req & arb_mask_r;
-
-  // Round robin over the heads and RAS, with the I/O request left out. The
-  // lowest requesting head at or above the pointer wins, else RAS if it is
-  // above the pointer, else the lowest requesting head, else RAS. Each group
-  // finds its lowest head and that head's kind for both halves, and the top
-  // picks the lowest group, so the result is that of one flat round robin.
-  logic [PAD-1:0] pad_masked;
-  logic [PAD-1:0] pad_req;
-  kind_t [PAD-1:0] pad_kind;
-  logic [GROUP-1:0] member_masked[GROUPS];
-  logic [GROUP-1:0] member_req[GROUPS];
-  logic [GROUPS-1:0] group_masked;
-  logic [GROUPS-1:0] group_req;
-  kind_t kind_masked[GROUPS];
-  kind_t kind_req[GROUPS];
-  logic [GROUPS-1:0] top_masked;
-  logic [GROUPS-1:0] top_req;
-  logic heads_masked;
-  logic heads_req;
-  logic any_masked;
-  kind_t early_kind;
-
-  always_comb begin
+    masked = req & mask;
     pad_masked = '0;
     pad_req = '0;
+    pad_masked[AGENTS-1:0] = masked[AGENTS-1:0];
+    pad_req[AGENTS-1:0] = req[AGENTS-1:0];
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      member_masked[g] = GROUP'(lowest_onehot(pick_vec_t'(pad_masked[g*GROUP+:GROUP])));
+      member_req[g] = GROUP'(lowest_onehot(pick_vec_t'(pad_req[g*GROUP+:GROUP])));
+      group_masked[g] = (pad_masked[g*GROUP+:GROUP] != '0);
+      group_req[g] = (pad_req[g*GROUP+:GROUP] != '0);
+      kind_masked[g] = '0;
+      kind_req[g] = '0;
+      for (int unsigned i = 0; i < GROUP; i++) begin
+        if (member_masked[g][i]) begin
+          kind_masked[g] = kind_masked[g] | kinds[g*GROUP+i];
+        end
+        if (member_req[g][i]) begin
+          kind_req[g] = kind_req[g] | kinds[g*GROUP+i];
+        end
+      end
+    end
+
+    top_masked = GROUPS'(lowest_onehot(pick_vec_t'(group_masked)));
+    top_req = GROUPS'(lowest_onehot(pick_vec_t'(group_req)));
+    result.heads_masked = (group_masked != '0);
+    result.heads_req = (group_req != '0);
+    result.any_masked = result.heads_masked || masked[ARB_RAS];
+
+    top_kind_masked = '0;
+    top_kind_req = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (top_masked[g]) begin
+        top_kind_masked = top_kind_masked | kind_masked[g];
+      end
+      if (top_req[g]) begin
+        top_kind_req = top_kind_req | kind_req[g];
+      end
+    end
+    result.early = '0;
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      result.early[s] = result.any_masked ?
+          (top_masked[s/GROUP] && member_masked[s/GROUP][s%GROUP]) :
+          (top_req[s/GROUP] && member_req[s/GROUP][s%GROUP]);
+    end
+    if (result.any_masked) begin
+      result.head = result.heads_masked;
+      result.kind = top_kind_masked;
+      result.early[ARB_RAS] = !result.heads_masked;
+    end else begin
+      result.head = result.heads_req;
+      result.kind = top_kind_req;
+      result.early[ARB_RAS] = !result.heads_req && req[ARB_RAS];
+    end
+    return result;
+  endfunction
+
+  always_comb begin
     pad_kind = '0;
-    pad_masked[AGENTS-1:0] = arb_masked[AGENTS-1:0];
-    pad_req[AGENTS-1:0] = arb_req[AGENTS-1:0];
     for (int unsigned s = 0; s < AGENTS; s++) begin
       pad_kind[s] = '{
           alloc: hd_alloc_ok[s],
@@ -350,66 +419,26 @@ module pvh_req_in
     end
   end
 
-  always_comb begin
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      member_masked[g] = GROUP'(lowest_onehot(pick_vec_t'(pad_masked[g*GROUP+:GROUP])));
-      member_req[g] = GROUP'(lowest_onehot(pick_vec_t'(pad_req[g*GROUP+:GROUP])));
-      group_masked[g] = (pad_masked[g*GROUP+:GROUP] != '0);
-      group_req[g] = (pad_req[g*GROUP+:GROUP] != '0);
-      kind_masked[g] = '0;
-      kind_req[g] = '0;
-      for (int unsigned i = 0; i < GROUP; i++) begin
-        if (member_masked[g][i]) begin
-          kind_masked[g] = kind_masked[g] | pad_kind[g*GROUP+i];
-        end
-        if (member_req[g][i]) begin
-          kind_req[g] = kind_req[g] | pad_kind[g*GROUP+i];
-        end
-      end
-    end
-  end
+  // The write-backs and the other requests are picked side by side, and
+  // any_wb chooses at the end
+  assign arb_wb_req = {2'b00, wb_elig};
+  assign arb_other_req = {ras_elig, 1'b0, hd_other};
+  assign pick_wb = group_pick(arb_wb_req, arb_mask_r, pad_kind);
+  assign pick_other = group_pick(arb_other_req, arb_mask_r, pad_kind);
 
-  assign top_masked = GROUPS'(lowest_onehot(pick_vec_t'(group_masked)));
-  assign top_req = GROUPS'(lowest_onehot(pick_vec_t'(group_req)));
-  assign heads_masked = (group_masked != '0);
-  assign heads_req = (group_req != '0);
-  assign any_masked = heads_masked || arb_masked[ARB_RAS];
-
-  always_comb begin
-    kind_t top_kind_masked;
-    kind_t top_kind_req;
-    top_kind_masked = '0;
-    top_kind_req = '0;
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      if (top_masked[g]) begin
-        top_kind_masked = top_kind_masked | kind_masked[g];
-      end
-      if (top_req[g]) begin
-        top_kind_req = top_kind_req | kind_req[g];
-      end
-    end
-    arb_early = '0;
-    for (int unsigned s = 0; s < AGENTS; s++) begin
-      arb_early[s] = any_masked ? (top_masked[s/GROUP] && member_masked[s/GROUP][s%GROUP]) :
-          (top_req[s/GROUP] && member_req[s/GROUP][s%GROUP]);
-    end
-    if (any_masked) begin
-      early_head = heads_masked;
-      early_kind = top_kind_masked;
-      arb_early[ARB_RAS] = !heads_masked;
-    end else begin
-      early_head = heads_req;
-      early_kind = top_kind_req;
-      arb_early[ARB_RAS] = !heads_req && arb_req[ARB_RAS];
-    end
-  end
+  assign arb_req = any_wb ? arb_wb_req : arb_other_req;
+  assign arb_masked = arb_req & arb_mask_r;
+  assign arb_early = any_wb ? pick_wb.early : pick_other.early;
+  assign early_head = any_wb ? pick_wb.head : pick_other.head;
+  assign early_kind = any_wb ? pick_wb.kind : pick_other.kind;
 
   // The I/O valid arrives late from pvh_iocoh, so it only decides at the
   // end whether I/O, which sits between the heads and RAS, comes first.
-  assign io_first  = arb_mask_r[ARB_IO] ? !heads_masked : (!any_masked && !heads_req);
-  assign io_take   = io_elig && !any_wb && io_first;
+  assign io_first = arb_mask_r[ARB_IO] ? !pick_other.heads_masked :
+      (!pick_other.any_masked && !pick_other.heads_req);
+  assign io_take = io_elig && !any_wb && io_first;
   assign arb_grant = io_take ? ARB_N'(1) << ARB_IO : arb_early;
-  assign arb_valid = (arb_req != '0) || io_take;
+  assign arb_valid = any_wb || (arb_other_req != '0) || io_take;
 
   // Pointer: every position above the winner
   always_ff @(posedge i_clk) begin
@@ -449,6 +478,8 @@ module pvh_req_in
   assign win_granted = early_granted && !io_take;
   assign win_alloc = io_take || early_alloc;
   assign win_retry = early_head && !early_kind.alloc && !io_take;
+  // The retried head as a one-hot vector, from each head's own flag
+  assign retry_hit = win_src & ~hd_alloc_ok;
   assign q_pop = win_src;
 
   // Picked request
@@ -526,6 +557,7 @@ module pvh_req_in
       .i_alloc_amo    (win_amo),
       .i_alloc_cls    (win_cls),
       .i_grant_now    (grant_now),
+      .i_grant_ahead  (grant_ahead),
       .i_gsel         (gsel),
       .i_free_valid   (i_free_valid),
       .i_free_pool    (i_free_pool),
@@ -549,11 +581,10 @@ module pvh_req_in
       .i_rst_n     (i_rst_n),
       .i_age_limit (i_cfg.age_limit),
       .i_room      ({can1[POOL_C0] && amo_room1, can1[POOL_C2], can1[POOL_C1], can1[POOL_C0]}),
-      .i_retry     (win_retry),
-      .i_retry_amo (win_amo),
+      .i_retry_hit (retry_hit),
       .i_retry_src (win_id),
-      .i_retry_hit (win_src),
-      .i_retry_cls (win_cls),
+      .i_head_amo  (hd_amo),
+      .i_head_cls  (q_cls),
       .o_gsel      (gsel),
       .o_grant_cand(grant_cand),
       .o_grant_src (grant_src),
@@ -706,10 +737,20 @@ module pvh_req_in
 
   assign o_err = err_r;
 
-  // Register fields other units use, the response queue's count and the
-  // RAS request's hint, which is always clear
+  // Register fields other units use, the response queue's count, the RAS
+  // request's hint, which is always clear, and the write-back pick's flags
+  // for the I/O request, which never goes beside a write-back
   logic unused_in;
-  assign unused_in = ^{i_cfg, can1[POOL_IO], can1[POOL_RAS], rsp_q_count, i_ras_req.hint};
+  assign unused_in = ^{
+      i_cfg,
+      can1[POOL_IO],
+      can1[POOL_RAS],
+      rsp_q_count,
+      i_ras_req.hint,
+      pick_wb.heads_masked,
+      pick_wb.heads_req,
+      pick_wb.any_masked
+  };
 
   always_comb begin
     o_err_cnt = '0;
@@ -731,6 +772,10 @@ module pvh_req_in
       o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
       o_rsp
   ));
+  a_head_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hd_valid == (en_r ? q_valid : '0));
+  a_retry_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_retry == (retry_hit != '0));
   a_one_claim_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({win_retry, pick_valid}));
   a_rsp_room :

@@ -27,6 +27,8 @@ module pvh_req_in_pool
     input logic             i_alloc_amo,
     input logic  [     1:0] i_alloc_cls,
     input logic             i_grant_now,
+    // The grant that goes when no write-back does, for the room flags
+    input logic             i_grant_ahead,
     input logic  [WQ_N-1:0] i_gsel,
     input logic             i_free_valid,
     input pool_e            i_free_pool,
@@ -141,25 +143,26 @@ module pvh_req_in_pool
   assign short_wb  = shortfall(i_resv_wb, used_r[POOL_WB]);
   assign room_base = room_t'(free_r) - short_c1 - short_c2 - short_wb;
 
-  always_comb begin
-    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-      o_pend_nz[c] = (pend_r[c] != '0);
-    end
-  end
+  // Grants waiting for their resend, as flags registered beside the counts
+  logic [QOS_CLASSES-1:0] pend_nz_r;
+  logic pend_amo_nz_r;
+
+  assign o_pend_nz     = pend_nz_r;
 
   assign o_can1        = room1_r;
-  assign o_pend_amo_nz = (pend_amo_r != '0);
+  assign o_pend_amo_nz = pend_amo_nz_r;
   assign o_amo_room1   = amo_room1_r;
   assign o_io_cap_ok   = io_cap_r;
   assign o_ras_cap_ok  = ras_cap_r;
 
   // Room left for a new request once this cycle's grant has claimed its
   // tracker. A class 1 or 2 grant takes from its own reservation first,
-  // which leaves the other pools' room as it was.
+  // which leaves the other pools' room as it was. Only a pick that no
+  // write-back wins reads these flags, so they assume the grant goes.
   always_comb begin
     for (int unsigned p = 0; p < POOLS; p++) begin
       logic dec;
-      dec = i_grant_now;
+      dec = i_grant_ahead;
       if ((i_gsel[1] && (pool_e'(p) != POOL_C1) && short_c1_r) ||
           (i_gsel[2] && (pool_e'(p) != POOL_C2) && short_c2_r)) begin
         dec = 1'b0;
@@ -169,7 +172,7 @@ module pvh_req_in_pool
   end
 
   assign grant_amo = i_grant_now && i_gsel[WQ_AMO];
-  assign o_amo_new = grant_amo ? amo_room2_r : amo_room1_r;
+  assign o_amo_new = (i_grant_ahead && i_gsel[WQ_AMO]) ? amo_room2_r : amo_room1_r;
 
   // ---------------------------------------------------------------------
   // Next room. The free of this cycle is known early, so the room after it
@@ -327,8 +330,19 @@ module pvh_req_in_pool
   end
 
   // Accounting updates
+  logic [QOS_CLASSES-1:0] pend_use;
+  logic pend_amo_use;
+
   assign free_claims = {alloc_new_claim, i_grant_now};
   assign grant_q = i_grant_now ? i_gsel : '0;
+
+  always_comb begin
+    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+      pend_use[c] = i_alloc_valid && i_alloc_granted && !i_alloc_amo && (i_alloc_cls == 2'(c));
+    end
+  end
+
+  assign pend_amo_use = i_alloc_valid && i_alloc_granted && i_alloc_amo;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -339,6 +353,8 @@ module pvh_req_in_pool
         pend_r[c] <= '0;
       end
       pend_amo_r <= '0;
+      pend_nz_r <= '0;
+      pend_amo_nz_r <= 1'b0;
       amo_used_r <= '0;
       free_r <= cnt_t'(TRACKERS);
       room1_r <= '0;
@@ -358,15 +374,12 @@ module pvh_req_in_pool
         );
       end
       for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-        pend_r[c] <= step_cnt(
-            pend_r[c],
-            grant_q[c],
-            i_alloc_valid && i_alloc_granted && !i_alloc_amo && (i_alloc_cls == 2'(c))
-        );
+        pend_r[c] <= step_cnt(pend_r[c], grant_q[c], pend_use[c]);
+        pend_nz_r[c] <= grant_q[c] || (pend_r[c] > cnt_t'(1)) || (pend_nz_r[c] && !pend_use[c]);
       end
-      pend_amo_r <= step_amo(
-          pend_amo_r, grant_q[WQ_AMO], i_alloc_valid && i_alloc_granted && i_alloc_amo
-      );
+      pend_amo_r <= step_amo(pend_amo_r, grant_q[WQ_AMO], pend_amo_use);
+      pend_amo_nz_r <= grant_q[WQ_AMO] || (pend_amo_r > AMO_W'(1)) ||
+          (pend_amo_nz_r && !pend_amo_use);
       amo_used_r <= step_amo(amo_used_r, i_alloc_valid && i_alloc_amo, i_free_valid && i_free_amo);
       case (free_claims)
         2'b00:   free_r <= free_base;
@@ -415,6 +428,10 @@ module pvh_req_in_pool
     end
   end
 
+  a_pend_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pend_amo_nz_r == (pend_amo_r != '0)) && (pend_nz_r[0] == (pend_r[0] != '0)) &&
+      (pend_nz_r[1] == (pend_r[1] != '0)) && (pend_nz_r[2] == (pend_r[2] != '0)));
   a_tracker_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed_sum == (CNT_W + 4)'(TRACKERS));
   a_reservations_kept :

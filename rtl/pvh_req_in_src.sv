@@ -14,6 +14,8 @@ module pvh_req_in_src
     input logic i_clk,
     input logic i_rst_n,
     input logic i_en,
+    // The enable's next value, which the head's ready flag takes with it
+    input logic i_en_nxt,
 
     // Inbound transfers
     input  logic     i_req_fire,
@@ -34,6 +36,7 @@ module pvh_req_in_src
     // Queue heads, with registered flags
     input  logic       [AGENTS-1:0]      i_pop,
     output logic       [AGENTS-1:0]      o_head_valid,
+    output logic       [AGENTS-1:0]      o_head_ready,
     output logic       [AGENTS-1:0]      o_head_wb,
     output logic       [AGENTS-1:0]      o_head_amo,
     output logic       [AGENTS-1:0]      o_head_granted,
@@ -200,8 +203,11 @@ module pvh_req_in_src
 
   // Head flags, registered from the head of the next cycle. The entry behind
   // the head and the arriving request are decoded from registers and the
-  // port, so the pop only selects.
+  // port, so the pop only selects. The ready flag is the valid flag while
+  // the home is enabled, kept apart so the pick does not wait for the
+  // enable's fanout.
   logic [AGENTS-1:0] head_valid_r;
+  logic [AGENTS-1:0] head_ready_r;
   head_flags_t head_flags_r[AGENTS];
   logic [AGENTS-1:0] head_valid_nxt;
   head_flags_t head_flags_nxt[AGENTS];
@@ -230,11 +236,13 @@ module pvh_req_in_src
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= '0;
+      head_ready_r <= '0;
       for (int unsigned s = 0; s < AGENTS; s++) begin
         head_flags_r[s] <= '0;
       end
     end else begin
       head_valid_r <= head_valid_nxt;
+      head_ready_r <= i_en_nxt ? head_valid_nxt : '0;
       for (int unsigned s = 0; s < AGENTS; s++) begin
         head_flags_r[s] <= head_flags_nxt[s];
       end
@@ -244,6 +252,7 @@ module pvh_req_in_src
   always_comb begin
     for (int unsigned s = 0; s < AGENTS; s++) begin
       o_head_valid[s]   = head_valid_r[s];
+      o_head_ready[s]   = head_ready_r[s];
       o_head_wb[s]      = head_flags_r[s].wb;
       o_head_amo[s]     = head_flags_r[s].amo;
       o_head_granted[s] = head_flags_r[s].granted;
@@ -298,6 +307,9 @@ module pvh_req_in_src
     a_dat_credit_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         4'(dat_held_r[s]) + 4'(dat_owed_r[s]) + 4'(dat_crd_r[s]) == 4'(DAT_IN_CREDITS));
+    a_head_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_ready_r[s] == (head_valid_r[s] && i_en));
     a_pop_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[s] |-> q_cnt_r[s] != '0);
     // The registered flags follow the head

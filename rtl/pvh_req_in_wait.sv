@@ -18,12 +18,12 @@ module pvh_req_in_wait
     // Room of each queue's pool
     input logic [WQ_N-1:0] i_room,
 
-    // RETRY sent this cycle, the source also as a one-hot vector
-    input logic              i_retry,
-    input logic              i_retry_amo,
-    input logic [ SRC_W-1:0] i_retry_src,
-    input logic [AGENTS-1:0] i_retry_hit,
-    input logic [       1:0] i_retry_cls,
+    // RETRY sent this cycle as a one-hot vector, and the source's number.
+    // Each head's atomic flag and class tell the queue of its retry.
+    input logic [AGENTS-1:0]      i_retry_hit,
+    input logic [ SRC_W-1:0]      i_retry_src,
+    input logic [AGENTS-1:0]      i_head_amo,
+    input logic [AGENTS-1:0][1:0] i_head_cls,
 
     // Grant choice, and the grant taken
     output logic [ WQ_N-1:0] o_gsel,
@@ -61,6 +61,19 @@ module pvh_req_in_wait
     return count;
   endfunction
 
+  function automatic logic [WCNT_W-1:0] step_cnt(logic [WCNT_W-1:0] count, logic up, logic down);
+    logic [WCNT_W-1:0] count_up;
+    logic [WCNT_W-1:0] count_down;
+    count_up   = count + 1'b1;
+    count_down = count - 1'b1;
+    if (up && !down) begin
+      return count_up;
+    end else if (down && !up) begin
+      return count_down;
+    end
+    return count;
+  endfunction
+
   function automatic src_t next_wptr(src_t ptr);
     return (ptr == src_t'(AGENTS - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -77,6 +90,7 @@ module pvh_req_in_wait
   age_t now_r;
 
   logic [WQ_N-1:0] wq_nz;
+  logic [WQ_N-1:0] wq_nz_r;
   logic [WQ_N-1:0] wq_old;
   src_t wq_head[WQ_N];
   logic [WQ_N-1:0] wq_push;
@@ -85,11 +99,18 @@ module pvh_req_in_wait
   logic [WQ_N-1:0] aged_r;
   logic [WQ_N-1:0] beats_r[WQ_N];
 
+  // Each head also as a one-hot vector, which the granted count reads
+  // without waiting for the grant choice
+  logic [WQ_N-1:0][AGENTS-1:0] wq_head_hit;
+
   always_comb begin
     for (int unsigned q = 0; q < WQ_N; q++) begin
-      wq_nz[q]   = (wq_cnt_r[q] != '0);
+      wq_nz[q]   = wq_nz_r[q];
       wq_old[q]  = wq_nz[q] && aged_r[q];
       wq_head[q] = wq_mem_r[q][wq_rd_r[q]].src;
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        wq_head_hit[q][s] = (wq_head[q] == src_t'(s));
+      end
     end
   end
 
@@ -271,45 +292,95 @@ module pvh_req_in_wait
   // Retry counts, and the wait-queue pushes they cause. One RSP leaves a
   // cycle, so at most one queue is pushed a cycle.
   // ---------------------------------------------------------------------
-  // Whether the retried source waits in each queue yet, found with its
-  // one-hot bit so that no encoder and select follow the pick
+  // The counts take a retry a cycle late, from the registered one-hot bit
+  // of its source and the source's class, so the pick reaches only those
+  // flops and the queue push. Until then every read of a count adds the
+  // late retry back.
+  logic [AGENTS-1:0] late_hit_r;
+  logic late_amo_r;
+  logic [1:0] late_cls_r;
+  logic late_amo;
+  logic [1:0] late_cls;
+  logic [QOS_CLASSES-1:0][AGENTS-1:0] late_up;
+  logic [AGENTS-1:0] late_up_amo;
+
+  always_comb begin
+    late_amo = 1'b0;
+    late_cls = '0;
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      late_amo = late_amo || (i_retry_hit[s] && i_head_amo[s]);
+      late_cls = late_cls | (i_retry_hit[s] ? i_head_cls[s] : 2'd0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_hit_r <= '0;
+      late_amo_r <= 1'b0;
+      late_cls_r <= '0;
+    end else begin
+      late_hit_r <= i_retry_hit;
+      late_amo_r <= late_amo;
+      late_cls_r <= late_cls;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+        late_up[c][s] = late_hit_r[s] && !late_amo_r && (late_cls_r == 2'(c));
+      end
+      late_up_amo[s] = late_hit_r[s] && late_amo_r;
+    end
+  end
+
+  // Whether the retried source waits in its queue yet, found with its
+  // one-hot bit so that no encoder, select or late flag of the winner
+  // follows the pick
   logic [WQ_N-1:0] retry_first;
 
   always_comb begin
     retry_first = '0;
     for (int unsigned s = 0; s < AGENTS; s++) begin
-      if (i_retry_hit[s]) begin
-        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-          retry_first[c] = retry_first[c] || (retry_r[s][c] == '0);
-        end
-        retry_first[WQ_AMO] = retry_first[WQ_AMO] || (amo_retry_r[s] == '0);
+      for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+        retry_first[c] = retry_first[c] || (i_retry_hit[s] && !i_head_amo[s] &&
+            (i_head_cls[s] == 2'(c)) && (retry_r[s][c] == '0) && !late_up[c][s]);
       end
+      retry_first[WQ_AMO] = retry_first[WQ_AMO] || (i_retry_hit[s] && i_head_amo[s] &&
+          (amo_retry_r[s] == '0) && !late_up_amo[s]);
     end
   end
 
+  // Whether each queue's head has a late retry in that queue
+  logic [WQ_N-1:0] head_late;
+
   always_comb begin
-    wq_push = '0;
+    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+      head_late[c] = ((late_up[c] & wq_head_hit[c]) != '0);
+    end
+    head_late[WQ_AMO] = ((late_up_amo & wq_head_hit[WQ_AMO]) != '0);
+  end
+
+  // A grant never goes beside a retry. A granted source goes to the back
+  // again if its count is above one, or above zero with a late retry.
+  always_comb begin
+    wq_push = retry_first;
     wq_pop = grant_q;
-    wq_push_src = '0;
-    if (i_retry) begin
-      wq_push_src = i_retry_src;
-      if (i_retry_amo) begin
-        wq_push[WQ_AMO] = retry_first[WQ_AMO];
-      end else begin
-        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-          if (i_retry_cls == 2'(c)) begin
-            wq_push[c] = retry_first[c];
-          end
-        end
-      end
-    end else if (i_grant_now) begin
+    wq_push_src = i_retry_src;
+    if (i_grant_now) begin
       wq_push_src = grant_src;
       if (gsel[WQ_AMO]) begin
         wq_push[WQ_AMO] = (amo_retry_r[grant_src] != RETRY_W'(1'b1));
+        if (head_late[WQ_AMO]) begin
+          wq_push[WQ_AMO] = (amo_retry_r[grant_src] != '0);
+        end
       end else begin
         for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
           if (grant_cls == 2'(c)) begin
             wq_push[c] = (retry_r[grant_src][c] != RETRY_W'(1'b1));
+            if (head_late[c]) begin
+              wq_push[c] = (retry_r[grant_src][c] != '0);
+            end
           end
         end
       end
@@ -327,16 +398,10 @@ module pvh_req_in_wait
     end else begin
       for (int unsigned s = 0; s < AGENTS; s++) begin
         for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-          retry_r[s][c] <= step(
-              retry_r[s][c],
-              i_retry && !i_retry_amo && i_retry_hit[s] && (i_retry_cls == 2'(c)),
-              grant_q[c] && (grant_src == src_t'(s))
-          );
+          retry_r[s][c] <= step(retry_r[s][c], late_up[c][s], grant_q[c] && wq_head_hit[c][s]);
         end
         amo_retry_r[s] <= step(
-            amo_retry_r[s],
-            i_retry && i_retry_amo && i_retry_hit[s],
-            grant_q[WQ_AMO] && (grant_src == src_t'(s))
+            amo_retry_r[s], late_up_amo[s], grant_q[WQ_AMO] && wq_head_hit[WQ_AMO][s]
         );
       end
     end
@@ -351,6 +416,7 @@ module pvh_req_in_wait
         wq_rd_r[q]  <= '0;
         wq_wr_r[q]  <= '0;
         wq_cnt_r[q] <= '0;
+        wq_nz_r[q]  <= 1'b0;
         wq_age_r[q] <= '0;
       end
     end else begin
@@ -362,7 +428,8 @@ module pvh_req_in_wait
         if (wq_pop[q]) begin
           wq_rd_r[q] <= next_wptr(wq_rd_r[q]);
         end
-        wq_cnt_r[q] <= wq_cnt_r[q] + WCNT_W'(wq_push[q]) - WCNT_W'(wq_pop[q]);
+        wq_cnt_r[q] <= step_cnt(wq_cnt_r[q], wq_push[q], wq_pop[q]);
+        wq_nz_r[q]  <= wq_push[q] || (wq_cnt_r[q] > WCNT_W'(1'b1)) || (wq_nz[q] && !wq_pop[q]);
         if (wq_pop[q]) begin
           if (wq_cnt_r[q] > WCNT_W'(1'b1)) begin
             wq_age_r[q] <= second_age_r[q];
@@ -380,10 +447,13 @@ module pvh_req_in_wait
     end
   end
 
-  // Wait-queue storage holds no control state
+  // Wait-queue storage holds no control state. The slot past the tail is
+  // written in every cycle and counts only once the push moves the tail,
+  // so the late push selects no write enable. A full queue's tail slot is
+  // its head, which is written only as it is popped.
   always_ff @(posedge i_clk) begin
     for (int unsigned q = 0; q < WQ_N; q++) begin
-      if (wq_push[q]) begin
+      if ((wq_cnt_r[q] != WCNT_W'(AGENTS)) || wq_pop[q]) begin
         wq_mem_r[q][wq_wr_r[q]] <= '{src: wq_push_src, stamp: now_r};
       end
     end
@@ -394,11 +464,11 @@ module pvh_req_in_wait
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_retry_grant_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_grant_now && i_retry));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_grant_now && (i_retry_hit != '0)));
   a_retry_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       i_retry_hit
-  ) && i_retry_hit[i_retry_src]);
+  ) && ((i_retry_hit == '0) || i_retry_hit[i_retry_src]));
   a_grant_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_now |-> o_grant_cand);
 
@@ -413,6 +483,8 @@ module pvh_req_in_wait
     a_wq_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         wq_push[q] |-> (wq_cnt_r[q] < WCNT_W'(AGENTS)) || wq_pop[q]);
+    a_wq_nz :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_nz_r[q] == (wq_cnt_r[q] != '0));
     a_wq_pop_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_pop[q] |-> wq_nz[q]);
 
