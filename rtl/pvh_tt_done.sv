@@ -228,6 +228,7 @@ module pvh_tt_done
   // a cycle, and never beside an allocation, which clears a slot too.
   // ---------------------------------------------------------------------
   tvec_t relook_ready;
+  tvec_t relook_first;
   tvec_t slot_kept;
 
   always_comb begin
@@ -241,9 +242,12 @@ module pvh_tt_done
     end
   end
 
-  assign o_relook_pick = TRACKERS'(lowest_onehot(PICK_W'(relook_ready)));
-  assign o_clear_valid = ((o_relook_pick & ~slot_kept) != '0);
-  assign o_keep_valid  = ((o_relook_pick & slot_kept) != '0);
+  // The allocation, which comes late from the intake's pick, blocks the
+  // pick only at the outputs, so the slot number never waits for it
+  assign relook_first  = TRACKERS'(lowest_onehot(PICK_W'(relook_ready)));
+  assign o_relook_pick = i_alloc_valid ? '0 : relook_first;
+  assign o_clear_valid = !i_alloc_valid && ((relook_first & ~slot_kept) != '0);
+  assign o_keep_valid  = !i_alloc_valid && ((relook_first & slot_kept) != '0);
   assign o_clear_trk   = trk_t'(lowest_index(PICK_W'(relook_ready)));
 
   // ---------------------------------------------------------------------
