@@ -350,6 +350,14 @@ the head of one queue, and the source goes to the back again if it still
 has retries of that kind. Which head is granted follows the rules of the
 interface specification.
 
+A count takes its retry a cycle late. The retried source's one-hot bit and
+class go into a register, and in that cycle every read of the count (is
+the source queued yet, does a grant send it to the back) adds the late
+retry back. The pick thus reaches that register and the queue push but
+none of the 9-bit counters. The queue slot past the tail is written in
+every cycle and only counts once the push moves the tail, so the push
+selects no write enable of the queue storage either.
+
 The grant choice only ever looks at four heads. It reads a registered flag
 for each head (past the age limit) and for each pair of heads (which is
 older), so it is the same few gates at any number of agents. The granted
@@ -370,6 +378,16 @@ pvh_req_in_pool works out the next room flags for every outcome of the
 pick before the pick is known, so the pick's claim only selects among them.
 No step of the decision walks the sources one a cycle.
 
+A write-back that can take a tracker goes ahead of every other request and
+stops the cycle's grant. We therefore run two of these round robins side
+by side, one over the write-backs and one over the other requests, and the
+flag that some write-back can go only chooses between their results. The
+other requests are formed as if the grant goes, which is right whenever
+their round robin is the one chosen, so no head's request waits for the OR
+over all write-backs. Each head's ready flag (valid while the home is
+enabled) has a register of its own, which keeps the enable's fanout off
+the start of the pick.
+
 The flops kept per agent grow with AGENTS as below. The 16-agent column is
 the full build.
 
@@ -386,33 +404,35 @@ the full build.
      - 3,968
      - 15,872
    * - Queue pointers, counts and head flags
-     - 13
-     - 208
-     - 832
+     - 14
+     - 224
+     - 896
    * - Inbound credits (REQ, RSP in, DATA in)
      - 21
      - 336
      - 1,344
-   * - Retry counts (three classes and atomics, 9 bits each)
-     - 36
-     - 576
-     - 2,304
+   * - Retry counts (three classes and atomics, 9 bits each) and the late
+       retry's source bit
+     - 37
+     - 592
+     - 2,368
    * - Wait queues (source id and 16-bit stamp, four queues)
      - 4 × (id + 16)
      - 1,280
      - 5,632
-   * - Wait-queue pointers, counts, head ages and age order
+   * - Wait-queue pointers, counts, non-empty flags, head ages and age
+       order, and the late retry's class
      -
-     - 216
-     - 240
+     - 223
+     - 247
    * - Round-robin pointer
      - 1
      - 18
      - 66
    * - Total
      -
-     - 6,602
-     - 26,290
+     - 6,641
+     - 26,425
 
 Grant bound
 ~~~~~~~~~~~
@@ -1478,6 +1498,14 @@ loads of the AR and FWD registers keep their one cycle.
        the one whose turn it was held a credit. With no candidate the
        message loads as soon as its agent holds a credit.
      - Unchanged while no response job waits.
+   * - pvh_fwd
+     - Every decision writes its job's fields, and the candidate writes
+       back the targets it has not reached in every cycle it is the
+       candidate. A forward decision marks its slot pending at once, and a
+       register clears the mark in the next cycle if the decision loaded
+       directly or had no targets. A direct load's credits are taken a
+       cycle later from a flag and the registered targets.
+     - None. The credit checks select no write enable of the job tables.
    * - pvh_req_in
      - The pick decides on flags registered from the tracker counters'
        next values: for each pool, room for one claim and room for two,
@@ -1515,6 +1543,25 @@ loads of the AR and FWD registers keep their one cycle.
        registered pointer alone tells whether I/O would come first, and
        the request only selects at the end.
      - None. The winners are those of the full round robin.
+   * - pvh_req_in
+     - The write-backs and the other requests are picked by two round
+       robins side by side, and whether a write-back can go chooses at the
+       end. The other requests and the room flags they read assume that
+       the cycle's grant goes.
+     - None. The winners are those of one round robin.
+   * - pvh_req_in
+     - A retry reaches the retry counts a cycle late, from its registered
+       one-hot source bit and class, and the reads of the counts add it
+       back. The queue storage writes the slot past the tail in every
+       cycle. The wait queues' non-empty flags, the pools' flags for grants
+       waiting for their resend and each head's ready flag are registers.
+     - None at the ports.
+   * - pvh_tt, pvh_data
+     - The intake's allocation blocks the look-up after a recovery at
+       pvh_tt_done's outputs, behind the lowest-tracker pick, so the
+       tracker number that pvh_data decodes into the kept slot's one-hot
+       register does not wait for the intake's pick.
+     - None.
    * - pvh_tt
      - A reply error, with its opcode, source, tracker and line, is
        registered before the error record, so the record's select is off
@@ -1752,13 +1799,68 @@ gives each unit's worst endpoint slack and failing endpoints in both.
      - 0
      - 
 
-At 64 agents the forward sender's direct load ANDs the credits of up to 64
-targets behind D3's hit, and the intake's wait queues and round robin span
-66 sources, which is where the build loses most. Neither is pipelined
-further yet.
+At 64 agents the forward sender's direct load and the intake's pick over
+66 sources lost the most. The next round changed both, with no cycle added
+to any path (see "Registered paths"):
+
+* pvh_fwd: every decision writes its job and the candidate writes back its
+  remaining targets, so no credit check selects the write enables of the
+  job tables (4,096 target flops at 64 agents). We kept the direct load for
+  multicasts, because its check is as deep for one target as for 64. What
+  cost the time was the table's enables behind it.
+* pvh_req_in: the write-backs and the other requests are picked side by
+  side, so no head's request waits for the OR over all write-backs.
+* pvh_req_in: the retry counts take a retry a cycle late and the wait
+  queues' storage writes the slot past the tail in every cycle, so the pick
+  reaches one register bit per source instead of the 9-bit counts and the
+  queue storage.
+* pvh_req_in: each head's ready flag, the wait queues' non-empty flags and
+  the pools' flags of grants waiting for their resend are registers, which
+  takes the enable's fanout and three compares off the start of the pick.
+* pvh_tt: the allocation blocks the look-up after a recovery at
+  pvh_tt_done's outputs, so the kept slot's number in pvh_data no longer
+  waits for the intake's pick.
+
+Full synthesis has not been run on this round. The table gives the two
+units synthesized alone (see below), before and after, as the worst setup
+slack and the failing endpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 14 14 50
+
+   * - Unit alone
+     - Agents
+     - Before (ps)
+     - After (ps)
+     - Worst path after
+   * - pvh_fwd
+     - 16
+     - +26, none
+     - +18, none
+     - the FWD candidate register through its round robin
+   * - pvh_fwd
+     - 64
+     - -254, 249
+     - -18, 1
+     - RSP-out ready (a port) to the RSP candidate register; the worst path
+       inside the unit has +116
+   * - pvh_req_in
+     - 16
+     - -16, 4
+     - -3, 1
+     - a free's pool (a port) to a room flag; the worst path inside the unit
+       has +25
+   * - pvh_req_in
+     - 64
+     - -180, 7,492
+     - -20, 2
+     - a free's pool (a port) to a room flag; inside the unit, a wait
+       queue's read pointer to its second entry's age (-3)
 
 A unit can also be synthesized alone at full size with ``make synth-unit
-UNIT=<unit>``, which writes ``build/synth_<unit>`` and its ``units.rpt``.
+UNIT=<unit>``, which writes ``build/synth_<unit>`` and its ``units.rpt``,
+and ``UNIT_PARAMS=AGENTS=64`` gives the 64-agent build.
 Its ports take the constraints' port delays, so a path that starts at a
 port which a register drives inside the design (the allocation register
 on i_alloc, for example) looks up to 500 ps worse than it is. Paths from
@@ -2298,7 +2400,9 @@ into the FWD output register, and the send takes one credit of each target
 at once. pvh_data keeps DATA_E's ack count in its send job. The one wide
 check inside the D3 cycle is pvh_fwd's direct load, which needs a credit for
 every target of the decision. It is an AND over 64 targets where a precise
-build has 16, and we have not measured its timing at 64 agents.
+build has 16. It sets only the output valid, the register that clears the
+job's pending mark and the flag of the credits taken, because the job's
+fields are written whatever it decides (see "Registered paths").
 
 The per-agent state grows with AGENTS as below. The pending and replied
 sets of pvh_tt are 64 bits in every build, but in a precise build the bits
@@ -2321,9 +2425,9 @@ above AGENTS are loaded with zero and never change.
      - 1,024
      - 4,096
    * - pvh_fwd FWD and RSP credit counters (4 bits) and their input and
-       take registers
-     - 192
-     - 768
+       take registers, and a direct load's targets
+     - 209
+     - 833
    * - pvh_data DATA out credit counters (4 bits) and their return and take
        registers
      - 96
