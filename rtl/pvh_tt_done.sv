@@ -243,11 +243,13 @@ module pvh_tt_done
     end
   end
 
+  // The allocation, which comes late from the intake's pick, blocks the
+  // pick only at the outputs, so the slot number never waits for it
   assign relook_first  = TRACKERS'(lowest_onehot(PICK_W'(relook_ready)));
   assign o_relook_pick = i_alloc_valid ? '0 : relook_first;
   assign o_clear_valid = !i_alloc_valid && ((relook_first & ~slot_kept) != '0);
   assign o_keep_valid  = !i_alloc_valid && ((relook_first & slot_kept) != '0);
-  assign o_clear_trk   = i_alloc_valid ? '0 : trk_t'(lowest_index(PICK_W'(relook_ready)));
+  assign o_clear_trk   = trk_t'(lowest_index(PICK_W'(relook_ready)));
 
   // ---------------------------------------------------------------------
   // Completion, atomic start and I/O release, one of each a cycle. Nothing
