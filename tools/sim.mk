@@ -1,7 +1,7 @@
 # Top-level tests in poppy, included after dv/dv.mk for its test lists.
 
 SIM_DIR := $(BUILD)/sim
-SIM_FLAGS := $(subst -j $(VL_JOBS),-j 2,$(DV_VL_FLAGS))
+SIM_FLAGS := --binary $(filter-out --binary,$(subst -j $(VL_JOBS),-j 2,$(DV_VL_FLAGS)))
 SIM_MODEL := $(abspath $(DV_MODEL_SRCS))
 SIM_BIN := $(SIM_DIR)/full/Vtb_top
 SIM_BIN_R := $(SIM_DIR)/reduced/Vtb_top
