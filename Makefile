@@ -19,8 +19,27 @@ cov_file = $(if $(filter 1,$(COV)),+verilator+coverage+file+$(COV_DATA)/$(1).dat
 # Verilator's jobs for a build, 0 for one per core
 VL_JOBS ?= 0
 
+# A test binary: Verilator writes the C++ of top module $(2) into folder
+# $(1) with the arguments $(3), then make compiles it with the variables
+# $(4). Under a parallel make (make test, make check) the compile takes
+# its job slots from that make, so the run keeps to its job count. Alone,
+# or under a make without a job server FIFO, it runs VL_JOBS jobs. Every
+# build takes Verilator's run-time library from one cache.
+VL_RUNTIME_CACHE ?= $(abspath $(BUILD))/verilated_runtime
+vl_build = verilator --main --exe $(3) -Mdir $(1) && \
+  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
+  $(if $(findstring jobserver-auth=fifo,$(MAKEFLAGS)),,-j$(if $(filter 0,$(VL_JOBS)),$(shell nproc),$(VL_JOBS))) \
+  OBJCACHE="$(CURDIR)/dv/runtime_cache.sh $(VL_RUNTIME_CACHE)" $(4)
+
 # Unit runs take seconds, so their C++ compiles without optimization
-UNIT_VL_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+UNIT_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# Build size $$b of a unit bench before its first run: $(1) folder, $(2)
+# top module, $(3) Verilator arguments. A run that stops at its first
+# failure (STOP_ON_FAIL=1) so builds no size that it does not reach.
+unit_build_once = case " $$built " in *" $$b "*) ;; *) built="$$built $$b"; rm -f $(1)/$$b/$(2); \
+  { $(call vl_build,$(1)/$$b,$(2),$(3),$(UNIT_CXX_OPT)); } > $(1)/build_$$b.log 2>&1 || \
+  { ok=0; echo "build failed, see $(1)/build_$$b.log"; };; esac;
 
 # STOP_ON_FAIL=1 ends a unit test at its first failed build or run
 STOP_ON_FAIL ?= 0

@@ -14,7 +14,7 @@ DV_RTL_F := $(firstword $(wildcard rtl/pvh_sim.f rtl/pvh.f))
 DV_RTL := $(if $(DV_RTL_F),-f $(DV_RTL_F),rtl/pvh_pkg.sv rtl/pvh_top.sv)
 DV_RTL_DEPS := $(if $(DV_RTL_F),$(DV_RTL_F) $(shell sed -n 's/^\(rtl\/[^ ]*\.sv\)$$/\1/p' rtl/*.f 2>/dev/null),rtl/pvh_pkg.sv rtl/pvh_top.sv)
 
-DV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+DV_VL_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module tb_top -j $(VL_JOBS)
 DV_RUN_FLAGS := +verilator+rand+reset+2
 
@@ -69,36 +69,31 @@ DV_TESTS += $(DV_FULL) $(DV_REDUCED) $(DV_64)
 
 .PHONY: dv dv-build dv-build-reduced dv-build-64 $(DV_FULL) $(DV_REDUCED) $(DV_64)
 
-# C reference model, compiled once per build folder
-$(DV_BUILD)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
+# C reference model, compiled once for the three builds
+DV_MODEL_DIR := $(BUILD)/dv_model
+DV_MODEL_OBJS := $(patsubst dv/model/%.c,$(DV_MODEL_DIR)/%.o,$(DV_MODEL_SRCS))
+
+$(DV_MODEL_DIR)/%.o: dv/model/%.c $(DV_MODEL_HDRS)
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -std=gnu11 -c $< -o $@
-
-$(DV_BUILD_R)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
-	@mkdir -p $(dir $@)
-	$(CC) -O2 -std=gnu11 -c $< -o $@
-
-$(DV_BUILD_64)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
-	@mkdir -p $(dir $@)
-	$(CC) -O2 -std=gnu11 -c $< -o $@
-
-dv_objs = $(patsubst dv/model/%.c,$(1)/model/%.o,$(DV_MODEL_SRCS))
 
 # A failed build leaves no binary behind, so no test runs an old one. The
 # binary is removed first because Verilator relinks only for its own
 # sources, and a changed model object would otherwise not reach it.
-$(DV_BIN): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD))
-	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) --Mdir $(DV_BUILD) $(DV_RTL) -f $(DV_TB_F) \
-	  $(abspath $(call dv_objs,$(DV_BUILD))) -o Vtb_top || { rm -f $@; exit 1; }
+$(DV_BIN): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(DV_MODEL_OBJS)
+	rm -f $@; { $(call vl_build,$(DV_BUILD),tb_top,$(DV_VL_FLAGS) $(COV_VFLAGS) $(DV_RTL) -f $(DV_TB_F) \
+	  $(abspath $(DV_MODEL_OBJS)) -o Vtb_top); } || { rm -f $@; exit 1; }
 
-$(DV_BIN_R): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_R))
-	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_REDUCED --Mdir $(DV_BUILD_R) $(DV_RTL) -f $(DV_TB_F) \
-	  $(abspath $(call dv_objs,$(DV_BUILD_R))) -o Vtb_top || { rm -f $@; exit 1; }
+$(DV_BIN_R): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(DV_MODEL_OBJS)
+	rm -f $@; { $(call vl_build,$(DV_BUILD_R),tb_top,$(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_REDUCED $(DV_RTL) -f $(DV_TB_F) \
+	  $(abspath $(DV_MODEL_OBJS)) -o Vtb_top); } || { rm -f $@; exit 1; }
 
-$(DV_BIN_64): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_64))
-	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_AGENTS64 --Mdir $(DV_BUILD_64) $(DV_RTL) -f $(DV_TB_F) \
-	  $(abspath $(call dv_objs,$(DV_BUILD_64))) -o Vtb_top || { rm -f $@; exit 1; }
+$(DV_BIN_64): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(DV_MODEL_OBJS)
+	rm -f $@; { $(call vl_build,$(DV_BUILD_64),tb_top,$(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_AGENTS64 $(DV_RTL) -f $(DV_TB_F) \
+	  $(abspath $(DV_MODEL_OBJS)) -o Vtb_top); } || { rm -f $@; exit 1; }
 
+.PHONY: dv-model
+dv-model: $(DV_MODEL_OBJS)
 dv-build: $(DV_BIN)
 dv-build-reduced: $(DV_BIN_R)
 dv-build-64: $(DV_BIN_64)

@@ -70,7 +70,9 @@ def apply_and_run(row):
     # Without coverage, and a unit test stops at its first failure because
     # one failed seed or size already kills the mutant. The test runs in a
     # session of its own, so a time-out also ends its builds and simulations.
-    command = ["make", "--no-print-directory", "COV=0", "STOP_ON_FAIL=1", test]
+    # The copies share the run-time library cache of the tree's own builds.
+    command = ["make", "--no-print-directory", "COV=0", "STOP_ON_FAIL=1",
+               f"VL_RUNTIME_CACHE={ROOT / 'build' / 'verilated_runtime'}", test]
     with subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True, start_new_session=True) as process:
         try:

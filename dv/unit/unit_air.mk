@@ -3,8 +3,8 @@
 
 UNIT_TESTS += unit_axim unit_iocoh unit_ras
 
-UNIT_AIR_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	--timescale 1ns/1ps --x-assign unique --x-initial unique $(UNIT_VL_OPT) $(COV_VFLAGS)
+UNIT_AIR_VFLAGS := --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ns/1ps --x-assign unique --x-initial unique $(COV_VFLAGS)
 UNIT_AIR_COMMON := rtl/pvh_pkg.sv rtl/common/pvh_arb_rr.sv rtl/common/pvh_fifo.sv
 
 UNIT_AXIM_SRC := $(UNIT_AIR_COMMON) rtl/pvh_axim_first.sv rtl/pvh_axim_rd.sv rtl/pvh_axim_wr.sv \
@@ -27,7 +27,7 @@ define unit_air_recipe
 	@dir=$(BUILD)/$(1); mkdir -p $$dir $(COV_DATA); status=0; \
 	for size in full small; do \
 	  if [ $$size = small ]; then params="$(4)"; seeds="11 12"; else params=""; seeds="1 2 3"; fi; \
-	  if ! verilator $(UNIT_AIR_VFLAGS) --top-module $(2) -Mdir $$dir/$$size $$params $(3) \
+	  if ! { $(call vl_build,$$dir/$$size,$(2),$(UNIT_AIR_VFLAGS) --top-module $(2) $$params $(3),$(UNIT_CXX_OPT)); } \
 	      > $$dir/$$size.build.log 2>&1; then \
 	    echo "$(1) $$size: build failed, see $$dir/$$size.build.log"; status=1; \
 	    $(call stop_on_fail,break;) continue; \

@@ -13,24 +13,21 @@ UNIT_DCACHE_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_se
   rtl/pvh_dcache_decide.sv \
   rtl/pvh_dcache.sv
 UNIT_DCACHE_TB := dv/unit/dcache/tb_dcache.sv
-UNIT_DCACHE_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_dcache \
-  $(UNIT_VL_OPT) $(COV_VFLAGS)
+UNIT_DCACHE_VFLAGS := --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_dcache \
+  $(COV_VFLAGS)
 UNIT_DCACHE_RUNS := full:1 full:2 full:3 full:4 small:5 small:6 small:7 small:8 small:9 small:10
 
 .PHONY: unit_dcache
 unit_dcache:
 	@mkdir -p $(UNIT_DCACHE_DIR) $(COV_DATA)
-	@ok=1; \
-	verilator $(UNIT_DCACHE_VFLAGS) -Mdir $(UNIT_DCACHE_DIR)/full -o tb_dcache \
-	  $(UNIT_DCACHE_RTL) $(UNIT_DCACHE_TB) > $(UNIT_DCACHE_DIR)/build_full.log 2>&1 & full=$$!; \
-	verilator $(UNIT_DCACHE_VFLAGS) -GAGENTS=4 -GTRACKERS=16 -GSETS=16 \
-	  -Mdir $(UNIT_DCACHE_DIR)/small -o tb_dcache \
-	  $(UNIT_DCACHE_RTL) $(UNIT_DCACHE_TB) > $(UNIT_DCACHE_DIR)/build_small.log 2>&1 & small=$$!; \
-	wait $$full || ok=0; wait $$small || ok=0; \
-	if [ $$ok -eq 0 ]; then echo "build failed, see $(UNIT_DCACHE_DIR)/build_*.log"; fi; \
+	@ok=1; built=; \
 	for run in $(UNIT_DCACHE_RUNS); do \
 	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  b=$${run%%:*}; s=$${run##*:}; log=$(UNIT_DCACHE_DIR)/run_$${b}_$$s.log; \
+	  if [ $$b = small ]; then params="-GAGENTS=4 -GTRACKERS=16 -GSETS=16"; else params=; fi; \
+	  $(call unit_build_once,$(UNIT_DCACHE_DIR),tb_dcache,$(UNIT_DCACHE_VFLAGS) $$params -o tb_dcache \
+	    $(UNIT_DCACHE_RTL) $(UNIT_DCACHE_TB)) \
+	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  cov=$(COV_DATA)/unit_dcache-$$b-s$$s.dat; rm -f $$cov; \
 	  $(UNIT_DCACHE_DIR)/$$b/tb_dcache +seed=$$s $(call cov_file,unit_dcache-$$b-s$$s) > $$log 2>&1; \
 	  rc=$$?; grep -q "^TEST unit_dcache PASS" $$log || ok=0; \

@@ -8,7 +8,7 @@ UNIT_DFA_COMMON := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_se
   rtl/common/pvh_secded_dec.sv rtl/common/pvh_fifo.sv rtl/common/pvh_arb_rr.sv
 UNIT_DFA_RAM := rtl/ram/models/fakeregfile_32x46.sv rtl/ram/models/fakeregfile_64x64.sv \
   rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_1r1w.sv
-UNIT_DFA_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style $(UNIT_VL_OPT) $(COV_VFLAGS)
+UNIT_DFA_VFLAGS := --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style $(COV_VFLAGS)
 UNIT_DFA_SMALL := -GAGENTS=4 -GTRACKERS=16
 
 UNIT_DFA_COARSE := -GAGENTS=64
@@ -36,19 +36,14 @@ unit_atomic: TB_RUNS := $(UNIT_DFA_RUNS)
 
 .PHONY: unit_data unit_fwd unit_atomic
 unit_data unit_fwd unit_atomic:
-	@dir=$(BUILD)/$@; mkdir -p $$dir $(COV_DATA); ok=1; \
-	verilator $(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) -Mdir $$dir/full -o $(TB_TOP) \
-	  $(TB_SRC) > $$dir/build_full.log 2>&1 || ok=0; \
-	verilator $(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) $(UNIT_DFA_SMALL) -Mdir $$dir/small \
-	  -o $(TB_TOP) $(TB_SRC) > $$dir/build_small.log 2>&1 || ok=0; \
-	if [ -n "$(filter coarse:%,$(TB_RUNS))" ]; then \
-	  verilator $(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) $(UNIT_DFA_COARSE) -Mdir $$dir/coarse \
-	    -o $(TB_TOP) $(TB_SRC) > $$dir/build_coarse.log 2>&1 || ok=0; \
-	fi; \
-	if [ $$ok -eq 0 ]; then echo "build failed, see $$dir/build_*.log"; fi; \
+	@dir=$(BUILD)/$@; mkdir -p $$dir $(COV_DATA); ok=1; built=; \
 	for run in $(TB_RUNS); do \
 	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
-	  size=$${run%%:*}; seed=$${run##*:}; log=$$dir/run_$${size}_$${seed}.log; \
+	  size=$${run%%:*}; seed=$${run##*:}; log=$$dir/run_$${size}_$${seed}.log; b=$$size; \
+	  case $$b in small) params="$(UNIT_DFA_SMALL)";; coarse) params="$(UNIT_DFA_COARSE)";; *) params=;; esac; \
+	  $(call unit_build_once,$$dir,$(TB_TOP),$(UNIT_DFA_VFLAGS) --top-module $(TB_TOP) $$params \
+	    -o $(TB_TOP) $(TB_SRC)) \
+	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  cov=$(COV_DATA)/$@-$$size-s$$seed.dat; rm -f $$cov; rc=1; \
 	  if [ -x $$dir/$$size/$(TB_TOP) ]; then \
 	    $$dir/$$size/$(TB_TOP) +seed=$$seed $(call cov_file,$@-$$size-s$$seed) > $$log 2>&1; rc=$$?; \

@@ -9,22 +9,20 @@ UNIT_DMEM_RTL := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_secd
   rtl/ram/models/fakeregfile_128x64.sv rtl/ram/pvh_ram_1r1w.sv rtl/pvh_dmem_addr.sv \
   rtl/pvh_dmem_err.sv rtl/pvh_dmem_fill.sv rtl/pvh_dmem_wr.sv rtl/pvh_dmem.sv
 UNIT_DMEM_TB := dv/unit/dmem/tb_dmem.sv
-UNIT_DMEM_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_dmem \
-  $(UNIT_VL_OPT) $(COV_VFLAGS)
+UNIT_DMEM_VFLAGS := --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_dmem \
+  $(COV_VFLAGS)
 
 .PHONY: unit_dmem
 unit_dmem:
 	@mkdir -p $(UNIT_DMEM_DIR) $(COV_DATA)
-	@ok=1; \
-	verilator $(UNIT_DMEM_VFLAGS) -Mdir $(UNIT_DMEM_DIR)/full -o tb_dmem \
-	  $(UNIT_DMEM_RTL) $(UNIT_DMEM_TB) > $(UNIT_DMEM_DIR)/build_full.log 2>&1 || ok=0; \
-	verilator $(UNIT_DMEM_VFLAGS) -GAGENTS=4 -GTRACKERS=16 -GSETS=16 \
-	  -Mdir $(UNIT_DMEM_DIR)/small -o tb_dmem \
-	  $(UNIT_DMEM_RTL) $(UNIT_DMEM_TB) > $(UNIT_DMEM_DIR)/build_small.log 2>&1 || ok=0; \
-	if [ $$ok -eq 0 ]; then echo "build failed, see $(UNIT_DMEM_DIR)/build_*.log"; fi; \
+	@ok=1; built=; \
 	for run in full:1 full:2 full:3 small:4; do \
 	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  b=$${run%%:*}; s=$${run##*:}; log=$(UNIT_DMEM_DIR)/run_$${b}_$$s.log; \
+	  if [ $$b = small ]; then params="-GAGENTS=4 -GTRACKERS=16 -GSETS=16"; else params=; fi; \
+	  $(call unit_build_once,$(UNIT_DMEM_DIR),tb_dmem,$(UNIT_DMEM_VFLAGS) $$params -o tb_dmem \
+	    $(UNIT_DMEM_RTL) $(UNIT_DMEM_TB)) \
+	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  cov=$(COV_DATA)/unit_dmem-$$b-s$$s.dat; rm -f $$cov; \
 	  $(UNIT_DMEM_DIR)/$$b/tb_dmem +seed=$$s $(call cov_file,unit_dmem-$$b-s$$s) > $$log 2>&1; \
 	  rc=$$?; grep -q "^TEST unit_dmem PASS" $$log || ok=0; \

@@ -11,9 +11,9 @@ UNIT_LW_SRC := rtl/pvh_pkg.sv rtl/common/pvh_secded_pkg.sv rtl/common/pvh_secded
   rtl/pvh_data_bank.sv rtl/pvh_data_pipe.sv rtl/pvh_data_send.sv rtl/pvh_data_lw.sv \
   rtl/pvh_data_err.sv rtl/pvh_data.sv rtl/pvh_axim_first.sv rtl/pvh_axim_rd.sv \
   rtl/pvh_axim_wr.sv rtl/pvh_axim.sv dv/unit/lw/tb_lw.sv
-UNIT_LW_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+UNIT_LW_VFLAGS := --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module tb_lw \
-  $(UNIT_VL_OPT) $(COV_VFLAGS)
+  $(COV_VFLAGS)
 UNIT_LW_SMALL := -GAGENTS=4 -GTRACKERS=16 -GAXI_READS=16 -GAXI_WRITES=16
 
 .PHONY: unit_lw
@@ -22,7 +22,7 @@ unit_lw:
 	for size in full small; do \
 	  if [ $$size = small ]; then params="$(UNIT_LW_SMALL)"; seeds="11 12"; \
 	  else params=""; seeds="1 2 3"; fi; \
-	  if ! verilator $(UNIT_LW_VFLAGS) -Mdir $$dir/$$size $$params $(UNIT_LW_SRC) \
+	  if ! { $(call vl_build,$$dir/$$size,tb_lw,$(UNIT_LW_VFLAGS) $$params $(UNIT_LW_SRC),$(UNIT_CXX_OPT)); } \
 	      > $$dir/$$size.build.log 2>&1; then \
 	    echo "unit_lw $$size: build failed, see $$dir/$$size.build.log"; status=1; \
 	    $(call stop_on_fail,break;) continue; \

@@ -8,23 +8,20 @@ UNIT_PROTO_DIR := $(BUILD)/unit_proto
 UNIT_PROTO_RTL := rtl/pvh_pkg.sv rtl/pvh_proto.sv
 UNIT_PROTO_TB := dv/unit/proto/tb_proto.sv
 UNIT_PROTO_RUNS := full:1 full:2 small:3 coarse:4 coarse:5
-UNIT_PROTO_VFLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_proto \
-  $(UNIT_VL_OPT) $(COV_VFLAGS)
+UNIT_PROTO_VFLAGS := --timing --assert -j $(VL_JOBS) -Wno-lint -Wno-style --top-module tb_proto \
+  $(COV_VFLAGS)
 
 .PHONY: unit_proto
 unit_proto:
 	@mkdir -p $(UNIT_PROTO_DIR) $(COV_DATA)
-	@ok=1; \
-	verilator $(UNIT_PROTO_VFLAGS) -Mdir $(UNIT_PROTO_DIR)/full -o tb_proto \
-	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_full.log 2>&1 || ok=0; \
-	verilator $(UNIT_PROTO_VFLAGS) -GAGENTS=4 -Mdir $(UNIT_PROTO_DIR)/small -o tb_proto \
-	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_small.log 2>&1 || ok=0; \
-	verilator $(UNIT_PROTO_VFLAGS) -GAGENTS=64 -Mdir $(UNIT_PROTO_DIR)/coarse -o tb_proto \
-	  $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB) > $(UNIT_PROTO_DIR)/build_coarse.log 2>&1 || ok=0; \
-	if [ $$ok -eq 0 ]; then echo "build failed, see $(UNIT_PROTO_DIR)/build_*.log"; fi; \
+	@ok=1; built=; \
 	for run in $(UNIT_PROTO_RUNS); do \
 	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  b=$${run%%:*}; s=$${run##*:}; log=$(UNIT_PROTO_DIR)/run_$${b}_$$s.log; \
+	  case $$b in small) params=-GAGENTS=4;; coarse) params=-GAGENTS=64;; *) params=;; esac; \
+	  $(call unit_build_once,$(UNIT_PROTO_DIR),tb_proto,$(UNIT_PROTO_VFLAGS) $$params -o tb_proto \
+	    $(UNIT_PROTO_RTL) $(UNIT_PROTO_TB)) \
+	  $(call stop_on_fail,[ $$ok -eq 1 ] || break;) \
 	  cov=$(COV_DATA)/unit_proto-$$b-s$$s.dat; rm -f $$cov; \
 	  $(UNIT_PROTO_DIR)/$$b/tb_proto +seed=$$s $(call cov_file,unit_proto-$$b-s$$s) > $$log 2>&1; \
 	  rc=$$?; grep -q "^TEST unit_proto PASS" $$log || ok=0; \

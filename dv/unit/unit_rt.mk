@@ -4,8 +4,8 @@
 
 UNIT_TESTS += unit_req_in unit_tt
 
-UNIT_RT_VFLAGS := lint/verilator.vlt dv/unit/unit_rt.vlt --binary --timing --assert -Wall -j $(VL_JOBS) --x-assign unique --x-initial unique \
-	$(UNIT_VL_OPT) $(COV_VFLAGS)
+UNIT_RT_VFLAGS := lint/verilator.vlt dv/unit/unit_rt.vlt --timing --assert -Wall -j $(VL_JOBS) --x-assign unique --x-initial unique \
+	$(COV_VFLAGS)
 UNIT_RT_PNR := -GAGENTS=4 -GTRACKERS=16
 UNIT_RT_SEEDS_FULL := 1 2 3
 UNIT_RT_SEEDS_PNR := 11 12 13
@@ -27,7 +27,7 @@ define unit_rt_recipe
 	  if [ $$size = pnr ]; then params="$(4)"; seeds="$(UNIT_RT_SEEDS_PNR)"; \
 	  elif [ $$size = coarse ]; then params="$(5)"; seeds="$(UNIT_RT_SEEDS_COARSE)"; \
 	  else params=""; seeds="$(UNIT_RT_SEEDS_FULL)"; fi; \
-	  if ! verilator $(UNIT_RT_VFLAGS) --top-module $(2) -Mdir $$dir/$$size $$params $(3) \
+	  if ! { $(call vl_build,$$dir/$$size,$(2),$(UNIT_RT_VFLAGS) --top-module $(2) $$params $(3),$(UNIT_CXX_OPT)); } \
 	      > $$dir/$$size.build.log 2>&1; then \
 	    echo "$(1) $$size: build failed, see $$dir/$$size.build.log"; status=1; \
 	    $(call stop_on_fail,break;) continue; \
