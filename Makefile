@@ -48,6 +48,9 @@ stop_on_fail = $(if $(filter 1,$(STOP_ON_FAIL)),$(1))
 # Vendor tool commands live in tools/
 include tools/tools.mk
 
+# Jobs of the CI stages, and make check
+include dv/check.mk
+
 # Unit and top-level test fragments
 -include dv/unit/*.mk
 -include dv/dv.mk
@@ -66,28 +69,25 @@ ALL_TESTS = $(UNIT_TESTS) $(DV_TESTS)
 
 all: check
 
-# What continuous integration runs. Every stage runs even after one fails,
-# and the last line counts the stages.
-CHECK_STAGES := lint elab test test-sim coverage formal mutants
-
-check:
-	@mkdir -p $(BUILD); rm -f $(BUILD)/check.txt; pass=0; fail=0; \
-	for stage in $(CHECK_STAGES); do \
-	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$stage; then result=PASS; pass=$$((pass+1)); \
-	  else result=FAIL; fail=$$((fail+1)); fi; \
-	  echo "$$result $$stage ($$(( $$(date +%s) - start )) s)" >> $(BUILD)/check.txt; \
-	done; \
-	cat $(BUILD)/check.txt; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
-
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a
-# copy of the tree and run against its test. MUTANTS picks rows by id or test.
+# copy of the tree and run against its test, one job a row. MUTANTS picks
+# rows by id or test.
 MUTANTS ?=
+MUTANT_ROWS := $(shell awk -F'\t' -v only='$(MUTANTS)' \
+  'BEGIN { n = split(only, pick, " "); for (i = 1; i <= n; i++) want[pick[i]] = 1 } \
+  /^M[0-9]/ && (n == 0 || ($$1 in want) || ($$NF in want)) { print $$1 }' dv/mutants/mutants.tsv)
+mutants_JOBS := $(MUTANT_ROWS)
+mutants_BEGIN := rm -f $(MUTANT_ROWS:%=build/mutants/%.result);
+
+.PHONY: $(MUTANT_ROWS:%=job-%) job-mutants
+$(MUTANT_ROWS:%=job-%): job-%:
+	$(call job,mutants,$*,python3 dv/mutants/run.py --row $*)
+
+job-mutants: $(MUTANT_ROWS:%=job-%)
+	$(call job,mutants,mutants,python3 dv/mutants/run.py --report $(MUTANT_ROWS))
 
 mutants:
-	python3 dv/mutants/run.py $(MUTANTS)
+	@$(call run_stage,mutants)
 
 lint: lint-verilator lint-slang
 
@@ -115,38 +115,74 @@ UNIT_TESTS += model_c
 model_c:
 	$(MAKE) -C dv/model test
 
-# The top-level testbenches build while the unit tests run at a lower
-# priority, then the top-level tests run. Every test runs in its own make,
-# several at a time. A failure to build or run counts as a failed test.
-# Tests listed in dv/known_failures.txt are reported as known failures and
-# do not fail the run. The coverage stamp is kept only for a run that went
-# through the whole list, with the time it started.
+# Every unit test, top-level testbench build and top-level test is a job
+# of its own. Each top-level build runs with its tests in a make of its
+# own, which starts the tests as the build ends; in the stage's make they
+# would queue behind every job that was ready before them. A failure to
+# build or run counts as a failed test. Tests listed in
+# dv/known_failures.txt are reported as known failures and do not fail the
+# run. The coverage stamp is kept only for a run that went through the
+# whole list, with the time it started.
 TEST_JOBS ?= $(shell nproc)
 COV_STAMP := $(COV_DATA)/test.stamp
+DV_BUILDS := dv-build-64 dv-build dv-build-reduced
+test_FIRST := dv64-list dv-list dvr-list
+test_JOBS = $(UNIT_TESTS)
+test_BEGIN = rm -f $(addprefix $(JOB_DIR)/,$(addsuffix .rc,dv-model $(DV_BUILDS) $(DV_TESTS))); \
+  rm -rf $(COV_DATA); mkdir -p $(COV_DATA); touch $(COV_DATA)/test.started; \
+  $(MAKE) --no-print-directory job-dv-model;
+
+.PHONY: test-report job-test job-dv-model $(addprefix job-,$(test_FIRST) $(DV_BUILDS) $(ALL_TESTS))
+job-dv-model:
+	$(call job,test,dv-model,$(MAKE) --no-print-directory dv-model)
+
+job-dv64-list:
+	$(call job,test,dv64-list,$(MAKE) --no-print-directory -k job-dv-build-64 $(call job_order,$(DV_64)))
+
+job-dv-list:
+	$(call job,test,dv-list,$(MAKE) --no-print-directory -k job-dv-build $(call job_order,$(DV_FULL)))
+
+job-dvr-list:
+	$(call job,test,dvr-list,$(MAKE) --no-print-directory -k job-dv-build-reduced $(call job_order,$(DV_REDUCED)))
+
+$(DV_BUILDS:%=job-%): job-%:
+	$(call job,test,$*,$(MAKE) --no-print-directory $*)
+
+$(UNIT_TESTS:%=job-%): job-%:
+	$(call job,test,$*,$(MAKE) --no-print-directory $*)
+
+$(DV_FULL:%=job-%): job-%: job-dv-build
+	$(call job,test,$*,$(MAKE) --no-print-directory DV_NO_BUILD=1 $*)
+
+$(DV_REDUCED:%=job-%): job-%: job-dv-build-reduced
+	$(call job,test,$*,$(MAKE) --no-print-directory DV_NO_BUILD=1 $*)
+
+$(DV_64:%=job-%): job-%: job-dv-build-64
+	$(call job,test,$*,$(MAKE) --no-print-directory DV_NO_BUILD=1 $*)
+
+job-test: $(addprefix job-,$(test_FIRST) $(test_JOBS))
+	$(call job,test,test,$(MAKE) --no-print-directory test-report)
 
 test:
-	@mkdir -p $(BUILD)/logs; rm -f $(BUILD)/logs/*.rc
-	@rm -rf $(COV_DATA); mkdir -p $(COV_DATA); touch $(COV_DATA)/test.started
-	@( $(MAKE) --no-print-directory -j2 dv-build dv-build-reduced dv-build-64 > $(BUILD)/logs/dv-build.log 2>&1 || \
-	  echo "top-level testbench build failed, see $(BUILD)/logs/dv-build.log" ) & build=$$!; \
-	printf '%s\n' $(UNIT_TESTS) | nice -n 10 xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'; \
-	wait $$build; \
-	printf '%s\n' $(DV_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
+	@$(call run_stage,test)
+
+test-report:
 	@$(if $(filter 1,$(COV)),mv $(COV_DATA)/test.started $(COV_STAMP))
+	@for b in dv-model $(DV_BUILDS); do \
+	  [ "$$(cat $(JOB_DIR)/$$b.rc 2>/dev/null)" = 0 ] || echo "$$b failed, see $(JOB_DIR)/$$b.log"; \
+	done
 	@pass=0; fail=0; known=0; \
 	for t in $(ALL_TESTS); do \
-	  rc=$$(cat $(BUILD)/logs/$$t.rc 2>/dev/null || echo 1); \
+	  rc=$$(cat $(JOB_DIR)/$$t.rc 2>/dev/null || echo 1); \
 	  if [ "$$rc" = 0 ]; then \
 	    pass=$$((pass+1)); echo "PASS $$t"; \
 	  elif grep -q "^$$t " dv/known_failures.txt; then \
-	    known=$$((known+1)); echo "KNOWN FAILURE $$t (log: $(BUILD)/logs/$$t.log)"; \
+	    known=$$((known+1)); echo "KNOWN FAILURE $$t (log: $(JOB_DIR)/$$t.log)"; \
 	  else \
-	    fail=$$((fail+1)); echo "FAIL $$t (log: $(BUILD)/logs/$$t.log)"; \
+	    fail=$$((fail+1)); echo "FAIL $$t (log: $(JOB_DIR)/$$t.log)"; \
 	  fi; \
 	done; \
-	grep -h "^METRIC\|^LATENCY" $(BUILD)/logs/*.log 2>/dev/null | sort -u; \
+	cat $(ALL_TESTS:%=$(JOB_DIR)/%.log) 2>/dev/null | grep "^METRIC\|^LATENCY" | sort -u; \
 	echo "known failures: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]

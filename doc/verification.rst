@@ -1336,10 +1336,13 @@ in the precise builds.
      - ``unit_proto`` (64 agents, 57 s)
 
 ``make mutants`` (``dv/mutants/run.py``) applies each fault to a copy of
-the tree, builds the test without coverage and runs it, with a unit test
-stopping at its first failed seed or size. ``MUTANTS`` picks rows by id
-or by test (``make mutants MUTANTS=M35``), and each row's time goes to
-``build/mutants/times.tsv``. The test's own failure, an assertion or the
+the tree, builds the test without coverage and runs it. In these runs a
+unit test stops at its first failed seed or size, and since each size is
+built just before its first run, a row builds only the sizes it reaches. Every row is
+a job of its own and runs beside the other rows, and in ``make check``
+beside the other stages' jobs, within the same job slots. ``MUTANTS``
+picks rows by id or by test (``make mutants MUTANTS=M35``), and each
+row's time goes to ``build/mutants/times.tsv``. The test's own failure, an assertion or the
 cycle watchdog kills a mutant. A build error or the 900-second wall-clock
 limit does not. One row is waived with its reason in
 ``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass that the

@@ -99,14 +99,18 @@ dv-build-reduced: $(DV_BIN_R)
 dv-build-64: $(DV_BIN_64)
 
 # One test: PASS only with a zero exit and the test's own PASS line. The
-# build is attempted first; a build that fails makes the test fail. A run
-# that fails keeps no coverage file.
+# build is attempted first, unless DV_NO_BUILD=1 says that the caller has
+# built it (make test does, so that a failed build is not tried again for
+# every test); a build that fails makes the test fail. A run that fails
+# keeps no coverage file.
+DV_NO_BUILD ?= 0
+
 define dv_run
 	@mkdir -p $(DV_LOG) $(COV_DATA); rm -f $(COV_DATA)/$@.dat; \
-	$(MAKE) --no-print-directory $(1) > $(DV_LOG)/$(notdir $(2)).log 2>&1 || true; \
+	$(if $(filter 1,$(DV_NO_BUILD)),,$(MAKE) --no-print-directory $(1) > $(DV_LOG)/$(notdir $(2)).log 2>&1 || true;) \
 	stem=$*; test=$${stem%-s*}; seed=$${stem##*-s}; \
 	log=$(DV_LOG)/$@.log; \
-	if [ ! -x $(1) ]; then echo "FAIL $@ (no testbench binary, see $(DV_LOG)/$(notdir $(2)).log)"; exit 1; fi; \
+	if [ ! -x $(1) ]; then echo "FAIL $@ (no testbench binary, see $(if $(filter 1,$(DV_NO_BUILD)),$(BUILD)/logs/$(3).log,$(DV_LOG)/$(notdir $(2)).log))"; exit 1; fi; \
 	$(1) +TEST=$$test +SEED=$$seed $(DV_RUN_FLAGS) +verilator+seed+$$seed $(call cov_file,$@) \
 	  > $$log 2>&1; rc=$$?; \
 	grep -h "^METRIC\|^LATENCY" $$log || true; \
@@ -115,13 +119,13 @@ define dv_run
 endef
 
 $(DV_FULL): dv-%:
-	$(call dv_run,$(DV_BIN),build_full)
+	$(call dv_run,$(DV_BIN),build_full,dv-build)
 
 $(DV_REDUCED): dvr-%:
-	$(call dv_run,$(DV_BIN_R),build_reduced)
+	$(call dv_run,$(DV_BIN_R),build_reduced,dv-build-reduced)
 
 $(DV_64): dv64-%:
-	$(call dv_run,$(DV_BIN_64),build_agents64)
+	$(call dv_run,$(DV_BIN_64),build_agents64,dv-build-64)
 
 # The whole list, one line a test and a count at the end
 dv:

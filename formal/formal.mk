@@ -1,24 +1,31 @@
 # Formal proofs with SymbiYosys at small sizes. `make formal` runs every
-# proof in parallel and prints one line a proof and a count; an undecided
-# proof (timeout, error) counts as failed.
+# proof as a job of its own and prints one line a proof and a count; an
+# undecided proof (timeout, error) counts as failed.
 
 FORMAL_MK := $(lastword $(MAKEFILE_LIST))
 BUILD ?= build
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := fifo axim_order axim_flow axim_cover req_in req_in_cover tt tt_offer tt_cover tt_stash_cover \
   proto proto_cover tt_done dcache_park dcache_park_cover dcache_decide dcache_decide_cover
-FORMAL_JOBS ?= $(shell nproc)
+formal_JOBS := $(FORMAL_PROOFS:%=formal-%)
+formal_BEGIN := mkdir -p $(FORMAL_BUILD); rm -f $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/%.result);
 
-.PHONY: formal $(FORMAL_PROOFS:%=formal-%)
+.PHONY: formal formal-report job-formal $(FORMAL_PROOFS:%=formal-%) $(FORMAL_PROOFS:%=job-formal-%)
 
 formal:
-	@mkdir -p $(FORMAL_BUILD); rm -f $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/%.result)
-	@$(MAKE) --no-print-directory -f $(FORMAL_MK) -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=formal-%) \
-	  > $(FORMAL_BUILD)/formal.log 2>&1 || true
+	@$(call run_stage,formal)
+
+$(FORMAL_PROOFS:%=job-formal-%): job-%:
+	$(call job,formal,$*,$(MAKE) --no-print-directory -f $(FORMAL_MK) $*)
+
+job-formal: $(FORMAL_PROOFS:%=job-formal-%)
+	$(call job,formal,formal,$(MAKE) --no-print-directory -f $(FORMAL_MK) formal-report)
+
+formal-report:
 	@pass=0; fail=0; \
 	for p in $(FORMAL_PROOFS); do \
 	  if [ -f $(FORMAL_BUILD)/$$p.result ]; then line=$$(cat $(FORMAL_BUILD)/$$p.result); \
-	  else line="FAIL $$p (did not run, see $(FORMAL_BUILD)/formal.log)"; fi; \
+	  else line="FAIL $$p (did not run, see $(abspath $(BUILD))/logs/formal-$$p.log)"; fi; \
 	  echo "$$line"; \
 	  case "$$line" in PASS*) pass=$$((pass+1));; *) fail=$$((fail+1));; esac; \
 	done; \

@@ -5,7 +5,6 @@ A mutant is killed when its test runs and reports failure (a check, an
 assertion or the cycle watchdog). A build error or a wall-clock time-out is
 no kill. Waived rows are listed in waivers.tsv with their reason.
 """
-import concurrent.futures
 import os
 import pathlib
 import shutil
@@ -78,8 +77,13 @@ def apply_and_run(row):
         try:
             output, _ = process.communicate(timeout=TIME_LIMIT)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.communicate()
+            # TERM first, so that the row's makes can end their own jobs
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.communicate(timeout=10)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.communicate()
             keep_run_logs(copy, WORK / f"{ident}_logs")
             return ident, "timeout", "wall-clock limit, not a kill"
     log = output
@@ -95,29 +99,33 @@ def apply_and_run(row):
     return ident, "no-build", "the mutant did not build or run"
 
 
-def main():
+def read_rows(only):
+    """Rows of the table, or those picked by id (M34) or by test (unit_tt)."""
     table = pathlib.Path("dv/mutants/mutants.tsv")
     lines = [r for r in table.read_text().splitlines() if r and not r.startswith("#")]
     rows = [r.split("\t") for r in lines[1:]]
-    # Arguments pick rows by id (M34) or by test (unit_tt)
-    only = set(sys.argv[1:])
     if only:
         rows = [r for r in rows if r[0] in only or r[-1] in only]
+    return rows
+
+
+def report(rows):
+    """Print every row's result, write times.tsv and return the exit code."""
     waivers = {}
     waiver_file = pathlib.Path("dv/mutants/waivers.tsv")
     if waiver_file.exists():
         for line in waiver_file.read_text().splitlines()[1:]:
             ident, reason = line.split("\t", 1)
             waivers[ident] = reason
-    WORK.mkdir(parents=True, exist_ok=True)
-    # Each test build already compiles on every core, so half as many
-    # mutants as cores run at once; more only thrash the machine
-    jobs = max(1, (os.cpu_count() or 2) // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = sorted(pool.map(run_one, rows))
     killed = failed = 0
     times = ["id\tstatus\tseconds"]
-    for ident, status, note, seconds in results:
+    for row in rows:
+        ident = row[0]
+        result = WORK / f"{ident}.result"
+        if result.exists():
+            status, note, seconds = result.read_text().rstrip("\n").split("\t")
+        else:
+            status, note, seconds = "no-result", "the row did not run or did not finish", "0"
         times.append(f"{ident}\t{status}\t{seconds}")
         if status == "killed":
             killed += 1
@@ -129,7 +137,25 @@ def main():
     (WORK / "times.tsv").write_text("\n".join(times) + "\n")
     print(f"mutants: {killed} killed, {failed} not killed, {len(waivers)} waived")
     print(f"{killed} passed, {failed} failed")
-    return 1 if failed or not results else 0
+    return 1 if failed or not rows else 0
+
+
+def main():
+    # --row runs one row and keeps its result, --report reads the results
+    # of the rows named; plain arguments run the rows one after another
+    args = sys.argv[1:]
+    mode = args.pop(0) if args and args[0] in ("--row", "--report") else None
+    rows = read_rows(set(args))
+    WORK.mkdir(parents=True, exist_ok=True)
+    if mode != "--report":
+        for row in rows:
+            (WORK / f"{row[0]}.result").unlink(missing_ok=True)
+            ident, status, note, seconds = run_one(row)
+            (WORK / f"{ident}.result").write_text(f"{status}\t{note}\t{seconds}\n")
+            print(f"{ident} {status} {note} ({seconds} s)")
+    if mode == "--row":
+        return 0
+    return report(rows)
 
 
 if __name__ == "__main__":
