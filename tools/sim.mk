@@ -8,7 +8,7 @@ SIM_BIN_R := $(SIM_DIR)/reduced/Vtb_top
 SIM_TESTS := $(foreach t,$(DV_LIST),sim-dv-$(call dv_name,$(t))) \
   $(foreach t,$(DV_LIST_R),sim-dvr-$(call dv_name,$(t)))
 
-.PHONY: test-sim $(SIM_TESTS)
+.PHONY: test-sim test-sim-report $(SIM_TESTS)
 
 # poppy verilate builds a binary that runs every test, so each build size
 # is compiled once. A failed build leaves no binary and its tests fail.
@@ -27,17 +27,48 @@ $(SIM_TESTS): sim-%:
 	if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$log; then echo "PASS $@"; \
 	else echo "FAIL $@ (log: $$log)"; exit 1; fi
 
-# Fresh builds every time, so no binary of an earlier tree is run. Tests
-# in dv/known_failures.txt under their Verilator name are known failures.
+# Fresh builds every time, so no binary of an earlier tree is run. Each
+# build and each test is a job, and each build runs with its tests in a
+# make of its own, as in make test. Tests in dv/known_failures.txt under
+# their Verilator name are known failures.
+SIM_FULL := $(filter sim-dv-%,$(SIM_TESTS))
+SIM_REDUCED := $(filter sim-dvr-%,$(SIM_TESTS))
+test-sim_FIRST := sim-list simr-list
+test-sim_BEGIN = rm -rf $(SIM_DIR); mkdir -p $(SIM_DIR)/logs; \
+  rm -f $(addprefix $(JOB_DIR)/,$(addsuffix .rc,sim-build sim-build-reduced $(SIM_TESTS)));
+
+.PHONY: job-sim-list job-simr-list job-sim-build job-sim-build-reduced job-test-sim $(SIM_TESTS:%=job-%)
+job-sim-list:
+	$(call job,test-sim,sim-list,$(MAKE) --no-print-directory -k job-sim-build $(call job_order,$(SIM_FULL)))
+
+job-simr-list:
+	$(call job,test-sim,simr-list,$(MAKE) --no-print-directory -k job-sim-build-reduced $(call job_order,$(SIM_REDUCED)))
+
+job-sim-build:
+	$(call job,test-sim,sim-build,$(MAKE) --no-print-directory $(SIM_BIN))
+
+job-sim-build-reduced:
+	$(call job,test-sim,sim-build-reduced,$(MAKE) --no-print-directory $(SIM_BIN_R))
+
+$(SIM_FULL:%=job-%): job-%: job-sim-build
+	$(call job,test-sim,$*,$(MAKE) --no-print-directory $*)
+
+$(SIM_REDUCED:%=job-%): job-%: job-sim-build-reduced
+	$(call job,test-sim,$*,$(MAKE) --no-print-directory $*)
+
+job-test-sim: job-sim-list job-simr-list
+	$(call job,test-sim,test-sim,$(MAKE) --no-print-directory test-sim-report)
+
 test-sim:
-	@rm -rf $(SIM_DIR); mkdir -p $(SIM_DIR)/logs
-	@$(MAKE) --no-print-directory -j2 $(SIM_BIN) $(SIM_BIN_R) > $(SIM_DIR)/logs/build.log 2>&1 || \
-	  echo "simulator build failed, see $(SIM_DIR)/logs/build.log"
-	@printf '%s\n' $(SIM_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(SIM_DIR)/logs/{}.out 2>&1; echo $$? > $(SIM_DIR)/logs/{}.rc'
+	@$(call run_stage,test-sim)
+
+test-sim-report:
+	@for b in sim-build sim-build-reduced; do \
+	  [ "$$(cat $(JOB_DIR)/$$b.rc 2>/dev/null)" = 0 ] || echo "$$b failed, see $(JOB_DIR)/$$b.log"; \
+	done
 	@pass=0; fail=0; known=0; \
 	for t in $(SIM_TESTS); do \
-	  rc=$$(cat $(SIM_DIR)/logs/$$t.rc 2>/dev/null || echo 1); \
+	  rc=$$(cat $(JOB_DIR)/$$t.rc 2>/dev/null || echo 1); \
 	  if [ "$$rc" = 0 ]; then \
 	    pass=$$((pass+1)); echo "PASS $$t"; \
 	  elif grep -q "^$${t#sim-} " dv/known_failures.txt; then \
@@ -69,10 +100,10 @@ $(SIM4_TESTS): sim4-%:
 	if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$log; then echo "PASS $@ ($$secs s)"; \
 	else echo "FAIL $@ ($$secs s, log: $$log)"; exit 1; fi
 
-# Every test of both lists, TEST_JOBS at a time
+# Every test of both lists, JOBS at a time
 test-sim4:
 	@mkdir -p $(SIM4_DIR)/logs; rm -f $(SIM4_DIR)/logs/*.out
-	@printf '%s\n' $(SIM4_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	@printf '%s\n' $(SIM4_TESTS) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory {} 2>&1 | tee $(SIM4_DIR)/logs/{}.out' ; \
 	pass=$$(cat $(SIM4_DIR)/logs/*.out | grep -c '^PASS'); \
 	fail=$$(cat $(SIM4_DIR)/logs/*.out | grep -c '^FAIL'); \
