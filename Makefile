@@ -123,7 +123,6 @@ model_c:
 # dv/known_failures.txt are reported as known failures and do not fail the
 # run. The coverage stamp is kept only for a run that went through the
 # whole list, with the time it started.
-TEST_JOBS ?= $(shell nproc)
 COV_STAMP := $(COV_DATA)/test.stamp
 DV_BUILDS := dv-build-64 dv-build dv-build-reduced
 test_FIRST := dv64-list dv-list dvr-list
