@@ -52,8 +52,9 @@ job-coverage: job-test
 
 # What continuous integration runs. The stages overlap, so each one's time
 # runs from its first job's start to its last job's end, and the times add
-# up to more than the whole run. Every stage runs even after one fails, and
-# the last line counts the stages.
+# up to more than the whole run. A stage's report job is left out of its
+# time unless it is the only job, since it may wait for a free slot. Every
+# stage runs even after one fails, and the last line counts the stages.
 CHECK_STAGES := lint elab test test-sim coverage formal mutants
 
 check:
@@ -62,7 +63,8 @@ check:
 	for stage in $(CHECK_STAGES); do cat $(JOB_DIR)/$$stage.log 2>/dev/null; done; \
 	pass=0; fail=0; rm -f $(BUILD)/check.txt; \
 	for stage in $(CHECK_STAGES); do \
-	  secs=$$(awk '!s || $$2 < s { s = $$2 } $$3 > e { e = $$3 } END { if (s) print e - s }' \
+	  secs=$$(awk -v stage=$$stage '$$1 == stage { r = $$3 - $$2; next } \
+	    !s || $$2 < s { s = $$2 } $$3 > e { e = $$3 } END { if (s) print e - s; else if (r != "") print r }' \
 	    $(JOB_DIR)/$$stage.times 2>/dev/null); \
 	  if [ "$$(cat $(JOB_DIR)/$$stage.rc 2>/dev/null)" = 0 ]; then result=PASS; pass=$$((pass+1)); \
 	  else result=FAIL; fail=$$((fail+1)); fi; \
