@@ -16,13 +16,14 @@ endef
 
 job_order = $(addprefix job-,$(shell python3 dv/job_order.py $(JOB_TIMES) $(1)))
 
-# Every stage names the jobs that others wait on (<stage>_FIRST), its other
-# jobs (<stage>_JOBS) and what it clears before a run (<stage>_BEGIN), and
-# has a last job, job-<stage>, that gives the stage's result. The jobs of
-# stages $(1) run in one make of JOBS slots, which starts its goals in the
-# order given: the waited-on jobs, then the others longest first, then the
-# stages' last jobs. Verilator's compiles and the mutant rows' makes take
-# their slots from this make, so the whole run keeps to JOBS.
+# Every stage names the jobs to start ahead of all others (<stage>_FIRST,
+# a testbench build with its tests), its other jobs (<stage>_JOBS) and what
+# it clears before a run (<stage>_BEGIN), and has a last job, job-<stage>,
+# that gives the stage's result. The jobs of stages $(1) run in one make of
+# JOBS slots, which starts its goals in the order given: the first jobs,
+# then the others longest first, then the stages' last jobs. Verilator's
+# compiles and the mutant rows' makes take their slots from this make, so
+# the whole run keeps to JOBS.
 run_jobs = $(MAKE) --no-print-directory -k -j$(JOBS) \
   $(call job_order,$(foreach s,$(1),$($(s)_FIRST))) \
   $(call job_order,$(foreach s,$(1),$($(s)_JOBS))) $(addprefix job-,$(1))
