@@ -23,7 +23,7 @@ job_order = $(addprefix job-,$(shell python3 dv/job_order.py $(JOB_TIMES) $(1)))
 # JOBS slots, which starts its goals in the order given: the first jobs,
 # then the others longest first, then the stages' last jobs. Verilator's
 # compiles and the mutant rows' makes take their slots from this make, so
-# the whole run keeps to JOBS.
+# the run keeps close to JOBS processes.
 run_jobs = $(MAKE) --no-print-directory -k -j$(JOBS) \
   $(call job_order,$(foreach s,$(1),$($(s)_FIRST))) \
   $(call job_order,$(foreach s,$(1),$($(s)_JOBS))) $(addprefix job-,$(1))
