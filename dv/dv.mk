@@ -14,7 +14,7 @@ DV_RTL_F := $(firstword $(wildcard rtl/pvh_sim.f rtl/pvh.f))
 DV_RTL := $(if $(DV_RTL_F),-f $(DV_RTL_F),rtl/pvh_pkg.sv rtl/pvh_top.sv)
 DV_RTL_DEPS := $(if $(DV_RTL_F),$(DV_RTL_F) $(shell sed -n 's/^\(rtl\/[^ ]*\.sv\)$$/\1/p' rtl/*.f 2>/dev/null),rtl/pvh_pkg.sv rtl/pvh_top.sv)
 
-DV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+DV_VL_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module tb_top -j $(VL_JOBS)
 DV_RUN_FLAGS := +verilator+rand+reset+2
 
@@ -70,49 +70,48 @@ DV_TESTS += $(DV_FULL) $(DV_REDUCED) $(DV_64)
 
 .PHONY: dv dv-build dv-build-reduced dv-build-64 $(DV_FULL) $(DV_REDUCED) $(DV_64)
 
-# C reference model, compiled once per build folder
-$(DV_BUILD)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
+# C reference model, compiled once for the three builds
+DV_MODEL_DIR := $(BUILD)/dv_model
+DV_MODEL_OBJS := $(patsubst dv/model/%.c,$(DV_MODEL_DIR)/%.o,$(DV_MODEL_SRCS))
+
+$(DV_MODEL_DIR)/%.o: dv/model/%.c $(DV_MODEL_HDRS)
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -std=gnu11 -c $< -o $@
-
-$(DV_BUILD_R)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
-	@mkdir -p $(dir $@)
-	$(CC) -O2 -std=gnu11 -c $< -o $@
-
-$(DV_BUILD_64)/model/%.o: dv/model/%.c $(DV_MODEL_HDRS)
-	@mkdir -p $(dir $@)
-	$(CC) -O2 -std=gnu11 -c $< -o $@
-
-dv_objs = $(patsubst dv/model/%.c,$(1)/model/%.o,$(DV_MODEL_SRCS))
 
 # A failed build leaves no binary behind, so no test runs an old one. The
 # binary is removed first because Verilator relinks only for its own
 # sources, and a changed model object would otherwise not reach it.
-$(DV_BIN): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD))
-	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) --Mdir $(DV_BUILD) $(DV_RTL) -f $(DV_TB_F) \
-	  $(abspath $(call dv_objs,$(DV_BUILD))) -o Vtb_top || { rm -f $@; exit 1; }
+$(DV_BIN): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(DV_MODEL_OBJS)
+	rm -f $@; { $(call vl_build,$(DV_BUILD),tb_top,$(DV_VL_FLAGS) $(COV_VFLAGS) $(DV_RTL) -f $(DV_TB_F) \
+	  $(abspath $(DV_MODEL_OBJS)) -o Vtb_top); } || { rm -f $@; exit 1; }
 
-$(DV_BIN_R): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_R))
-	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_REDUCED --Mdir $(DV_BUILD_R) $(DV_RTL) -f $(DV_TB_F) \
-	  $(abspath $(call dv_objs,$(DV_BUILD_R))) -o Vtb_top || { rm -f $@; exit 1; }
+$(DV_BIN_R): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(DV_MODEL_OBJS)
+	rm -f $@; { $(call vl_build,$(DV_BUILD_R),tb_top,$(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_REDUCED $(DV_RTL) -f $(DV_TB_F) \
+	  $(abspath $(DV_MODEL_OBJS)) -o Vtb_top); } || { rm -f $@; exit 1; }
 
-$(DV_BIN_64): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(call dv_objs,$(DV_BUILD_64))
-	rm -f $@; verilator $(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_AGENTS64 --Mdir $(DV_BUILD_64) $(DV_RTL) -f $(DV_TB_F) \
-	  $(abspath $(call dv_objs,$(DV_BUILD_64))) -o Vtb_top || { rm -f $@; exit 1; }
+$(DV_BIN_64): $(DV_TB_SRCS) $(DV_TB_F) $(DV_RTL_DEPS) $(DV_MODEL_OBJS)
+	rm -f $@; { $(call vl_build,$(DV_BUILD_64),tb_top,$(DV_VL_FLAGS) $(COV_VFLAGS) -DPVH_AGENTS64 $(DV_RTL) -f $(DV_TB_F) \
+	  $(abspath $(DV_MODEL_OBJS)) -o Vtb_top); } || { rm -f $@; exit 1; }
 
+.PHONY: dv-model
+dv-model: $(DV_MODEL_OBJS)
 dv-build: $(DV_BIN)
 dv-build-reduced: $(DV_BIN_R)
 dv-build-64: $(DV_BIN_64)
 
 # One test: PASS only with a zero exit and the test's own PASS line. The
-# build is attempted first; a build that fails makes the test fail. A run
-# that fails keeps no coverage file.
+# build is attempted first, unless DV_NO_BUILD=1 says that the caller has
+# built it (make test does, so that a failed build is not tried again for
+# every test); a build that fails makes the test fail. A run that fails
+# keeps no coverage file.
+DV_NO_BUILD ?= 0
+
 define dv_run
 	@mkdir -p $(DV_LOG) $(COV_DATA); rm -f $(COV_DATA)/$@.dat; \
-	$(MAKE) --no-print-directory $(1) > $(DV_LOG)/$(notdir $(2)).log 2>&1 || true; \
+	$(if $(filter 1,$(DV_NO_BUILD)),,$(MAKE) --no-print-directory $(1) > $(DV_LOG)/$(notdir $(2)).log 2>&1 || true;) \
 	stem=$*; test=$${stem%-s*}; seed=$${stem##*-s}; \
 	log=$(DV_LOG)/$@.log; \
-	if [ ! -x $(1) ]; then echo "FAIL $@ (no testbench binary, see $(DV_LOG)/$(notdir $(2)).log)"; exit 1; fi; \
+	if [ ! -x $(1) ]; then echo "FAIL $@ (no testbench binary, see $(if $(filter 1,$(DV_NO_BUILD)),$(BUILD)/logs/$(3).log,$(DV_LOG)/$(notdir $(2)).log))"; exit 1; fi; \
 	$(1) +TEST=$$test +SEED=$$seed $(DV_RUN_FLAGS) +verilator+seed+$$seed $(call cov_file,$@) \
 	  > $$log 2>&1; rc=$$?; \
 	grep -h "^METRIC\|^LATENCY" $$log || true; \
@@ -121,13 +120,13 @@ define dv_run
 endef
 
 $(DV_FULL): dv-%:
-	$(call dv_run,$(DV_BIN),build_full)
+	$(call dv_run,$(DV_BIN),build_full,dv-build)
 
 $(DV_REDUCED): dvr-%:
-	$(call dv_run,$(DV_BIN_R),build_reduced)
+	$(call dv_run,$(DV_BIN_R),build_reduced,dv-build-reduced)
 
 $(DV_64): dv64-%:
-	$(call dv_run,$(DV_BIN_64),build_agents64)
+	$(call dv_run,$(DV_BIN_64),build_agents64,dv-build-64)
 
 # The whole list, one line a test and a count at the end
 dv:
