@@ -350,6 +350,14 @@ the head of one queue, and the source goes to the back again if it still
 has retries of that kind. Which head is granted follows the rules of the
 interface specification.
 
+A count takes its retry a cycle late. The retried source's one-hot bit and
+class go into a register, and in that cycle every read of the count (is
+the source queued yet, does a grant send it to the back) adds the late
+retry back. The pick thus reaches that register and the queue push but
+none of the 9-bit counters. The queue slot past the tail is written in
+every cycle and only counts once the push moves the tail, so the push
+selects no write enable of the queue storage either.
+
 The grant choice only ever looks at four heads. It reads a registered flag
 for each head (past the age limit) and for each pair of heads (which is
 older), so it is the same few gates at any number of agents. The granted
@@ -370,6 +378,16 @@ pvh_req_in_pool works out the next room flags for every outcome of the
 pick before the pick is known, so the pick's claim only selects among them.
 No step of the decision walks the sources one a cycle.
 
+A write-back that can take a tracker goes ahead of every other request and
+stops the cycle's grant. We therefore run two of these round robins side
+by side, one over the write-backs and one over the other requests, and the
+flag that some write-back can go only chooses between their results. The
+other requests are formed as if the grant goes, which is right whenever
+their round robin is the one chosen, so no head's request waits for the OR
+over all write-backs. Each head's ready flag (valid while the home is
+enabled) has a register of its own, which keeps the enable's fanout off
+the start of the pick.
+
 The flops kept per agent grow with AGENTS as below. The 16-agent column is
 the full build.
 
@@ -386,33 +404,35 @@ the full build.
      - 3,968
      - 15,872
    * - Queue pointers, counts and head flags
-     - 13
-     - 208
-     - 832
+     - 14
+     - 224
+     - 896
    * - Inbound credits (REQ, RSP in, DATA in)
      - 21
      - 336
      - 1,344
-   * - Retry counts (three classes and atomics, 9 bits each)
-     - 36
-     - 576
-     - 2,304
+   * - Retry counts (three classes and atomics, 9 bits each) and the late
+       retry's source bit
+     - 37
+     - 592
+     - 2,368
    * - Wait queues (source id and 16-bit stamp, four queues)
      - 4 × (id + 16)
      - 1,280
      - 5,632
-   * - Wait-queue pointers, counts, head ages and age order
+   * - Wait-queue pointers, counts, non-empty flags, head ages and age
+       order, and the late retry's class
      -
-     - 216
-     - 240
+     - 223
+     - 247
    * - Round-robin pointer
      - 1
      - 18
      - 66
    * - Total
      -
-     - 6,602
-     - 26,290
+     - 6,641
+     - 26,425
 
 Grant bound
 ~~~~~~~~~~~
@@ -627,6 +647,37 @@ cycles. A woken lookup, a replay or a RESOLVE pass reaches D0 one cycle
 later than it would with a single stage. A new tracker's first lookup still
 goes straight into the candidate whenever no pick is waiting.
 
+The reply that ends a reply phase is found without reducing the pending
+set behind RSP in. From registers alone, each tracker works out whether its
+set is empty, whether it holds one agent at most, and that agent's id. The
+set is empty after this cycle if it was empty, or if the reply names the
+tracker, comes from that one agent and is of the kind the phase waits for,
+which is the reply the check takes. ``a_pending_empty`` compares the result
+with the updated set in every simulation.
+
+A D3 decision reaches every tracker in the cycle it is made, and pvh_tt
+decodes it once for all of them: replay or park, a wake-up in the same
+cycle, the new pending set, whether a reply phase starts, and whether that
+phase has no agent to wait for, so that its RESOLVE or RECOVER pass is due
+at once. The tracker whose pass it is only selects these values. The
+decision always finds its tracker with the pass in flight, so a park
+wake-up, the end of a reply phase, the look-up after a recovery and
+completion never come in the same cycle, and the update keeps them in a
+branch of their own (``a_flight_alone`` asserts this). pvh_dcache_decide
+takes the decision's valid bit, tracker and request copies straight from
+its D3 registers, because pvh_proto and the pipeline's own outcome both copy
+them from the pass, so each tracker finds its decision without waiting for
+the select between the two. Before these changes the decision went through
+the new pending set into its empty check in every tracker, and it missed the
+clock by 194 ps at 16 agents. The trackers used to keep a second set beside
+the pending one, the agents that had replied, and carried it in the RESOLVE
+and RECOVER passes. pvh_proto never read it, so it was removed.
+
+An allocation's pick also clears a slot, so it keeps the look-up after a
+recovery out of its cycle. The pick comes late from the intake, and it only
+masks the result of the lowest-first choice among the trackers that are
+ready to look up again, rather than entering that choice.
+
 The timeouts are checked for one group of eight trackers a cycle. The
 group's ages are read and registered in one cycle and compared with the
 timeout in the next, because the select, the subtract and the compare did
@@ -659,8 +710,8 @@ few client classes.
    * - D0
      - Choose a client whose set is free, read both tag copies and the valid,
        dirty, pending, protected and PLRU flags of the set. The flags of the
-       tracker's set and of the scrubber's set are read together and the
-       choice only selects one of them.
+       tracker's set and of the scrubber's set are read together into
+       registers of their own, and D1 uses one of them by its scrub flag.
    * - D1
      - Compare copy A's raw tags for the 8 ways while both copies' ECC is
        checked, choose the hit way or a victim, read the word {set, L[3]}
@@ -1478,6 +1529,14 @@ loads of the AR and FWD registers keep their one cycle.
        the one whose turn it was held a credit. With no candidate the
        message loads as soon as its agent holds a credit.
      - Unchanged while no response job waits.
+   * - pvh_fwd
+     - Every decision writes its job's fields, and the candidate writes
+       back the targets it has not reached in every cycle it is the
+       candidate. A forward decision marks its slot pending at once, and a
+       register clears the mark in the next cycle if the decision loaded
+       directly or had no targets. A direct load's credits are taken a
+       cycle later from a flag and the registered targets.
+     - None. The credit checks select no write enable of the job tables.
    * - pvh_req_in
      - The pick decides on flags registered from the tracker counters'
        next values: for each pool, room for one claim and room for two,
@@ -1515,6 +1574,25 @@ loads of the AR and FWD registers keep their one cycle.
        registered pointer alone tells whether I/O would come first, and
        the request only selects at the end.
      - None. The winners are those of the full round robin.
+   * - pvh_req_in
+     - The write-backs and the other requests are picked by two round
+       robins side by side, and whether a write-back can go chooses at the
+       end. The other requests and the room flags they read assume that
+       the cycle's grant goes.
+     - None. The winners are those of one round robin.
+   * - pvh_req_in
+     - A retry reaches the retry counts a cycle late, from its registered
+       one-hot source bit and class, and the reads of the counts add it
+       back. The queue storage writes the slot past the tail in every
+       cycle. The wait queues' non-empty flags, the pools' flags for grants
+       waiting for their resend and each head's ready flag are registers.
+     - None at the ports.
+   * - pvh_tt, pvh_data
+     - The intake's allocation blocks the look-up after a recovery at
+       pvh_tt_done's outputs, behind the lowest-tracker pick, so the
+       tracker number that pvh_data decodes into the kept slot's one-hot
+       register does not wait for the intake's pick.
+     - None.
    * - pvh_tt
      - A reply error, with its opcode, source, tracker and line, is
        registered before the error record, so the record's select is off
@@ -1752,13 +1830,68 @@ gives each unit's worst endpoint slack and failing endpoints in both.
      - 0
      - 
 
-At 64 agents the forward sender's direct load ANDs the credits of up to 64
-targets behind D3's hit, and the intake's wait queues and round robin span
-66 sources, which is where the build loses most. Neither is pipelined
-further yet.
+At 64 agents the forward sender's direct load and the intake's pick over
+66 sources lost the most. The next round changed both, with no cycle added
+to any path (see "Registered paths"):
+
+* pvh_fwd: every decision writes its job and the candidate writes back its
+  remaining targets, so no credit check selects the write enables of the
+  job tables (4,096 target flops at 64 agents). We kept the direct load for
+  multicasts, because its check is as deep for one target as for 64. What
+  cost the time was the table's enables behind it.
+* pvh_req_in: the write-backs and the other requests are picked side by
+  side, so no head's request waits for the OR over all write-backs.
+* pvh_req_in: the retry counts take a retry a cycle late and the wait
+  queues' storage writes the slot past the tail in every cycle, so the pick
+  reaches one register bit per source instead of the 9-bit counts and the
+  queue storage.
+* pvh_req_in: each head's ready flag, the wait queues' non-empty flags and
+  the pools' flags of grants waiting for their resend are registers, which
+  takes the enable's fanout and three compares off the start of the pick.
+* pvh_tt: the allocation blocks the look-up after a recovery at
+  pvh_tt_done's outputs, so the kept slot's number in pvh_data no longer
+  waits for the intake's pick.
+
+Full synthesis has not been run on this round. The table gives the two
+units synthesized alone (see below), before and after, as the worst setup
+slack and the failing endpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 14 14 50
+
+   * - Unit alone
+     - Agents
+     - Before (ps)
+     - After (ps)
+     - Worst path after
+   * - pvh_fwd
+     - 16
+     - +26, none
+     - +18, none
+     - the FWD candidate register through its round robin
+   * - pvh_fwd
+     - 64
+     - -254, 249
+     - -18, 1
+     - RSP-out ready (a port) to the RSP candidate register; the worst path
+       inside the unit has +116
+   * - pvh_req_in
+     - 16
+     - -16, 4
+     - -3, 1
+     - a free's pool (a port) to a room flag; the worst path inside the unit
+       has +25
+   * - pvh_req_in
+     - 64
+     - -180, 7,492
+     - -20, 2
+     - a free's pool (a port) to a room flag; inside the unit, a wait
+       queue's read pointer to its second entry's age (-3)
 
 A unit can also be synthesized alone at full size with ``make synth-unit
-UNIT=<unit>``, which writes ``build/synth_<unit>`` and its ``units.rpt``.
+UNIT=<unit>``, which writes ``build/synth_<unit>`` and its ``units.rpt``,
+and ``UNIT_PARAMS=AGENTS=64`` gives the 64-agent build.
 Its ports take the constraints' port delays, so a path that starts at a
 port which a register drives inside the design (the allocation register
 on i_alloc, for example) looks up to 500 ps worse than it is. Paths from
@@ -1851,6 +1984,65 @@ constraints' input delay (see above), and its 92 ps move between the two
 runs is within the spread that unrelated logic gives. An earlier form of
 the outcome that compared every tracker's pending agents with the reply's
 source left RSP in to the tracker control at -8 ps.
+
+In the full synthesis of the shipped tree the trackers' worst path at 16
+agents ran from D3's valid register through pvh_proto and the decision's
+select into the tracker control (-194 ps), and at 64 agents from D3's scrub
+flag on the same way (-307 ps). At 16 agents the allocation register's line
+reached D1's pending flags at -21 ps. The trackers now decode the decision
+once, find an emptied pending set from registers, and let the pick only
+mask the look-up after a recovery (see "Trackers and serialization"). D1
+registers the way state of both sets that D0 reads, so the tracker pass's
+set compare no longer reaches the state read. We ran ``make synth-unit``
+for both units before and after these changes. The two pvh_dcache runs
+differ only in D1's registers, and the tracker's runs cover every change
+above, the removal of the replied sets included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+     - Start
+   * - pvh_tt: the D3 decision to the tracker control
+     - -63
+     - +303
+     - i_act
+   * - pvh_tt: RSP in to the tracker control
+     - +16
+     - +120
+     - RSP in
+   * - pvh_tt: the candidate to the relook's slot clear (output)
+     - +36
+     - -35
+     - cand_valid_r
+   * - pvh_tt: failing endpoints
+     - 16
+     - 5
+     -
+   * - pvh_tt: registers
+     - 17,060
+     - 13,281
+     -
+   * - pvh_dcache: the tracker pass to D1's way state
+     - +14
+     - +374
+     - i_pass
+   * - pvh_dcache: the pass's bad address flag to D1's valid register
+     - -3
+     - -62
+     - i_pass_bad
+
+Both worst paths after the changes start or end at a port that a register
+drives or loads inside the design, so the port delays make them read
+about 400 ps worse than they are. o_clear_valid goes to pvh_data's slot
+clear register, and i_pass_bad comes from the candidate's bad address
+register. The second path runs through the D1 hold, whose logic only
+gained the select of the registered way state, and its 59 ps move is
+within the spread between runs. The full synthesis of this tree has not
+been run.
 
 RAMs
 ----
@@ -2317,11 +2509,13 @@ into the FWD output register, and the send takes one credit of each target
 at once. pvh_data keeps DATA_E's ack count in its send job. The one wide
 check inside the D3 cycle is pvh_fwd's direct load, which needs a credit for
 every target of the decision. It is an AND over 64 targets where a precise
-build has 16, and we have not measured its timing at 64 agents.
+build has 16. It sets only the output valid, the register that clears the
+job's pending mark and the flag of the credits taken, because the job's
+fields are written whatever it decides (see "Registered paths").
 
-The per-agent state grows with AGENTS as below. The pending and replied
-sets of pvh_tt are 64 bits in every build, but in a precise build the bits
-above AGENTS are loaded with zero and never change.
+The per-agent state grows with AGENTS as below. The pending sets of pvh_tt
+are 64 bits in every build, but in a precise build the bits above AGENTS
+are loaded with zero and never change.
 
 .. list-table::
    :header-rows: 1
@@ -2333,16 +2527,13 @@ above AGENTS are loaded with zero and never change.
    * - pvh_tt pending sets, 64 trackers
      - 1,024
      - 4,096
-   * - pvh_tt replied sets (``acked``), 64 trackers
-     - 1,024
-     - 4,096
    * - pvh_fwd FWD job targets, 64 trackers
      - 1,024
      - 4,096
    * - pvh_fwd FWD and RSP credit counters (4 bits) and their input and
-       take registers
-     - 192
-     - 768
+       take registers, and a direct load's targets
+     - 209
+     - 833
    * - pvh_data DATA out credit counters (4 bits) and their return and take
        registers
      - 96
@@ -2350,9 +2541,8 @@ above AGENTS are loaded with zero and never change.
 
 The request intake's own per-agent flops are listed under Request intake.
 
-The replied set only travels in the RESOLVE and RECOVER passes, which
-pvh_proto does not read. pvh_proto itself keeps no state and adds a
-16-input population count and a 7-bit subtract.
+pvh_proto keeps no state and adds a 16-input population count and a 7-bit
+subtract.
 
 Protocol models
 ---------------

@@ -1191,6 +1191,11 @@ After the req_in harness moved to 17 trackers, its 14 rows were run again
 (``python3 formal/faults.py req_in``, 213 s) and all of them stop the
 proof. The other rows use harnesses that this change left alone.
 
+The trackers' decoded D3 decision moved the text of T08 and T09, so both
+rows were rewritten to the new lines and run again (``python3
+formal/faults.py T08 T09``, 340 s). Both end the tt proof undecided at an
+invariant, T08 at ``h_one_pass`` and T09 at ``h_stash``.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 36 54
@@ -1484,10 +1489,13 @@ group_ack_count, and M50 took the sum of the marked groups.
      - ``unit_proto`` (assertion ``a_ack_count``, 64 agents, 111 s)
 
 ``make mutants`` (``dv/mutants/run.py``) applies each fault to a copy of
-the tree, builds the test without coverage and runs it, with a unit test
-stopping at its first failed seed or size. ``MUTANTS`` picks rows by id
-or by test (``make mutants MUTANTS=M35``), and each row's time goes to
-``build/mutants/times.tsv``. The test's own failure, an assertion or the
+the tree, builds the test without coverage and runs it. In these runs a
+unit test stops at its first failed seed or size, and since each size is
+built just before its first run, a row builds only the sizes it reaches. Every row is
+a job of its own and runs beside the other rows, and in ``make check``
+beside the other stages' jobs, within the same job slots. ``MUTANTS``
+picks rows by id or by test (``make mutants MUTANTS=M35``), and each
+row's time goes to ``build/mutants/times.tsv``. The test's own failure, an assertion or the
 cycle watchdog kills a mutant. A build error or the 900-second wall-clock
 limit does not. One row is waived with its reason in
 ``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass that the
