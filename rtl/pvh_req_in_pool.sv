@@ -378,7 +378,7 @@ module pvh_req_in_pool
         pend_nz_r[c] <= grant_q[c] || (pend_r[c] > cnt_t'(1)) || (pend_nz_r[c] && !pend_use[c]);
       end
       pend_amo_r <= step_amo(pend_amo_r, grant_q[WQ_AMO], pend_amo_use);
-      pend_amo_nz_r <= grant_q[WQ_AMO] || (pend_amo_r > AMO_W'(1)) ||
+      pend_amo_nz_r <= grant_q[WQ_AMO] || (pend_amo_r > AMO_W'(1'b1)) ||
           (pend_amo_nz_r && !pend_amo_use);
       amo_used_r <= step_amo(amo_used_r, i_alloc_valid && i_alloc_amo, i_free_valid && i_free_amo);
       case (free_claims)
