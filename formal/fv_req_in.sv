@@ -838,8 +838,9 @@ module fv_req_in
     end
   end
 
-  // Flags registered beside the counters they stand for, and the late
-  // retry of the counts: at most one source, of a class that exists
+  // Flags registered beside the counters they stand for, the pointer two
+  // entries behind each wait queue's head, and the late retry of the
+  // counts: at most one source, of a class that exists
   logic flag_regs_ok;
 
   always_comb begin
@@ -853,7 +854,8 @@ module fv_req_in
     end
     for (int unsigned q = 0; q <= QOS_CLASSES; q++) begin
       flag_regs_ok = flag_regs_ok &&
-          (u_req_in.u_wait.wq_nz_r[q] == (u_req_in.u_wait.wq_cnt_r[q] != '0));
+          (u_req_in.u_wait.wq_nz_r[q] == (u_req_in.u_wait.wq_cnt_r[q] != '0)) &&
+          (32'(u_req_in.u_wait.wq_rd2_r[q]) == ((32'(u_req_in.u_wait.wq_rd_r[q]) + 2) % AGENTS));
     end
   end
 

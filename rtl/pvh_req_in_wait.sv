@@ -84,6 +84,8 @@ module pvh_req_in_wait
   // is kept in registers, packed for the same reason as the request queues.
   waiter_t [WQ_N-1:0][AGENTS-1:0] wq_mem_r;
   src_t wq_rd_r[WQ_N];
+  // Two entries behind the head, for the second entry's age after a pop
+  src_t wq_rd2_r[WQ_N];
   src_t wq_wr_r[WQ_N];
   logic [WCNT_W-1:0] wq_cnt_r[WQ_N];
   age_t wq_age_r[WQ_N];
@@ -190,8 +192,7 @@ module pvh_req_in_wait
     for (int unsigned q = 0; q < WQ_N; q++) begin
       if (wq_pop[q]) begin
         if (wq_cnt_r[q] > WCNT_W'(2'd2)) begin
-          second_age_nxt[q] = now_r + AGE_W'(2'd2) -
-              wq_mem_r[q][next_wptr(next_wptr(wq_rd_r[q]))].stamp;
+          second_age_nxt[q] = now_r + AGE_W'(2'd2) - wq_mem_r[q][wq_rd2_r[q]].stamp;
         end else begin
           second_age_nxt[q] = AGE_W'(2'd2);
         end
@@ -414,6 +415,7 @@ module pvh_req_in_wait
       now_r <= '0;
       for (int unsigned q = 0; q < WQ_N; q++) begin
         wq_rd_r[q]  <= '0;
+        wq_rd2_r[q] <= next_wptr(next_wptr('0));
         wq_wr_r[q]  <= '0;
         wq_cnt_r[q] <= '0;
         wq_nz_r[q]  <= 1'b0;
@@ -426,7 +428,8 @@ module pvh_req_in_wait
           wq_wr_r[q] <= next_wptr(wq_wr_r[q]);
         end
         if (wq_pop[q]) begin
-          wq_rd_r[q] <= next_wptr(wq_rd_r[q]);
+          wq_rd_r[q]  <= next_wptr(wq_rd_r[q]);
+          wq_rd2_r[q] <= next_wptr(wq_rd2_r[q]);
         end
         wq_cnt_r[q] <= step_cnt(wq_cnt_r[q], wq_push[q], wq_pop[q]);
         wq_nz_r[q]  <= wq_push[q] || (wq_cnt_r[q] > WCNT_W'(1'b1)) || (wq_nz[q] && !wq_pop[q]);
@@ -483,6 +486,10 @@ module pvh_req_in_wait
     a_wq_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         wq_push[q] |-> (wq_cnt_r[q] < WCNT_W'(AGENTS)) || wq_pop[q]);
+    a_wq_rd2 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_rd2_r[q] == next_wptr(
+        next_wptr(wq_rd_r[q])
+    ));
     a_wq_nz :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_nz_r[q] == (wq_cnt_r[q] != '0));
     a_wq_pop_nonempty :
