@@ -423,16 +423,16 @@ the full build.
    * - Wait-queue pointers, counts, non-empty flags, head ages and age
        order, and the late retry's class
      -
-     - 223
-     - 247
+     - 239
+     - 271
    * - Round-robin pointer
      - 1
      - 18
      - 66
    * - Total
      -
-     - 6,641
-     - 26,425
+     - 6,657
+     - 26,449
 
 Grant bound
 ~~~~~~~~~~~
@@ -1554,7 +1554,9 @@ loads of the AR and FWD registers keep their one cycle.
        one-hot source bit and class, and the reads of the counts add it
        back. The queue storage writes the slot past the tail in every
        cycle. The wait queues' non-empty flags, the pools' flags for grants
-       waiting for their resend and each head's ready flag are registers.
+       waiting for their resend and each head's ready flag are registers,
+       and each wait queue keeps a pointer two entries behind its head for
+       the second entry's age after a pop.
      - None at the ports.
    * - pvh_tt, pvh_data
      - The intake's allocation blocks the look-up after a recovery at
@@ -1817,6 +1819,8 @@ to any path (see "Registered paths"):
 * pvh_req_in: each head's ready flag, the wait queues' non-empty flags and
   the pools' flags of grants waiting for their resend are registers, which
   takes the enable's fanout and three compares off the start of the pick.
+  A pointer two entries behind each wait queue's head takes two pointer
+  steps off the path to the second entry's age.
 * pvh_tt: the allocation blocks the look-up after a recovery at
   pvh_tt_done's outputs, so the kept slot's number in pvh_data no longer
   waits for the intake's pick.
@@ -1848,15 +1852,20 @@ slack and the failing endpoints.
    * - pvh_req_in
      - 16
      - -16, 4
-     - -3, 1
+     - -70, 4
      - a free's pool (a port) to a room flag; the worst path inside the unit
-       has +25
+       has +7
    * - pvh_req_in
      - 64
      - -180, 7,492
-     - -20, 2
-     - a free's pool (a port) to a room flag; inside the unit, a wait
-       queue's read pointer to its second entry's age (-3)
+     - -90, 163
+     - a wait queue's non-empty flag, through the grant choice and the
+       pick, to the wait queue's count
+
+A unit run moves by up to 100 ps between trees that differ in logic off
+the path. The same intake without the pointer two entries behind the head
+gave -3 ps (+25 ps inside the unit) at 16 agents and -20 ps (-3 ps inside
+the unit) at 64 agents.
 
 A unit can also be synthesized alone at full size with ``make synth-unit
 UNIT=<unit>``, which writes ``build/synth_<unit>`` and its ``units.rpt``,
