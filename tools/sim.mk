@@ -56,7 +56,7 @@ $(SIM_FULL:%=job-%): job-%: job-sim-build
 $(SIM_REDUCED:%=job-%): job-%: job-sim-build-reduced
 	$(call job,test-sim,$*,$(MAKE) --no-print-directory $*)
 
-job-test-sim: job-sim-list job-simr-list
+job-test-sim: $(addprefix job-,$(test-sim_FIRST))
 	$(call job,test-sim,test-sim,$(MAKE) --no-print-directory test-sim-report)
 
 test-sim:
