@@ -22,9 +22,9 @@ VL_JOBS ?= 0
 # A test binary: Verilator writes the C++ of top module $(2) into folder
 # $(1) with the arguments $(3), then make compiles it with the variables
 # $(4). Under a parallel make (make test, make check) the compile takes
-# its job slots from that make, so the run keeps to its job count. Alone,
-# or under a make without a job server FIFO, it runs VL_JOBS jobs. Every
-# build takes Verilator's run-time library from one cache.
+# its job slots from that make, so the run keeps close to its job count.
+# Alone, or under a make without a job server FIFO, it runs VL_JOBS jobs.
+# Every build takes Verilator's run-time library from one cache.
 VL_RUNTIME_CACHE ?= $(abspath $(BUILD))/verilated_runtime
 vl_build = verilator --main --exe $(3) -Mdir $(1) && \
   $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
