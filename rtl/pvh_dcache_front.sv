@@ -96,6 +96,7 @@ module pvh_dcache_front
   logic pass_busy;
   logic scrub_busy;
   logic hold;
+  logic hold_early;
   data_bank_t d3_bank;
   logic write_blocked;
   logic hold_write;
@@ -103,7 +104,6 @@ module pvh_dcache_front
   logic scrub_idle;
   logic pass_ok;
   logic scrub_ok;
-  logic pass_pick;
   dset_t d2_set_copy_r;
   dset_t d3_set_copy_r;
   logic take_pass;
@@ -139,6 +139,8 @@ module pvh_dcache_front
   pass_t d1_pass;
   way_vec_t rd_want;
   bank_vec_t rd_want_bank;
+  way_vec_t rd_may_want;
+  bank_vec_t rd_may_bank;
   bank_vec_t rd_en;
   way_vec_t cand;
   way_vec_t cand_free;
@@ -224,26 +226,27 @@ module pvh_dcache_front
   assign hold_write = write_blocked && rd_want_bank[d3_bank];
   assign hold = d1_valid_r && (hold_write || i_data_hold_req);
 
+  // Early hold for D0. It assumes that a tracker pass hits in any valid way
+  // that is not pending, so it covers the hold without the tag compare.
+  // When it is set and D1 goes on after all, D0 takes nothing for a cycle.
+  assign hold_early = d1_valid_r && ((write_blocked && rd_may_bank[d3_bank]) || i_data_hold_req);
+
   // Every pass in flight may queue one error record
   assign err_room = (32'(i_err_count) + 32'(d1_valid_r) + 32'(i_d2_valid) + 32'(i_d3_valid)) <
       ERR_DEPTH;
   assign scrub_idle = !(d1_valid_r && d1_scrub_r) && !(i_d2_valid && i_d2_scrub) &&
       !(i_d3_valid && i_d3_scrub) && !i_ue_busy;
 
-  // A scrub pass yields to a tracker pass. The take and the set choice are
-  // written without the yield, so the tracker decision does not feed the
-  // scrub decision on the way to the D1 registers.
-  assign pass_ok = i_rst_n && !hold && !pass_busy && err_room;
-  assign scrub_ok = i_rst_n && !hold && !scrub_busy && err_room && scrub_idle;
+  // A scrub pass yields to any valid tracker pass, also one whose set is
+  // busy, so the scrub ready does not wait for the tracker's set compare.
+  assign pass_ok = i_rst_n && !hold_early && !pass_busy && err_room;
+  assign scrub_ok = i_rst_n && !hold_early && !scrub_busy && err_room && scrub_idle;
   assign o_pass_ready = pass_ok;
   assign take_pass = i_pass_valid && pass_ok;
-  assign o_scrub_ready = scrub_ok && !take_pass;
+  assign o_scrub_ready = scrub_ok && !i_pass_valid;
   assign take_scrub = i_scrub_valid && o_scrub_ready;
-  assign take = take_pass || (i_scrub_valid && scrub_ok);
-
-  // The D1 registers load only without a hold, so the pick leaves it out
-  assign pass_pick = i_pass_valid && !pass_busy && err_room;
-  assign d0_set = pass_pick ? pass_set : scrub_set;
+  assign take = take_pass || take_scrub;
+  assign d0_set = i_pass_valid ? pass_set : scrub_set;
 
   // Both candidate sets are read at once and both results are registered,
   // and D1 selects by its own scrub flag. With one register for the chosen
@@ -251,9 +254,10 @@ module pvh_dcache_front
   // read mux.
   assign o_snap_set = {scrub_set, pass_set};
 
-  // A held D1 reads its own set again
-  assign o_tag_re = take || hold;
-  assign o_tag_raddr = hold ? d1_set_r : d0_set;
+  // A held D1 reads its own set again. The early hold steers the address,
+  // because the late one drove the 20 tag macros' address pins.
+  assign o_tag_re = take || hold_early;
+  assign o_tag_raddr = hold_early ? d1_set_r : d0_set;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -280,7 +284,7 @@ module pvh_dcache_front
     end else begin
       d1_pass_r              <= i_pass;
       d1_set_r               <= d0_set;
-      d1_word_r              <= pass_pick ? pass_index[ENT_IDX_W-1] : i_scrub_word;
+      d1_word_r              <= i_pass_valid ? pass_index[ENT_IDX_W-1] : i_scrub_word;
       d1_key_r               <= bank_key(set_t'(d0_set));
       d1_scrub_way_r         <= i_scrub_way;
       d1_tag_r               <= pass_blk[SET_W+:TAG_W];
@@ -341,6 +345,15 @@ module pvh_dcache_front
     rd_want = rd_want & {WAYS{d1_valid_r}};
   end
 
+  always_comb begin
+    if (d1_scrub_r) begin
+      rd_may_want = way_vec_t'(1) << d1_scrub_way_r;
+      rd_may_want = rd_may_want & d1_valid_ways & ~d1_pending & ~d1_evicting;
+    end else begin
+      rd_may_want = d1_valid_ways & ~d1_pending;
+    end
+  end
+
   // Bank {w ^ key, set[0]} holds way w of the D1 set. The bank of a held
   // write is masked directly rather than through the hold, which keeps the
   // tag compare's path to the macros short. With one hit the two are the
@@ -349,6 +362,8 @@ module pvh_dcache_front
     localparam data_bank_t BANK = data_bank_t'(bank);
 
     assign rd_want_bank[bank] = (d1_set_r[0] == BANK[0]) && rd_want[BANK[DATA_BANK_W-1:1]^d1_key_r];
+    assign rd_may_bank[bank] = (d1_set_r[0] == BANK[0]) &&
+        rd_may_want[BANK[DATA_BANK_W-1:1]^d1_key_r];
     assign rd_en[bank] = rd_want_bank[bank] && !i_data_hold_req &&
         !(write_blocked && (d3_bank == BANK));
   end
@@ -389,7 +404,9 @@ module pvh_dcache_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_d2_valid || (d2_set_copy_r == i_d2_set)) && (!i_d3_valid || (d3_set_copy_r == i_d3_set)));
   a_pick_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (pass_pick == take_pass));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (i_pass_valid == take_pass));
+  a_hold_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> hold_early);
   a_scrub_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d1_valid_r && d1_scrub_r |-> !take_scrub);
   a_tracker_first :
