@@ -33,6 +33,10 @@ module pvh_dcache_tags
     output logic [ WAYS-1:0]            o_b_ue
 );
 
+  // Each copy gets its own read address net, so one gate does not drive
+  // all 20 macros' address pins. Synthesis would merge plain copies.
+  (* dont_touch *) logic [SET_W-1:0] raddr_a;
+  (* dont_touch *) logic [SET_W-1:0] raddr_b;
   logic [ROW_W-1:0] row_a;
   logic [ROW_W-1:0] row_b;
 
@@ -52,13 +56,16 @@ module pvh_dcache_tags
   logic [WAYS-1:0] bad_b;
 
   // Copies
+  assign raddr_a = i_raddr;
+  assign raddr_b = i_raddr;
+
   pvh_ram_1r1w #(
       .DEPTH(SETS),
       .WIDTH(ROW_W)
   ) u_copy_a (
       .i_clk  (i_clk),
       .i_re   (i_re),
-      .i_raddr(i_raddr),
+      .i_raddr(raddr_a),
       .o_rdata(row_a),
       .i_we   (i_we),
       .i_waddr(i_waddr),
@@ -71,7 +78,7 @@ module pvh_dcache_tags
   ) u_copy_b (
       .i_clk  (i_clk),
       .i_re   (i_re),
-      .i_raddr(i_raddr),
+      .i_raddr(raddr_b),
       .o_rdata(row_b),
       .i_we   (i_we),
       .i_waddr(i_waddr),
