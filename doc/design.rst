@@ -764,7 +764,10 @@ next cycle, so that nothing starves.
 
 A D3 write finds its bank's buffer still full only when the write before
 it went to the same bank, or when D1 has read that bank in every cycle
-since, and D1 then holds only if it reads that bank as well. Passes to
+since, and D1 then holds only if it reads that bank as well. D0 chooses
+the tag address before the compare, so it takes nothing in that cycle
+whenever D1 may read the bank, that is, when a valid way of D1's set that
+is not pending lies in it. Passes to
 consecutive sets never share a bank, because their set parity alternates,
 so a way filled in set order is read back at one pass a cycle.
 
@@ -2043,6 +2046,29 @@ register. The second path runs through the D1 hold, whose logic only
 gained the select of the registered way state, and its 59 ps move is
 within the spread between runs. The full synthesis of this tree has not
 been run.
+
+With the tag copies in banks of fakeregfile_64x64, each bit of D0's set
+address reaches 20 macro address pins and D1's set register. The full
+synthesis put the D1 hold, behind copy A's read mux and the tag compare,
+on the select of that address, and left the net driven by one unbuffered
+AO21x1 (-421 ps at D1's set register, -314 ps at the macros). Two changes
+took the address off that path, with no cycle added:
+
+* D0's tag address and its take follow an early hold, which assumes that a
+  tracker pass hits in any valid way that is not pending. When it is set
+  and D1 goes on after all, D0 takes nothing for a cycle (see "Home
+  pipeline"), so the address select no longer waits for the tag macros.
+* Each tag copy gets its own address net, marked so that synthesis does
+  not merge the two, so one gate drives 10 macros.
+
+A scrub pass now also yields to a tracker pass whose set is busy, so
+o_scrub_ready no longer waits for the pass's set compare, and i_pass_bad
+no longer reaches it. In the full-size layout of pvh_dcache alone that
+port-to-port path had failed by 37 ps. ``make synth-unit UNIT=pvh_dcache``
+after both changes gives +64 ps at the tag macros' address pins, +202 ps
+at D1's set register and +120 ps at o_scrub_ready (from D1's scrub flag).
+The paths from an input port to an output port of the unit have at least
++219 ps (i_vcrd_avail to o_act).
 
 RAMs
 ----
