@@ -2064,11 +2064,44 @@ took the address off that path, with no cycle added:
 A scrub pass now also yields to a tracker pass whose set is busy, so
 o_scrub_ready no longer waits for the pass's set compare, and i_pass_bad
 no longer reaches it. In the full-size layout of pvh_dcache alone that
-port-to-port path had failed by 37 ps. ``make synth-unit UNIT=pvh_dcache``
-after both changes gives +64 ps at the tag macros' address pins, +202 ps
-at D1's set register and +120 ps at o_scrub_ready (from D1's scrub flag).
-The paths from an input port to an output port of the unit have at least
-+219 ps (i_vcrd_avail to o_act).
+port-to-port path had failed by 37 ps. The table gives ``make synth-unit
+UNIT=pvh_dcache`` before and after the three changes, as the worst setup
+slack of each group of endpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Endpoint
+     - Before (ps)
+     - After (ps)
+     - Start after
+   * - D1's set register
+     - -537
+     - +202
+     - copy A's bank select
+   * - the tag macros' address pins
+     - -431
+     - +64
+     - D1's bank key
+   * - o_scrub_ready
+     - -21
+     - +120
+     - D1's scrub flag
+   * - worst of the unit
+     - -537
+     - -16
+     - the fill buffer's head
+   * - failing endpoints
+     - 263
+     - 4
+     -
+
+The fill buffer's path, from its head register to the install's valid
+register, had -7 ps before, and its move is within the spread between
+runs. After the changes the paths from an input port to an output port of
+the unit have at least +219 ps (i_vcrd_avail to o_act).
+The full synthesis of this tree has not been run.
 
 RAMs
 ----
