@@ -197,10 +197,19 @@ module pvh_data
     keep_slot_r <= i_keep_trk[SLOT_W-1:0];
   end
 
-  logic [TRACKERS-1:0] clear_onehot;
+  // The clear also comes as a one-hot register of its own, which the slot
+  // state and the bank pipelines' stale checks take without a decode
+  logic [TRACKERS-1:0] clear_onehot_r;
 
-  assign clear_onehot = clear_valid_r ? (TRACKERS'(1) << clear_slot_r) : '0;
-  assign gen_now = gen_r ^ clear_onehot;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_onehot_r <= '0;
+    end else begin
+      clear_onehot_r <= i_alloc_valid ? (TRACKERS'(1) << i_alloc_trk[SLOT_W-1:0]) : '0;
+    end
+  end
+
+  assign gen_now = gen_r ^ clear_onehot_r;
 
   // ---------------------------------------------------------------------
   // Write sources
@@ -385,8 +394,7 @@ module pvh_data
         .o_pop          (pop[bank]),
         .i_valid        (bank_valid),
         .i_gen          (gen_r),
-        .i_clear_valid  (clear_valid_r),
-        .i_clear_slot   (clear_slot_r),
+        .i_clear_onehot (clear_onehot_r),
         .i_stash_rd     (stash_rd_r),
         .i_copy         (copy_r[bank]),
         .i_port_asked   (port_asked[bank]),
@@ -729,14 +737,14 @@ module pvh_data
       if (x_go[bank] && !x_stale[bank] && x_amo[bank]) begin
         alu_nxt[x_slot[bank]] = x_en[bank] ? ALU_WRITTEN : ALU_POISONED;
       end
-      bank_full_nxt[bank] = bank_full_nxt[bank] & ~clear_onehot;
+      bank_full_nxt[bank] = bank_full_nxt[bank] & ~clear_onehot_r;
       for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
         if (keep_onehot_r[slot]) begin
           bank_full_nxt[bank][slot] = (io_mask_r[slot][bank*STRB_W+:STRB_W] == '1);
         end
       end
     end
-    io_loaded_nxt = io_loaded_nxt & ~clear_onehot;
+    io_loaded_nxt = io_loaded_nxt & ~clear_onehot_r;
     if (clear_valid_r) begin
       alu_nxt[clear_slot_r] = ALU_WAIT;
     end
@@ -752,7 +760,7 @@ module pvh_data
     end else begin
       for (int unsigned bank = 0; bank < BEATS; bank++) begin
         copy_r[bank] <= (copy_r[bank] | ((x_go[bank] && !x_stale[bank] && x_copy[bank]) ?
-            x_onehot[bank] : '0)) & ~clear_onehot;
+            x_onehot[bank] : '0)) & ~clear_onehot_r;
       end
       for (int unsigned bank = 0; bank < BEATS; bank++) begin
         if (x_go[bank] && !x_stale[bank] && x_copy[bank] && x_poison[bank]) begin
@@ -866,7 +874,7 @@ module pvh_data
       evt_wr_r           <= '0;
       evt_stash_cancel_r <= '0;
     end else begin
-      evt_full_r <= full_now & ~full_seen_r & ~clear_onehot;
+      evt_full_r <= full_now & ~full_seen_r & ~clear_onehot_r;
       evt_stash_cancel_r <= stash_cancel ? (TRACKERS'(1'b1) << stash_cancel_slot) : '0;
       evt_wr_r <= '0;
       if (lw_done) begin
@@ -998,6 +1006,9 @@ module pvh_data
     end
   end
 
+  a_clear_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear_onehot_r == (clear_valid_r ? (TRACKERS'(1) << clear_slot_r) : '0));
   a_keep_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       keep_onehot_r == (keep_valid_r ? (TRACKERS'(1) << keep_slot_r) : '0));

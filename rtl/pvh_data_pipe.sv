@@ -32,8 +32,7 @@ module pvh_data_pipe
     // Slot state of this bank, and the slot cleared this cycle
     input strb_t [        TRACKERS-1:0] i_valid,
     input logic  [        TRACKERS-1:0] i_gen,
-    input logic                         i_clear_valid,
-    input logic  [$clog2(TRACKERS)-1:0] i_clear_slot,
+    input logic  [        TRACKERS-1:0] i_clear_onehot,
 
     // Slots whose memory read serves the stash copy alone, and slots whose
     // beat in this bank holds the copy's bytes
@@ -152,6 +151,8 @@ module pvh_data_pipe
   logic                    x_copy_old_r;
   logic                    x_gen_off_r;
   logic     [TRACKERS-1:0] x_onehot_r;
+  logic                    sel_clear;
+  logic                    x_clear;
   strb_t                   x_old;
   strb_t                   x_eff;
   strb_t                   x_cover;
@@ -230,6 +231,11 @@ module pvh_data_pipe
     end
   end
 
+  // The clear comes one-hot, so the write stage's stale check is an AND
+  // with its own one-hot slot rather than a compare on a widely shared slot
+  assign sel_clear = i_clear_onehot[sel_wr.slot];
+  assign x_clear   = ((i_clear_onehot & x_onehot_r) != '0);
+
   // The slot's valid bytes are looked up at the select, with this cycle's
   // claim and clear applied, so the write stage starts from a register.
   // Only this stage claims the bank's bytes, so they hold while it waits.
@@ -243,7 +249,7 @@ module pvh_data_pipe
         sel_old = sel_old | x_eff;
       end
     end
-    if (i_clear_valid && (i_clear_slot == sel_wr.slot)) begin
+    if (sel_clear) begin
       sel_old = '0;
       sel_copy_old = 1'b0;
     end
@@ -267,15 +273,14 @@ module pvh_data_pipe
   // Whether the write's generation differs from its slot's, kept as a
   // register that follows every clear of the slot, so the write stage does
   // not look the generation up
-  assign sel_gen_off = (sel_wr.gen != i_gen[sel_wr.slot]) ^
-      (i_clear_valid && (i_clear_slot == sel_wr.slot));
+  assign sel_gen_off = (sel_wr.gen != i_gen[sel_wr.slot]) ^ sel_clear;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       x_gen_off_r <= 1'b0;
     end else if (sel_load) begin
       x_gen_off_r <= sel_gen_off;
-    end else if (i_clear_valid && (i_clear_slot == x_r.slot)) begin
+    end else if (x_clear) begin
       x_gen_off_r <= !x_gen_off_r;
     end
   end
@@ -293,7 +298,7 @@ module pvh_data_pipe
 
   // A beat queued for a tracker that has since been freed is dropped, and
   // so is one for a slot being cleared now
-  assign x_stale = x_gen_off_r || (i_clear_valid && (i_clear_slot == x_r.slot));
+  assign x_stale = x_gen_off_r || x_clear;
   assign x_nop = x_stale || (x_eff == '0) || (x_r.amo && !x_r.en);
   assign x_merge = !x_nop && ((x_cover & ~x_eff) != '0);
   assign x_direct = !x_nop && !x_merge;
