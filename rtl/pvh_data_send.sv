@@ -100,38 +100,43 @@ module pvh_data_send
 
   // ---------------------------------------------------------------------
   // Credits. Returns and takes are registered before they reach the
-  // counters, so a count lags its last take by a cycle and the credit check
-  // subtracts that take.
+  // counters, so a count lags its last take by a cycle. The credit check
+  // is kept as a register, set from the next count less this cycle's take,
+  // so the pick and the cut-through start from a flop.
   // ---------------------------------------------------------------------
   crd_t       [AGENTS-1:0] crd_r;
+  crd_t       [AGENTS-1:0] crd_nxt;
   agents_t                 crd_ret_r;
   agents_t                 crd_take_r;
-  agents_t                 has_crd;
+  agents_t                 has_crd_r;
   agent_vec_t              has_crd_all;
   agents_t                 crd_take;
 
   always_comb begin
     for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-      has_crd[agent] = (crd_r[agent] > crd_t'(crd_take_r[agent]));
+      crd_nxt[agent] = crd_r[agent];
+      if (crd_ret_r[agent] && !crd_take_r[agent]) begin
+        crd_nxt[agent] = crd_r[agent] + 1'b1;
+      end else if (!crd_ret_r[agent] && crd_take_r[agent]) begin
+        crd_nxt[agent] = crd_r[agent] - 1'b1;
+      end
     end
   end
 
-  assign has_crd_all = agent_vec_t'(has_crd);
+  assign has_crd_all = agent_vec_t'(has_crd_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       crd_ret_r  <= '0;
       crd_take_r <= '0;
       crd_r      <= '0;
+      has_crd_r  <= '0;
     end else begin
       crd_ret_r  <= i_dat_out_crd;
       crd_take_r <= crd_take;
+      crd_r      <= crd_nxt;
       for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-        if (crd_ret_r[agent] && !crd_take_r[agent]) begin
-          crd_r[agent] <= crd_r[agent] + 1'b1;
-        end else if (!crd_ret_r[agent] && crd_take_r[agent]) begin
-          crd_r[agent] <= crd_r[agent] - 1'b1;
-        end
+        has_crd_r[agent] <= crd_take[agent] ? (crd_nxt[agent] > crd_t'(1)) : (crd_nxt[agent] != '0);
       end
     end
   end
@@ -682,6 +687,9 @@ module pvh_data_send
     a_crd_nonneg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         crd_take[agent] |-> crd_r[agent] > crd_t'(crd_take_r[agent]));
+    a_crd_check :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        has_crd_r[agent] == (crd_r[agent] > crd_t'(crd_take_r[agent])));
     a_crd_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         crd_ret_r[agent] && !crd_take_r[agent] |-> crd_r[agent] != CRD_MAX);
