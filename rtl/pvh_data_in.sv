@@ -103,7 +103,7 @@ module pvh_data_in
 
 
   wr_t [BEATS-1:0][3:0] head;
-  logic [BANKED_SRCS-1:0] in_valid;
+  logic [BANKED_SRCS-1:0] in_arrive;
   wr_t [BANKED_SRCS-1:0] in_wr;
   logic dat_valid_r;
   wr_t dat_r;
@@ -133,8 +133,11 @@ module pvh_data_in
     end
   end
 
-  assign in_valid[SRC_LR] = i_rst_n && i_lr_valid;
-  assign in_valid[SRC_DAT] = i_rst_n && dat_valid_r && !i_dat_drop;
+  // The reset gates only the push. The cut-through to the bank pipelines
+  // goes without it, because the reset pin arrives late and every control
+  // register that the cut-through reaches is held in reset anyway.
+  assign in_arrive[SRC_LR] = i_lr_valid;
+  assign in_arrive[SRC_DAT] = dat_valid_r && !i_dat_drop;
 
   assign in_wr[SRC_LR] = '{
           slot: i_lr_slot,
@@ -155,6 +158,7 @@ module pvh_data_in
     for (genvar bank = 0; bank < BEATS; bank++) begin : g_bank
       localparam int unsigned Q = src * BEATS + bank;
 
+      logic             q_arrive;
       logic             q_in;
       logic             q_push;
       logic             q_pop;
@@ -163,7 +167,8 @@ module pvh_data_in
       wr_t              q_head;
       logic [CNT_W-1:0] q_count;
 
-      assign q_in = in_valid[src] && (in_wr[src].beat == (bank != 0));
+      assign q_arrive = in_arrive[src] && (in_wr[src].beat == (bank != 0));
+      assign q_in = i_rst_n && q_arrive;
       assign q_pop = i_pop[bank][src] && !q_empty;
       assign q_push = q_in && !(q_empty && i_pop[bank][src]);
       assign o_overflow[Q] = q_push && q_full && !q_pop;
@@ -184,7 +189,7 @@ module pvh_data_in
       );
 
       assign o_urgent[bank][src] = (q_count >= CNT_W'(DEPTH - 1));
-      assign o_valid[bank][src] = !q_empty || q_in;
+      assign o_valid[bank][src] = !q_empty || q_arrive;
       assign head[bank][src] = q_empty ? in_wr[src] : q_head;
     end
   end
