@@ -155,8 +155,14 @@ module pvh_data_lw
   logic  [TRACKERS-1:0] pick_onehot_r;
   slot_t                pick_slot_r;
 
-  function automatic logic [TRACKERS-1:0] above_pick(logic [TRACKERS-1:0] pick);
-    return TRACKERS'(prefix_or(PICK_W'(pick)) << 1);
+  // The pointer that a pick leaves is worked out from the requests rather
+  // than from the pick, since the positions above the lowest request are
+  // those above its one-hot pick. This keeps a second prefix off the path.
+  function automatic logic [TRACKERS-1:0] above_pick(logic [TRACKERS-1:0] request,
+                                                     logic [TRACKERS-1:0] above);
+    logic [TRACKERS-1:0] masked;
+    masked = request & above;
+    return TRACKERS'(prefix_or(PICK_W'((masked != '0) ? masked : request)) << 1);
   endfunction
 
   assign rr_mask_nxt = lw_take ? rr_above_r : rr_mask_r;
@@ -172,7 +178,8 @@ module pvh_data_lw
       pick_onehot_r <= '0;
     end else begin
       rr_mask_r     <= rr_mask_nxt;
-      rr_above_r    <= lw_take ? above_pick(pick_taken) : above_pick(pick_kept);
+      rr_above_r    <= lw_take ? above_pick(ready_taken, rr_above_r) :
+          above_pick(ready_kept, rr_mask_r);
       pick_valid_r  <= lw_take ? (ready_taken != '0) : (ready_kept != '0);
       pick_onehot_r <= pick_nxt;
     end
@@ -304,6 +311,7 @@ module pvh_data_lw
   logic [TRACKERS-1:0] lw_ready_now;
   logic [TRACKERS-1:0] rr_masked_now;
   logic [TRACKERS-1:0] pick_now;
+  logic [TRACKERS-1:0] above_now;
 
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
@@ -317,6 +325,7 @@ module pvh_data_lw
     end
   end
 
+  assign above_now = TRACKERS'(prefix_or(PICK_W'(pick_onehot_r)) << 1);
   assign rr_masked_now = lw_ready_now & rr_mask_r;
   assign pick_now = TRACKERS'(lowest_onehot(
       PICK_W'((rr_masked_now != '0) ? rr_masked_now : lw_ready_now)
@@ -326,6 +335,9 @@ module pvh_data_lw
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (pick_valid_r == (lw_ready_now != '0)) && (pick_onehot_r == pick_now) &&
       (!pick_valid_r || (pick_onehot_r == (TRACKERS'(1'b1) << pick_slot_r))));
+  a_above_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> rr_above_r == above_now);
   a_take_leaves_others :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((ready_kept ^ ready_taken) & ~lw_grant) == '0);
