@@ -2044,6 +2044,26 @@ gained the select of the registered way state, and its 59 ps move is
 within the spread between runs. The full synthesis of this tree has not
 been run.
 
+A later full synthesis put four pvh_data paths between -138 and -189 ps:
+the slot clear register into a bank pipeline's old-bytes register, the
+DATA-out credit counts into the output FIFO's head, the reset pin into the
+same old-bytes register, and a pipeline's write register into the line
+writer's round-robin pointer. Each was changed without a cycle added or a
+change at the unit's ports:
+
+* The slot clear also comes as its own one-hot register, which the bank
+  pipelines AND with their one-hot write slot for the stale check, so the
+  write stage's go no longer waits for a compare on the widely shared slot
+  number.
+* Each DATA-out credit check is a register, set from the next count less
+  the take of the cycle, so the pick and the cut-through start from a flop
+  instead of a 4-bit compare.
+* The reset gates a memory or DATA-in beat only on its push into the
+  queue. The cut-through to the bank pipelines leaves it out, since every
+  control register behind it is held in reset.
+* The line writer's next pointer is the prefix of the ready slots rather
+  than of its one-hot pick, which takes one 64-bit prefix off the path.
+
 RAMs
 ----
 
