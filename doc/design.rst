@@ -2064,6 +2064,9 @@ change at the unit's ports:
 * The line writer's next pointer is the prefix of the ready slots rather
   than of its one-hot pick, which takes one 64-bit prefix off the path.
 
+Neither the full synthesis nor the unit alone has been run on these
+changes.
+
 RAMs
 ----
 
