@@ -24,12 +24,15 @@ VL_JOBS ?= 0
 # $(4). Under a parallel make (make test, make check) the compile takes
 # its job slots from that make, so the run keeps close to its job count.
 # Alone, or under a make without a job server FIFO, it runs VL_JOBS jobs.
-# Every build takes Verilator's run-time library from one cache.
-VL_RUNTIME_CACHE ?= $(abspath $(BUILD))/verilated_runtime
-vl_build = verilator --main --exe $(3) -Mdir $(1) && \
+# Every build takes Verilator's run-time library from one object cache, and
+# with VL_CACHE=all its model files too. Those are then compiled one by
+# one, not in groups, so that a changed file leaves the others cached.
+VL_CACHE ?= runtime
+VL_CACHE_DIR ?= $(abspath $(BUILD))/object_cache
+vl_build = verilator --main --exe $(if $(filter all,$(VL_CACHE)),--output-groups 0) $(3) -Mdir $(1) && \
   $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
   $(if $(findstring jobserver-auth=fifo,$(MAKEFLAGS)),,-j$(if $(filter 0,$(VL_JOBS)),$(shell nproc),$(VL_JOBS))) \
-  OBJCACHE="$(CURDIR)/dv/runtime_cache.sh $(VL_RUNTIME_CACHE)" $(4)
+  OBJCACHE="$(CURDIR)/dv/object_cache.sh $(VL_CACHE_DIR) $(VL_CACHE)" $(4)
 
 # Unit runs take seconds, so their C++ compiles without optimization
 UNIT_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0

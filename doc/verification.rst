@@ -1341,15 +1341,19 @@ unit test stops at its first failed seed or size, and since each size is
 built just before its first run, a row builds only the sizes it reaches.
 Every row is a job of its own and runs beside the other rows, and in
 ``make check`` beside the other stages' jobs, within the same job slots.
-``MUTANTS`` picks rows by id or by test (``make mutants MUTANTS=M35``),
-and each row's time goes to ``build/mutants/times.tsv``. The test's own
-failure, an assertion or the cycle watchdog kills a mutant. A build error
-or the 900-second wall-clock limit does not. One row is waived with its
-reason in ``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass
-that the transition table reads only in RESOLVE and RECOVER passes. In the
-last ``make check`` before the coarse rows every other row was killed,
-none by the wall-clock limit, and the 35 rows took 767 seconds with four
-at a time. M40 to M44 were then run one at a time with ``make mutants
+The copies share one object cache, so a row compiles only the model files
+that its fault changed since an earlier row of the same test. With it the
+three unit_tt builds of a second fault took 119 s of compute against 530 s
+for the first, on the shared machine. ``MUTANTS`` picks rows by id or by
+test (``make mutants MUTANTS=M35``), and each row's time goes to
+``build/mutants/times.tsv``. The test's own failure, an assertion or the
+cycle watchdog kills a mutant. A build error or the 900-second wall-clock
+limit does not. One row is waived with its reason in
+``dv/mutants/waivers.tsv``: M21 sets a field of the LOOKUP pass that the
+transition table reads only in RESOLVE and RECOVER passes. In the last
+``make check`` before the coarse rows every other row was killed, none by
+the wall-clock limit, and the 35 rows took 767 seconds with four at a
+time. M40 to M44 were then run one at a time with ``make mutants
 MUTANTS=<id>``, and each was killed with the time in the table above. M37
 was run again alone once sizes were built at their first run, with two job
 slots on the shared machine. It was killed in 786 s, 485 s of them in the

@@ -69,9 +69,10 @@ def apply_and_run(row):
     # Without coverage, and a unit test stops at its first failure because
     # one failed seed or size already kills the mutant. The test runs in a
     # session of its own, so a time-out also ends its builds and simulations.
-    # The copies share the run-time library cache of the tree's own builds.
-    command = ["make", "--no-print-directory", "COV=0", "STOP_ON_FAIL=1",
-               f"VL_RUNTIME_CACHE={ROOT / 'build' / 'verilated_runtime'}", test]
+    # The copies share one object cache, so a row compiles only the model
+    # files that its fault changed since another row of its test.
+    command = ["make", "--no-print-directory", "COV=0", "STOP_ON_FAIL=1", "VL_CACHE=all",
+               f"VL_CACHE_DIR={ROOT / 'build' / 'object_cache'}", test]
     with subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True, start_new_session=True) as process:
         try:
