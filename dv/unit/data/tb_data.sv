@@ -284,7 +284,6 @@ module tb_data;
   bit                mpoison         [ TRACKERS] [ 2];
   int                inj             [ TRACKERS] [ 2];  // 0 none, 1 single, 2 double
   int                inj_word        [ TRACKERS] [ 2];
-  int                inj_index       [ TRACKERS] [ 2];  // entry in the flip list
   bit                full_seen       [ TRACKERS];
   bit                send_armed      [ TRACKERS];
   dat_op_e           send_op         [ TRACKERS];
@@ -305,6 +304,7 @@ module tb_data;
   dat_msg_t          res_msg         [ TRACKERS];
   bit                res_seen        [ TRACKERS];
   int                lr_cycle        [ TRACKERS] [ 2];
+  bit                amo_upper       [ TRACKERS];  // the atomic's dword is in beat 1
 
   // Stashing writes: target, expected DATA out destination, and the copy
   // read kept apart from the slot's bytes
@@ -335,12 +335,7 @@ module tb_data;
   int                crd_return_at   [   AGENTS] [ $];
   bit                crd_hold        [   AGENTS];
   bit                agent_off       [   AGENTS];
-  line_addr_t        inj_addr        [        $];
-  int                inj_kind        [        $];
-  bit                inj_logged      [        $];
-  int                exp_protocol;
   int                last_bad_cycle;
-  int                n_protocol_made;
 
   // A beat the trackers drop a cycle after it was taken, as one beside the
   // clean reply that ended its tracker's wait, and a refused beat in the
@@ -354,6 +349,91 @@ module tb_data;
   int                cnt_total       [ERR_TYPES];
   int                n_detail        [ERR_TYPES];
 
+  // Error log timing and detail sources (bank 0, bank 1 and DATA in)
+  localparam int COUNT_LATENCY = 2;  // bank read to o_err_cnt
+  localparam int DETAIL_WAIT = 16;  // count to detail, at most
+  localparam int SRC_DATA_IN = 2;
+
+  // Flipped bits of the bank RAMs by bank, row and word. A write of the row
+  // clears them. A flip from an earlier life of the slot is never judged,
+  // because the slot's valid bytes were cleared since.
+  logic [71:0] flip_mask    [       2] [TRACKERS][4];
+  int          flip_life    [       2] [TRACKERS][4];
+  int          flip_at      [       2] [TRACKERS][4];
+  bit          flip_copy    [       2] [TRACKERS][4];
+  int          life         [TRACKERS];
+  int          send_armed_at[TRACKERS];
+  int          wr_armed_at  [TRACKERS];
+
+  // Bank reads that met a judged flip
+  typedef struct {
+    int         bank;
+    int         row;
+    int         at;
+    int         corrected;
+    int         uncorrectable;
+    line_addr_t addr;
+    bit         taken;          // by a read that reached a port
+  } bank_read_t;
+  bank_read_t reads_due[$];
+  bank_read_t reads_counted[$];
+
+  // Reads that reached a port and must have counted their bad words
+  typedef struct {
+    int    bank;
+    int    row;
+    int    armed_at;
+    int    at;
+    string what;
+  } port_read_t;
+  port_read_t port_reads[$];
+
+  // Error events by the cycle of their count. A detail may be missing only
+  // while its source's entry still holds an earlier event (or, for DATA in,
+  // one counted in the same cycle), or when a reset clears the entry.
+  typedef enum int {
+    EV_PENDING,
+    EV_LOGGED,
+    EV_DROPPED,
+    EV_LOST
+  } ev_state_e;
+
+  typedef struct {
+    int         source;
+    int         other;          // a second bank when two equal reads cannot be told apart, or -1
+    line_addr_t addr;
+    line_addr_t other_addr;
+    bit         corrected;
+    bit         uncorrectable;
+    agent_t     agent;
+    int         counted_at;
+    int         logged_at;
+    bit         held;           // its source's entry held an earlier event when it came
+    ev_state_e  state;
+  } log_event_t;
+  log_event_t log_events    [$];
+  int         first_pending;
+
+  typedef struct {
+    int     at;
+    agent_t agent;
+  } protocol_due_t;
+  protocol_due_t protocol_due[$];
+
+  int n_flips;
+  int n_stale_reads;
+  int bank_counted_at;
+  int n_events[3];
+  int n_logged;
+  int n_dropped;
+  int n_lost;
+  int n_held;
+  int n_count_lost;
+  int n_reads_lost;
+  int max_detail_wait;
+  int n_events_before_reset;
+  int n_flips_at_reset;
+
   // Simultaneous errors: two reads with bad words in one cycle and a
   // refused DATA in beat in the next
   localparam int COUNT_IO_SLOT = 2;
@@ -361,6 +441,15 @@ module tb_data;
   int   count_read_at;
   bit   count_checked;
   bit   count_case;
+
+  // Bad reads in both banks in consecutive cycles, beside refused DATA in
+  // beats, so that every detail source meets its entry still held
+  localparam int BUSY_PAIRS = 4;
+  int   busy_read_at;
+  int   busy_events;
+  int   busy_held;
+  int   busy_dropped;
+  int   inject_pct;
 
   int   errors;
   int   cycle;
@@ -520,6 +609,287 @@ module tb_data;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Error counts and the detail log
+  // ---------------------------------------------------------------------
+  task automatic inject_flip(int bank, int slot, int word, int bit_index, bit copy);
+    g_flip.flip(bank, slot, word * 72 + bit_index);
+    flip_mask[bank][slot][word][bit_index] ^= 1'b1;
+    flip_life[bank][slot][word] = life[slot];
+    flip_at[bank][slot][word]   = cycle;
+    flip_copy[bank][slot][word] = copy;
+    n_flips++;
+  endtask
+
+  // A refused or dropped DATA in beat, counted in the given cycle
+  task automatic expect_protocol(int at);
+    protocol_due.push_back('{at, dat_in.src});
+    last_bad_cycle = cycle;
+  endtask
+
+  task automatic read_row(int bank, int row);
+    int corrected = 0;
+    int uncorrectable = 0;
+    int bits;
+    bit stale = 0;
+    for (int w = 0; w < 4; w++) begin
+      if (flip_life[bank][row][w] != life[row]) begin
+        stale |= (flip_mask[bank][row][w] != '0);
+        continue;
+      end
+      bits = $countones(flip_mask[bank][row][w]);
+      if (bits == 1) corrected++;
+      else if (bits == 2) uncorrectable++;
+      else if (bits > 2)
+        fail($sformatf("bank %0d row %0d word %0d has %0d flips", bank, row, w, bits));
+    end
+    if (corrected + uncorrectable > 0)
+      reads_due.push_back('{bank, row, cycle, corrected, uncorrectable, addr[row], 0});
+    else if (stale) n_stale_reads++;
+  endtask
+
+  // Reads of the bank RAMs, and writes, which clear the row's flips. A read
+  // of the row being written sees the old word.
+  task automatic watch_banks();
+    if (dut.g_bank[0].u_bank.i_re) read_row(0, int'(dut.g_bank[0].u_bank.i_raddr));
+    if (dut.g_bank[1].u_bank.i_re) read_row(1, int'(dut.g_bank[1].u_bank.i_raddr));
+    if (dut.g_bank[0].u_bank.i_we) begin
+      for (int w = 0; w < 4; w++) flip_mask[0][dut.g_bank[0].u_bank.i_waddr][w] = '0;
+    end
+    if (dut.g_bank[1].u_bank.i_we) begin
+      for (int w = 0; w < 4; w++) flip_mask[1][dut.g_bank[1].u_bank.i_waddr][w] = '0;
+    end
+  endtask
+
+  // A port read of a beat that held a judged flip since before the read was
+  // asked for
+  function automatic bit flip_judged(int bank, int row, int armed_at, bit copy_words);
+    for (int w = 0; w < 4; w++) begin
+      if (flip_mask[bank][row][w] != '0 && flip_life[bank][row][w] == life[row] &&
+          flip_at[bank][row][w] < armed_at && (copy_words || !flip_copy[bank][row][w]))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic expect_read(int bank, int row, int armed_at, int at, string what, bit copy_words);
+    if (flip_judged(bank, row, armed_at, copy_words))
+      port_reads.push_back('{bank, row, armed_at, at, what});
+  endtask
+
+  // Each such port read takes one counted read of its row between its
+  // request and its result
+  task automatic settle_port_reads(bit all);
+    while (port_reads.size() > 0 && (all || port_reads[0].at + COUNT_LATENCY < cycle)) begin
+      port_read_t pr = port_reads.pop_front();
+      bit found = 0;
+      for (int i = reads_counted.size() - 1; i >= 0 && !found; i--) begin
+        if (reads_counted[i].bank == pr.bank && reads_counted[i].row == pr.row &&
+            !reads_counted[i].taken && reads_counted[i].at >= pr.armed_at &&
+            reads_counted[i].at <= pr.at) begin
+          reads_counted[i].taken = 1;
+          found = 1;
+        end
+      end
+      if (!found)
+        fail($sformatf(
+             "slot %0d beat %0d: %s at cycle %0d read a bad word without counting it",
+             pr.row,
+             pr.bank,
+             pr.what,
+             pr.at
+             ));
+    end
+  endtask
+
+  function automatic string source_name(int source);
+    return (source == SRC_DATA_IN) ? "DATA in" : $sformatf("bank %0d", source);
+  endfunction
+
+  function automatic bit entry_held(int source, int at);
+    for (int i = 0; i < log_events.size(); i++) begin
+      if (log_events[i].state == EV_LOGGED && log_events[i].source == source &&
+          log_events[i].logged_at >= at && (log_events[i].counted_at < at ||
+          (source == SRC_DATA_IN && log_events[i].counted_at == at)))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic add_event(int source, int other, line_addr_t event_addr, line_addr_t other_addr,
+                           bit corrected, bit uncorrectable, agent_t agent);
+    log_events.push_back('{source, other, event_addr, other_addr, corrected, uncorrectable, agent,
+                         cycle, -1, 0, EV_PENDING});
+    n_events[source]++;
+    if (source != SRC_DATA_IN) bank_counted_at = cycle;
+  endtask
+
+  // Counts of this cycle. Each bank read counts all its bad words or, when
+  // its data was not used, none.
+  task automatic check_counts();
+    bank_read_t due[$];
+    int fits = 0;
+    int fit = 0;
+    int protocol = 0;
+
+    while (reads_due.size() > 0 && reads_due[0].at <= cycle - COUNT_LATENCY) begin
+      if (reads_due[0].at == cycle - COUNT_LATENCY) due.push_back(reads_due[0]);
+      void'(reads_due.pop_front());
+    end
+    for (int m = 0; m < (1 << due.size()); m++) begin
+      int corrected = 0;
+      int uncorrectable = 0;
+      for (int i = 0; i < due.size(); i++) begin
+        if (m[i]) begin
+          corrected += due[i].corrected;
+          uncorrectable += due[i].uncorrectable;
+        end
+      end
+      if (corrected == int'(err_cnt[ERR_CORRECTED]) && uncorrectable == int'(err_cnt[ERR_UNCORR]))
+      begin
+        fits++;
+        fit = m;
+      end
+    end
+    if (fits == 0) begin
+      string found = "";
+      for (int i = 0; i < due.size(); i++) begin
+        found = $sformatf("%s bank %0d %0d+%0d", found, due[i].bank, due[i].corrected,
+                          due[i].uncorrectable);
+      end
+      fail($sformatf(
+           "%0d corrected and %0d uncorrectable words counted, reads found%s",
+           err_cnt[ERR_CORRECTED],
+           err_cnt[ERR_UNCORR],
+           (found == "") ? " none" : found
+           ));
+    end else if (fits == 2) begin
+      // Two equal reads in the two banks, one counted
+      add_event(due[0].bank, due[1].bank, due[0].addr, due[1].addr, due[0].corrected != 0,
+                due[0].uncorrectable != 0, '0);
+      reads_counted.push_back(due[0]);
+      reads_counted.push_back(due[1]);
+    end else begin
+      for (int i = 0; i < due.size(); i++) begin
+        if (fit[i]) begin
+          add_event(due[i].bank, -1, due[i].addr, '0, due[i].corrected != 0,
+                    due[i].uncorrectable != 0, '0);
+          reads_counted.push_back(due[i]);
+        end
+      end
+    end
+
+    for (int i = protocol_due.size() - 1; i >= 0; i--) begin
+      if (protocol_due[i].at < cycle) fail("a protocol error was due in a cycle not checked");
+      if (protocol_due[i].at <= cycle) begin
+        protocol++;
+        add_event(SRC_DATA_IN, -1, '0, '0, 0, 0, protocol_due[i].agent);
+        protocol_due.delete(i);
+      end
+    end
+    if (int'(err_cnt[ERR_PROTOCOL]) != protocol)
+      fail($sformatf("%0d protocol errors counted, %0d made", err_cnt[ERR_PROTOCOL], protocol));
+  endtask
+
+  // Each detail names an event that is counted and still waits for one
+  task automatic check_detail();
+    int hit = -1;
+    if (!err.valid) return;
+    if (!(err.kind inside {ERR_CORRECTED, ERR_UNCORR, ERR_PROTOCOL})) begin
+      fail($sformatf("unexpected error event %s", err.kind.name()));
+      return;
+    end
+    for (int i = first_pending; i < log_events.size() && hit < 0; i++) begin
+      log_event_t e = log_events[i];
+      if (e.state != EV_PENDING || e.counted_at > cycle) continue;
+      if (err.kind == ERR_PROTOCOL) begin
+        if (e.source == SRC_DATA_IN && e.agent == agent_t'(err.info[11:6])) hit = i;
+      end else if (e.source != SRC_DATA_IN &&
+                   (err.kind == ERR_UNCORR ? e.uncorrectable : e.corrected)) begin
+        if (err.addr == e.addr) hit = i;
+        else if (e.other >= 0 && err.addr == e.other_addr) begin
+          log_events[i].source = e.other;
+          log_events[i].addr = e.other_addr;
+          hit = i;
+        end
+      end
+    end
+    if (hit < 0) begin
+      fail($sformatf(
+           "%s detail at %h, info %h, matches no counted event", err.kind.name(), err.addr, err.info
+           ));
+      return;
+    end
+    if (err.kind != ERR_PROTOCOL && err.info == '0) fail("bank error detail without a syndrome");
+    log_events[hit].other = -1;
+    log_events[hit].held = entry_held(log_events[hit].source, log_events[hit].counted_at);
+    log_events[hit].state = EV_LOGGED;
+    log_events[hit].logged_at = cycle;
+    if (cycle - log_events[hit].counted_at > max_detail_wait)
+      max_detail_wait = cycle - log_events[hit].counted_at;
+    n_logged++;
+    if (log_events[hit].held) n_held++;
+    if (err.kind == ERR_UNCORR) n_unc++;
+    else if (err.kind == ERR_CORRECTED) n_corr++;
+  endtask
+
+  // An event without a detail after DETAIL_WAIT cycles was dropped, which
+  // only its source's held entry allows
+  task automatic settle_log(bit all);
+    for (int i = first_pending; i < log_events.size(); i++) begin
+      log_event_t e = log_events[i];
+      bit held;
+      if (e.state != EV_PENDING || (!all && e.counted_at + DETAIL_WAIT >= cycle)) continue;
+      held = entry_held(e.source, e.counted_at);
+      if (e.other >= 0) held |= entry_held(e.other, e.counted_at);
+      log_events[i].state = EV_DROPPED;
+      log_events[i].held  = held;
+      if (held) begin
+        n_dropped++;
+        n_held++;
+      end else begin
+        string name = source_name(e.source);
+        fail($sformatf(
+             "%s event counted at cycle %0d was never logged, and its entry was free",
+             name,
+             e.counted_at
+             ));
+      end
+    end
+    while (first_pending < log_events.size() && log_events[first_pending].state != EV_PENDING)
+      first_pending++;
+  endtask
+
+  // A reset clears the detail entries and every count still in the unit's
+  // pipeline. Flips stay in the RAMs but are never judged again.
+  task automatic log_reset();
+    for (int i = first_pending; i < log_events.size(); i++) begin
+      if (log_events[i].state == EV_PENDING) begin
+        log_events[i].state = EV_LOST;
+        n_lost++;
+      end
+    end
+    first_pending = log_events.size();
+    n_count_lost += protocol_due.size();
+    n_reads_lost += reads_due.size();
+    protocol_due.delete();
+    reads_due.delete();
+    port_reads.delete();
+    reads_counted.delete();
+    for (int i = 0; i < log_events.size(); i++) begin
+      if (log_events[i].source != SRC_DATA_IN && log_events[i].counted_at >= cycle - 500)
+        n_events_before_reset++;
+    end
+    for (int s = 0; s < n_trk; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int w = 0; w < 4; w++) begin
+          if (flip_mask[b][s][w] != '0 && flip_life[b][s][w] == life[s]) n_flips_at_reset++;
+        end
+      end
+      life[s]++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
   // Building a lifetime
   // ---------------------------------------------------------------------
   function automatic step_t mk(step_e kind, int gap = 0);
@@ -656,7 +1026,7 @@ module tb_data;
 
   task automatic add_inject(int s);
     step_t st;
-    if (rng.chance(25)) begin
+    if (rng.chance(inject_pct)) begin
       st = mk(S_INJECT, 1);
       st.beat = 1'(rng.below(2));
       st.flips = rng.chance(60) ? 1 : 2;
@@ -824,6 +1194,7 @@ module tb_data;
     amo_skip[s] = 0;
     res_pending[s] = 0;
     res_seen[s] = 0;
+    amo_upper[s] = 0;
     dat_expect[s] = 0;
     lives_started++;
   endtask
@@ -928,7 +1299,8 @@ module tb_data;
     s = pick(S_ALLOC);
     if (s >= 0) begin
       alloc_valid = 1;
-      alloc_trk = trk_t'(s);
+      alloc_trk   = trk_t'(s);
+      life[s]++;
       dat_expect[s] = kind[s] inside {K_PUTX, K_IO_MERGE, K_READ_LATE, K_IO_RD, K_ATOMIC,
                                       K_IO_RACE, K_STASH_MERGE};
       advance(s);
@@ -962,13 +1334,15 @@ module tb_data;
       end
       if (st.send) begin
         send_armed[s] = 1;
+        send_armed_at[s] = cycle;
         send_op[s] = st.send_op;
         send_acks[s] = act.send_acks;
         send_dst[s] = (st.send_op == DAT_DATA_STASH) ? tgt[s] : dst[s];
       end
       if (st.wr != WR_NONE) begin
         wr_armed[s] = 1;
-        wr_cond[s]  = st.wr;
+        wr_armed_at[s] = cycle;
+        wr_cond[s] = st.wr;
       end
       advance(s);
     end
@@ -1005,23 +1379,21 @@ module tb_data;
         dat_in_valid = 1;
         dat_in.op = DAT_WB_DATA;
         dat_in.trk = trk_t'(t);
-        n_protocol_made++;
+        expect_protocol(cycle + 1);
         pair_at = cycle;
         n_drop_pair++;
       end
     end else if (s >= 0 && drop_on && dat_expect[s] && cycle - last_bad_cycle > 8 &&
                  rng.chance(30)) begin
       // Taken at the port and dropped in the next cycle, so the slot never
-      // sees it. Its details win the log over a refused beat of that cycle.
+      // sees it
       dat_in_valid = 1;
       dat_in.op = DAT_WB_DATA;
       dat_in.trk = trk_t'(s);
       drop_due = 1;
-      exp_protocol++;
-      n_protocol_made++;
+      expect_protocol(cycle + 2);
       n_drop++;
       pair_due = rng.chance(50);
-      last_bad_cycle = cycle;
     end else if (s >= 0) begin
       step_t st = steps[s][0];
       dat_in_valid = 1;
@@ -1038,9 +1410,7 @@ module tb_data;
         dat_in_valid = 1;
         dat_in.op = rng.chance(50) ? DAT_OWNER_DATA : DAT_DATA_E;
         dat_in.trk = trk_t'(s);
-        exp_protocol++;
-        n_protocol_made++;
-        last_bad_cycle = cycle;
+        expect_protocol(cycle + 1);
         advance(s);
       end else if (traffic_on && cycle - last_bad_cycle > 8 && rng.chance(1)) begin
         // A write-back for a tracker that expects none
@@ -1049,9 +1419,7 @@ module tb_data;
           dat_in_valid = 1;
           dat_in.op = DAT_WB_DATA;
           dat_in.trk = trk_t'(t);
-          exp_protocol++;
-          n_protocol_made++;
-          last_bad_cycle = cycle;
+          expect_protocol(cycle + 1);
         end
       end
     end
@@ -1094,12 +1462,6 @@ module tb_data;
       end
       alu_done[s] = 1;
       amo_skip[s] = !amo_wr_en;
-      // A poisoned atomic ends without a line write, so a flip in the beat
-      // it did not read is never read and cannot be logged
-      if (!amo_wr_en) begin
-        int other = 1 - int'(amo_dword[s][2]);
-        if (inj[s][other] != 0) inj_logged[inj_index[s][other]] = 1;
-      end
       advance(s);
     end
 
@@ -1123,7 +1485,7 @@ module tb_data;
       if (s >= 0) begin
         amo_rd_owner = s;
         amo_dword[s] = dword_idx_t'(rng.below(8));
-        if (s == COUNT_AMO_SLOT && count_case) amo_dword[s][2] = 1'b1;
+        if (amo_upper[s]) amo_dword[s][2] = 1'b1;
         amo_rd_trk  = trk_t'(s);
         amo_rd_beat = amo_dword[s][2];
       end
@@ -1169,14 +1531,10 @@ module tb_data;
         fail($sformatf("slot %0d beat %0d has no copy-only word", s, beat));
       if (word >= 0) begin
         inj_copy[s][beat] = copy_word;
-        g_flip.flip(beat, s, word * 72 + bit_a);
-        if (steps[s][0].flips == 2) g_flip.flip(beat, s, word * 72 + bit_b);
+        inject_flip(beat, s, word, bit_a, copy_word);
+        if (steps[s][0].flips == 2) inject_flip(beat, s, word, bit_b, copy_word);
         inj[s][beat] = steps[s][0].flips;
         inj_word[s][beat] = word;
-        inj_index[s][beat] = inj_addr.size();
-        inj_addr.push_back(addr[s]);
-        inj_kind.push_back(steps[s][0].flips);
-        inj_logged.push_back(0);
       end
       advance(s);
     end
@@ -1189,9 +1547,15 @@ module tb_data;
       dat_in_valid = 1;
       dat_in.op = DAT_DATA_E;
       dat_in.trk = trk_t'(COUNT_IO_SLOT);
-      exp_protocol++;
-      n_protocol_made++;
-      last_bad_cycle = cycle;
+      expect_protocol(cycle + 1);
+    end
+
+    // Refused beats beside the busy-log reads, one for each I/O read slot
+    if (busy_read_at > 0 && cycle > busy_read_at && cycle <= busy_read_at + BUSY_PAIRS) begin
+      dat_in_valid = 1;
+      dat_in.op = DAT_DATA_E;
+      dat_in.trk = trk_t'(cycle - busy_read_at - 1);
+      expect_protocol(cycle + 1);
     end
   endtask
 
@@ -1227,6 +1591,9 @@ module tb_data;
           if (send_next[s] != 0) fail($sformatf("slot %0d: stash cancelled after a beat", s));
           if (!stash_line_ready(s))
             fail($sformatf("slot %0d: stash cancelled before its line was whole", s));
+          for (int beat = 0; beat < 2; beat++) begin
+            expect_read(beat, s, send_armed_at[s], cycle, "stash cancel", 1);
+          end
           cancel_seen[s] = 1;
           n_stash_cancel++;
         end
@@ -1251,12 +1618,14 @@ module tb_data;
     end
 
     if (io_rd_valid && io_rd_ready) begin
+      expect_read(io_rd_beat, io_rd_owner, cycle, cycle + 1, "I/O read", 0);
       io_ret = io_rd_owner;
       io_ret_beat = io_rd_beat;
       advance(io_rd_owner);
       io_rd_owner = -1;
     end
     if (amo_rd_valid && amo_rd_ready) begin
+      expect_read(amo_rd_beat, amo_rd_owner, cycle, cycle + 1, "atomic read", 0);
       amo_ret = amo_rd_owner;
       amo_ret_beat = amo_rd_beat;
       advance(amo_rd_owner);
@@ -1294,6 +1663,9 @@ module tb_data;
         if (!stash_line_ready(s))
           fail($sformatf("slot %0d: DATA_STASH beat %0d before the line was whole", s, beat));
         if (stash_poisoned(s)) fail($sformatf("slot %0d: poisoned line stashed", s));
+        if (beat == 0) begin
+          for (int b = 0; b < 2; b++) expect_read(b, s, send_armed_at[s], cycle, "DATA_STASH", 1);
+        end
         check_stash_beat(s, beat, out.data);
         send_next[s] = beat + 1;
         if (beat == 1) begin
@@ -1309,6 +1681,7 @@ module tb_data;
         if (!beat_full(s, beat))
           fail($sformatf("slot %0d beat %0d sent before it was whole", s, beat));
         check_beat(s, beat, out.data, '1, "DATA out");
+        expect_read(beat, s, send_armed_at[s], cycle, "DATA out", 1);
         if (out.poison != exp_poison(s, beat))
           fail($sformatf("slot %0d beat %0d: poison %0b", s, beat, out.poison));
         if (check_cut_latency && lr_cycle[s][beat] >= 0 && cycle != lr_cycle[s][beat] + CUT_LATENCY)
@@ -1333,6 +1706,7 @@ module tb_data;
         if (wr_cond[s] == WR_ALU && amo_skip[s])
           fail($sformatf("slot %0d: poisoned atomic written", s));
         if (lw.addr != line_byte_addr(addr[s])) fail($sformatf("slot %0d: write address", s));
+        for (int b = 0; b < 2; b++) expect_read(b, s, wr_armed_at[s], cycle, "line write", 0);
         if (stash_rd[s] && cdone[s][0] && cdone[s][1]) n_copy_first++;
         if (stash_rd[s] && !cdone[s][0] && !cdone[s][1]) n_write_first++;
         for (int beat = 0; beat < 2; beat++) begin
@@ -1376,26 +1750,10 @@ module tb_data;
     if (err.valid) n_detail[err.kind]++;
 
     // Error log
-    if (err.valid) begin
-      if (err.kind == ERR_PROTOCOL) begin
-        if (exp_protocol == 0) fail("unexpected protocol error");
-        else exp_protocol--;
-      end else if (err.kind == ERR_CORRECTED || err.kind == ERR_UNCORR) begin
-        bit found = 0;
-        for (int i = 0; i < inj_addr.size(); i++) begin
-          if (inj_addr[i] == err.addr && (inj_kind[i] == 2) == (err.kind == ERR_UNCORR)) begin
-            inj_logged[i] = 1;
-            found = 1;
-          end
-        end
-        if (!found)
-          fail($sformatf("error %s at %h matches no injected flip", err.kind.name(), err.addr));
-        if (err.kind == ERR_UNCORR) n_unc++;
-        else n_corr++;
-      end else begin
-        fail($sformatf("unexpected error event %s", err.kind.name()));
-      end
-    end
+    check_counts();
+    check_detail();
+    settle_log(0);
+    settle_port_reads(0);
 
     // Waits and ends
     for (int s = 0; s < n_trk; s++) begin
@@ -1444,6 +1802,7 @@ module tb_data;
     P_RANDOM,
     P_DRAIN,
     P_DROP,  // write-back beats dropped a cycle after the port took them
+    P_BUSY,  // bad reads close together, so detail entries are held
     P_DONE
   } phase_e;
 
@@ -1453,6 +1812,7 @@ module tb_data;
   int     drop_round;
   int     reset_at;
   int     reset_left;
+  int     reset_wait;
 
   // Write-backs and owner data merged under I/O writes, whose beats the
   // port takes and the trackers may drop in the next cycle
@@ -1485,6 +1845,7 @@ module tb_data;
     start_life(COUNT_AMO_SLOT, K_ATOMIC);
     // Keep the atomic result away from the stash phase's agent
     dst[COUNT_AMO_SLOT] = agent_t'(1);
+    amo_upper[COUNT_AMO_SLOT] = 1;
     steps[COUNT_IO_SLOT].delete();
     steps[COUNT_AMO_SLOT].delete();
     for (int i = 0; i < 2; i++) begin
@@ -1521,26 +1882,82 @@ module tb_data;
     int b = COUNT_AMO_SLOT;
     int bit_a = int'(rng.below(72));
     int bit_b = (bit_a + 1 + int'(rng.below(71))) % 72;
-    g_flip.flip(0, a, 0 * 72 + int'(rng.below(72)));
-    g_flip.flip(0, a, 1 * 72 + int'(rng.below(72)));
+    inject_flip(0, a, 0, int'(rng.below(72)), 0);
+    inject_flip(0, a, 1, int'(rng.below(72)), 0);
     inj[a][0] = 1;
     inj_word[a][0] = 0;
-    inj_index[a][0] = inj_addr.size();
-    inj_addr.push_back(addr[a]);
-    inj_kind.push_back(1);
-    inj_logged.push_back(0);
-    g_flip.flip(1, b, 0 * 72 + int'(rng.below(72)));
-    g_flip.flip(1, b, 3 * 72 + bit_a);
-    g_flip.flip(1, b, 3 * 72 + bit_b);
+    inject_flip(1, b, 0, int'(rng.below(72)), 0);
+    inject_flip(1, b, 3, bit_a, 0);
+    inject_flip(1, b, 3, bit_b, 0);
     inj[b][1] = 2;
     inj_word[b][1] = 3;
-    inj_index[b][1] = inj_addr.size();
-    inj_addr.push_back(addr[b]);
-    inj_kind.push_back(2);
-    inj_logged.push_back(0);
     count_read_at = cycle + 3;
     ready_at[a]   = count_read_at;
     ready_at[b]   = count_read_at;
+  endtask
+
+  // I/O reads of beat 0 and atomics that read beat 1, filled from memory
+  task automatic start_busy_lives();
+    step_t st;
+    for (int s = 0; s < 2 * BUSY_PAIRS; s++) begin
+      bit atomic = (s >= BUSY_PAIRS);
+      start_life(s, atomic ? K_ATOMIC : K_IO_RD);
+      steps[s].delete();
+      steps[s].push_back(mk(S_ALLOC));
+      st = mk(S_ACT);
+      st.wr = atomic ? WR_ALU : WR_NONE;
+      steps[s].push_back(st);
+      for (int beat = 0; beat < 2; beat++) begin
+        st = mk(S_LR, 1);
+        st.beat = 1'(beat);
+        st.poison = 0;
+        steps[s].push_back(st);
+      end
+      steps[s].push_back(mk(S_WAIT_FULL));
+      if (atomic) begin
+        amo_upper[s] = 1;
+        steps[s].push_back(mk(S_AMO_RD, 1000));
+        steps[s].push_back(mk(S_AMO_WR, 3));
+        steps[s].push_back(mk(S_AMO_RES));
+        steps[s].push_back(mk(S_WAIT_WR));
+        steps[s].push_back(mk(S_WAIT_RES));
+      end else begin
+        st = mk(S_IO_RD, 1000);
+        st.beat = 0;
+        steps[s].push_back(st);
+        st = mk(S_IO_RD, 10);
+        st.beat = 1;
+        steps[s].push_back(st);
+      end
+      steps[s].push_back(mk(S_END));
+    end
+    busy_read_at = 0;
+  endtask
+
+  function automatic bit busy_settled();
+    for (int s = 0; s < 2 * BUSY_PAIRS; s++) begin
+      if (!live[s] || steps[s].size() == 0 || !(steps[s][0].kind inside {S_IO_RD, S_AMO_RD}))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // One or two flips in a word of each slot's read beat. Pair i reads both
+  // banks in cycle i, and the refused beats land their counts beside them.
+  task automatic busy_inject();
+    for (int s = 0; s < 2 * BUSY_PAIRS; s++) begin
+      int beat = (s >= BUSY_PAIRS) ? 1 : 0;
+      int word = int'(rng.below(4));
+      int bit_a = int'(rng.below(72));
+      int bit_b = (bit_a + 1 + int'(rng.below(71))) % 72;
+      int flips = rng.chance(50) ? 2 : 1;
+      inject_flip(beat, s, word, bit_a, 0);
+      if (flips == 2) inject_flip(beat, s, word, bit_b, 0);
+      inj[s][beat] = flips;
+      inj_word[s][beat] = word;
+      ready_at[s] = cycle + 3 + s % BUSY_PAIRS;
+    end
+    busy_read_at = cycle + 3;
   endtask
 
   // Directed stashes. Agent STASH_HOLD grants no credit until the phase
@@ -1558,13 +1975,17 @@ module tb_data;
     dst[s] = agent_t'(to);
   endtask
 
-  // A flip in a word that holds copy bytes alone, before the stash reads it
+  // A flip in a word that holds copy bytes alone, before the stash reads it.
+  // It waits for the memory write, which does not judge copy words, so the
+  // stash's own read is the only one that meets it.
   task automatic insert_copy_inject(int s, int beat, int flips);
     step_t st = mk(S_INJECT, 12);
     st.beat = 1'(beat);
     st.flips = flips;
     st.copy_word = 1;
-    steps[s].insert(steps[s].size() - 2, st);
+    steps[s][steps[s].size()-2] = mk(S_WAIT_WR);
+    steps[s][steps[s].size()-1] = st;
+    steps[s].push_back(mk(S_WAIT_SENT));
   endtask
 
   task automatic start_stash_lives();
@@ -1747,10 +2168,17 @@ module tb_data;
             pct_start = 50;
           end
         endcase
-        if (reset_at >= 0 && lives_started >= reset_at && rng.chance(10)) begin
-          reset_left = 2 + int'(rng.below(3));
-          reset_at   = -1;
-          n_resets++;
+        // Every lifetime that can take a flip takes one just before the
+        // reset. The reset starts in the cycle after a bad read is counted,
+        // while its detail is still in the unit.
+        inject_pct = (reset_at >= 0 && lives_started + n_trk >= reset_at) ? 100 : 25;
+        if (reset_at >= 0 && lives_started >= reset_at) begin
+          reset_wait++;
+          if (bank_counted_at == cycle || reset_wait > 500) begin
+            reset_left = 2 + int'(rng.below(3));
+            reset_at   = -1;
+            n_resets++;
+          end
         end
         if (lives_started >= LIVES) begin
           phase = P_DRAIN;
@@ -1777,12 +2205,21 @@ module tb_data;
           if (drop_round < 4) start_drop_lives();
           else begin
             drop_on = 0;
-            phase   = P_DONE;
+            phase   = P_BUSY;
+            start_busy_lives();
           end
         end else if (phase_cycles > 2000) begin
           fail("write-backs with dropped beats did not finish");
           drop_on = 0;
           phase   = P_DONE;
+        end
+      end
+      P_BUSY: begin
+        if (busy_read_at == 0 && busy_settled()) busy_inject();
+        if ((live_count() == 0 && phase_cycles > 20) || phase_cycles > 2000) begin
+          if (busy_read_at == 0) fail("the busy-log reads never ran");
+          if (live_count() != 0) fail("the busy-log lives did not finish");
+          phase = P_DONE;
         end
       end
       default: ;
@@ -1824,10 +2261,25 @@ module tb_data;
     pct_start = 25;
     max_live = TRACKERS;
     last_bad_cycle = 0;
-    exp_protocol = 0;
+    inject_pct = 25;
+    busy_read_at = 0;
+    first_pending = 0;
+    for (int s = 0; s < n_trk; s++) begin
+      life[s] = 0;
+      for (int b = 0; b < 2; b++) begin
+        for (int w = 0; w < 4; w++) begin
+          flip_mask[b][s][w] = '0;
+          flip_life[b][s][w] = -1;
+          flip_at[b][s][w]   = 0;
+          flip_copy[b][s][w] = 0;
+        end
+      end
+    end
     phase = P_IDLE;
     phase_cycles = 0;
     reset_at = -1;
+    reset_wait = 0;
+    bank_counted_at = -1;
     stash_hold_agent = n_agents - 1;
     io_narrow = 0;
     for (int a = 0; a < n_agents; a++) agent_off[a] = (a == 0) || (a == stash_hold_agent);
@@ -1839,15 +2291,12 @@ module tb_data;
       @(negedge clk);
       cycle++;
       if (reset_left > 0) begin
+        if (rst_n !== 1'b0) log_reset();
         rst_n = 0;
         reset_cycle();
         reset_left--;
         if (reset_left == 0) begin
-          // Events in the cycle before the reset are lost with it
-          n_protocol_made = cnt_total[ERR_PROTOCOL];
           model_reset();
-          for (int i = 0; i < inj_logged.size(); i++) inj_logged[i] = 1;
-          exp_protocol = 0;
           rst_n = 1;
         end
       end else begin
@@ -1855,17 +2304,27 @@ module tb_data;
         #4;
         check_cycle();
         sequencer();
+        watch_banks();
       end
     end
+    settle_log(1);
+    settle_port_reads(1);
 
     for (int s = 0; s < n_trk; s++) begin
       if (live[s]) fail($sformatf("slot %0d (%s) never finished", s, kind[s].name()));
     end
-    for (int i = 0; i < inj_logged.size(); i++) begin
-      if (!inj_logged[i]) fail($sformatf("bit flip at %h never logged", inj_addr[i]));
+    if (n_corr == 0 || n_unc == 0) fail("corrected or uncorrectable errors never logged");
+    if (n_events_before_reset == 0)
+      fail("no bad word was counted in the 500 cycles before the reset");
+    foreach (log_events[i]) begin
+      if (busy_read_at > 0 && log_events[i].counted_at >= busy_read_at &&
+          log_events[i].counted_at <= busy_read_at + BUSY_PAIRS + COUNT_LATENCY) begin
+        busy_events++;
+        busy_held += log_events[i].held;
+        busy_dropped += (log_events[i].state == EV_DROPPED);
+      end
     end
-    if (exp_protocol != 0) fail("a refused DATA in beat was not logged");
-    if (n_corr == 0 || n_unc == 0) fail("corrected or uncorrectable errors never seen");
+    if (busy_held == 0) fail("no event of the busy-log case met a held detail entry");
     if (n_resets == 0) fail("no reset in mid-traffic");
     if (n_drop == 0 || n_drop_pair == 0)
       fail($sformatf("%0d beats dropped after the port, %0d beside a refused beat", n_drop,
@@ -1878,9 +2337,6 @@ module tb_data;
            n_write_first,
            n_copy_merge
            ));
-    if (cnt_total[ERR_PROTOCOL] != n_protocol_made)
-      fail($sformatf(
-           "%0d protocol errors counted, %0d made", cnt_total[ERR_PROTOCOL], n_protocol_made));
     for (int k = 0; k < ERR_TYPES; k++) begin
       if (cnt_total[k] < n_detail[k])
         fail($sformatf("type %0d: %0d counted, %0d logged", k, cnt_total[k], n_detail[k]));
@@ -1888,8 +2344,19 @@ module tb_data;
 
     $display("data: seed %0d, %0d lifetimes, %0d DATA out beats (%0d cut through), %0d line writes",
              seed, lives_done, n_beats, n_cut, n_lw);
-    $display("data: %0d flips, %0d corrected and %0d uncorrectable logged, %0d resets",
-             inj_addr.size(), n_corr, n_unc, n_resets);
+    $display("data: %0d flipped bits, %0d corrected and %0d uncorrectable logged, %0d resets",
+             n_flips, n_corr, n_unc, n_resets);
+    $display("data: %0d bank 0, %0d bank 1 and %0d DATA in events; %0d logged, %0d dropped",
+             n_events[0], n_events[1], n_events[SRC_DATA_IN], n_logged, n_dropped);
+    $display("data: %0d events met a held entry, longest wait for a detail %0d cycles", n_held,
+             max_detail_wait);
+    $display("data: at the reset, %0d events counted in the 500 cycles before, %0d details lost",
+             n_events_before_reset, n_lost);
+    $display("data: at the reset, %0d flipped words live, %0d reads and %0d beats not yet counted",
+             n_flips_at_reset, n_reads_lost, n_count_lost);
+    $display("data: %0d reads met only flips of an earlier life of the slot", n_stale_reads);
+    $display("data: busy-log case, %0d events, %0d met a held entry, %0d dropped", busy_events,
+             busy_held, busy_dropped);
     $display("data: %0d line writes took a racing beat", n_late);
     $display("data: %0d beats dropped after the port, %0d beside a refused beat", n_drop,
              n_drop_pair);
