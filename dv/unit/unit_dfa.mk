@@ -14,11 +14,12 @@ UNIT_DFA_SMALL := -GAGENTS=4 -GTRACKERS=16
 UNIT_DFA_COARSE := -GAGENTS=64
 
 # Build and seed of every run. The data buffer's test adds the seeds that
-# once overflowed its I/O write queue, and it and the forward sender run
-# the 64-agent build too.
+# once overflowed its I/O write queue and the one that found its error-log
+# check too strict, and it and the forward sender run the 64-agent build
+# too.
 UNIT_DFA_RUNS := full:1 full:2 full:3 small:4 small:5
 UNIT_DFA_COARSE_RUNS := coarse:6 coarse:7
-UNIT_DATA_RUNS := $(UNIT_DFA_RUNS) full:24 full:25 full:101 $(UNIT_DFA_COARSE_RUNS)
+UNIT_DATA_RUNS := $(UNIT_DFA_RUNS) full:24 full:25 full:33 full:101 $(UNIT_DFA_COARSE_RUNS)
 
 unit_data: TB_TOP := tb_data
 UNIT_DATA_SRC := $(UNIT_DFA_COMMON) $(UNIT_DFA_RAM) rtl/pvh_data_in.sv rtl/pvh_data_bank.sv \
