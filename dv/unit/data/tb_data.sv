@@ -351,7 +351,7 @@ module tb_data;
 
   // Error log timing and detail sources (bank 0, bank 1 and DATA in)
   localparam int COUNT_LATENCY = 2;  // bank read to o_err_cnt
-  localparam int DETAIL_WAIT = 16;  // count to detail, at most
+  localparam int DETAIL_WAIT = 64;  // a detail older at a reset is missing
   localparam int SRC_DATA_IN = 2;
 
   // Flipped bits of the bank RAMs by bank, row and word. A write of the row
@@ -413,6 +413,7 @@ module tb_data;
   } log_event_t;
   log_event_t log_events    [$];
   int         first_pending;
+  int         last_logged   [3];  // count cycle of each source's newest detail
 
   typedef struct {
     int     at;
@@ -790,28 +791,59 @@ module tb_data;
       fail($sformatf("%0d protocol errors counted, %0d made", err_cnt[ERR_PROTOCOL], protocol));
   endtask
 
-  // Each detail names an event that is counted and still waits for one
+  // An event of the same source and cycle already has its detail
+  function automatic bit sibling_logged(int index);
+    int at = log_events[index].counted_at;
+    int source = log_events[index].source;
+    for (int j = 0; j < log_events.size(); j++) begin
+      if (j != index && log_events[j].counted_at == at && log_events[j].source == source &&
+          log_events[j].state == EV_LOGGED)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Each detail names the oldest counted event that fits, still waits for
+  // one, and is no older than its source's newest detail. One whose sibling
+  // of the same cycle is already logged is taken last, because the two
+  // share an entry.
   task automatic check_detail();
     int hit = -1;
+    int hit_alone = -1;
+    bit hit_other = 0;
+    bit alone_other = 0;
     if (!err.valid) return;
     if (!(err.kind inside {ERR_CORRECTED, ERR_UNCORR, ERR_PROTOCOL})) begin
       fail($sformatf("unexpected error event %s", err.kind.name()));
       return;
     end
-    for (int i = first_pending; i < log_events.size() && hit < 0; i++) begin
+    for (int i = first_pending; i < log_events.size() && hit_alone < 0; i++) begin
       log_event_t e = log_events[i];
+      bit fits = 0;
+      bit other = 0;
+      int source;
       if (e.state != EV_PENDING || e.counted_at > cycle) continue;
       if (err.kind == ERR_PROTOCOL) begin
-        if (e.source == SRC_DATA_IN && e.agent == agent_t'(err.info[11:6])) hit = i;
+        fits = (e.source == SRC_DATA_IN && e.agent == agent_t'(err.info[11:6]));
       end else if (e.source != SRC_DATA_IN &&
                    (err.kind == ERR_UNCORR ? e.uncorrectable : e.corrected)) begin
-        if (err.addr == e.addr) hit = i;
-        else if (e.other >= 0 && err.addr == e.other_addr) begin
-          log_events[i].source = e.other;
-          log_events[i].addr = e.other_addr;
-          hit = i;
-        end
+        other = (err.addr != e.addr && e.other >= 0 && err.addr == e.other_addr);
+        fits  = (err.addr == e.addr) || other;
       end
+      source = other ? e.other : e.source;
+      if (e.counted_at < last_logged[source]) fits = 0;
+      if (fits && hit < 0) begin
+        hit = i;
+        hit_other = other;
+      end
+      if (fits && !sibling_logged(i)) begin
+        hit_alone   = i;
+        alone_other = other;
+      end
+    end
+    if (hit_alone >= 0) begin
+      hit = hit_alone;
+      hit_other = alone_other;
     end
     if (hit < 0) begin
       fail($sformatf(
@@ -820,10 +852,16 @@ module tb_data;
       return;
     end
     if (err.kind != ERR_PROTOCOL && err.info == '0) fail("bank error detail without a syndrome");
+    if (hit_other) begin
+      log_events[hit].source = log_events[hit].other;
+      log_events[hit].addr   = log_events[hit].other_addr;
+    end
     log_events[hit].other = -1;
     log_events[hit].held = entry_held(log_events[hit].source, log_events[hit].counted_at);
     log_events[hit].state = EV_LOGGED;
     log_events[hit].logged_at = cycle;
+    last_logged[log_events[hit].source] = log_events[hit].counted_at;
+    drop_older(hit);
     if (cycle - log_events[hit].counted_at > max_detail_wait)
       max_detail_wait = cycle - log_events[hit].counted_at;
     n_logged++;
@@ -832,42 +870,59 @@ module tb_data;
     else if (err.kind == ERR_CORRECTED) n_corr++;
   endtask
 
-  // An event without a detail after DETAIL_WAIT cycles was dropped, which
-  // only its source's held entry allows
-  task automatic settle_log(bit all);
-    for (int i = first_pending; i < log_events.size(); i++) begin
-      log_event_t e = log_events[i];
-      bit held;
-      if (e.state != EV_PENDING || (!all && e.counted_at + DETAIL_WAIT >= cycle)) continue;
-      held = entry_held(e.source, e.counted_at);
-      if (e.other >= 0) held |= entry_held(e.other, e.counted_at);
-      log_events[i].state = EV_DROPPED;
-      log_events[i].held  = held;
-      if (held) begin
-        n_dropped++;
-        n_held++;
-      end else begin
-        string name = source_name(e.source);
-        fail($sformatf(
-             "%s event counted at cycle %0d was never logged, and its entry was free",
-             name,
-             e.counted_at
-             ));
-      end
+  // An event left without a detail was dropped, which only its source's
+  // held entry allows
+  task automatic drop_event(int index);
+    log_event_t e = log_events[index];
+    bit held = entry_held(e.source, e.counted_at);
+    if (e.other >= 0) held |= entry_held(e.other, e.counted_at);
+    log_events[index].state = EV_DROPPED;
+    log_events[index].held  = held;
+    if (held) begin
+      n_dropped++;
+      n_held++;
+    end else begin
+      string name = source_name(e.source);
+      fail($sformatf(
+           "%s event counted at cycle %0d was never logged, and its entry was free",
+           name,
+           e.counted_at
+           ));
+    end
+  endtask
+
+  // Details of one source come out in the order of their counts, so a
+  // detail ends the wait of every older event of its source
+  task automatic drop_older(int index);
+    for (int i = first_pending; i < index; i++) begin
+      if (log_events[i].state == EV_PENDING && log_events[i].other < 0 &&
+          log_events[i].source == log_events[index].source &&
+          log_events[i].counted_at < log_events[index].counted_at)
+        drop_event(i);
     end
     while (first_pending < log_events.size() && log_events[first_pending].state != EV_PENDING)
       first_pending++;
+  endtask
+
+  task automatic settle_log();
+    for (int i = first_pending; i < log_events.size(); i++) begin
+      if (log_events[i].state == EV_PENDING) drop_event(i);
+    end
   endtask
 
   // A reset clears the detail entries and every count still in the unit's
   // pipeline. Flips stay in the RAMs but are never judged again.
   task automatic log_reset();
     for (int i = first_pending; i < log_events.size(); i++) begin
-      if (log_events[i].state == EV_PENDING) begin
+      if (log_events[i].state != EV_PENDING) continue;
+      if (log_events[i].counted_at + DETAIL_WAIT < cycle) begin
+        drop_event(i);
+      end else begin
         log_events[i].state = EV_LOST;
         n_lost++;
       end
     end
+    for (int source = 0; source < 3; source++) last_logged[source] = -1;
     first_pending = log_events.size();
     n_count_lost += protocol_due.size();
     n_reads_lost += reads_due.size();
@@ -1752,7 +1807,6 @@ module tb_data;
     // Error log
     check_counts();
     check_detail();
-    settle_log(0);
     settle_port_reads(0);
 
     // Waits and ends
@@ -2264,6 +2318,7 @@ module tb_data;
     inject_pct = 25;
     busy_read_at = 0;
     first_pending = 0;
+    for (int source = 0; source < 3; source++) last_logged[source] = -1;
     for (int s = 0; s < n_trk; s++) begin
       life[s] = 0;
       for (int b = 0; b < 2; b++) begin
@@ -2307,7 +2362,7 @@ module tb_data;
         watch_banks();
       end
     end
-    settle_log(1);
+    settle_log();
     settle_port_reads(1);
 
     for (int s = 0; s < n_trk; s++) begin
