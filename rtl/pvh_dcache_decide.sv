@@ -280,17 +280,11 @@ module pvh_dcache_decide
 
   always_comb begin
     own_act = '0;
-    own_act.valid = 1'b1;
-    own_act.trk = d3_pass_r.trk;
     own_act.park = park_fill || park_way || park_vcrd;
     own_act.park_on = park_way ? PARK_WAY : park_vcrd ? PARK_VCRD : PARK_FILL;
     own_act.park_set = set_t'(d3_set_r);
     own_act.park_way = park_fill_way;
     own_act.replay = replay;
-    own_act.src = d3_pass_r.src;
-    own_act.txn = d3_pass_r.txn;
-    own_act.addr = d3_pass_r.addr;
-    own_act.op = d3_pass_r.op;
   end
 
   always_comb begin
