@@ -284,10 +284,8 @@ module pvh_req_in
     logic             any_masked;
   } arb_pick_t;
 
-  logic [ARB_N-1:0] arb_req;
   logic [ARB_N-1:0] arb_wb_req;
   logic [ARB_N-1:0] arb_other_req;
-  logic [ARB_N-1:0] arb_masked;
   logic [ARB_N-1:0] arb_early;
   logic [ARB_N-1:0] arb_grant;
   logic [ARB_N-1:0] arb_mask_r;
@@ -426,8 +424,6 @@ module pvh_req_in
   assign pick_wb = group_pick(arb_wb_req, arb_mask_r, pad_kind);
   assign pick_other = group_pick(arb_other_req, arb_mask_r, pad_kind);
 
-  assign arb_req = any_wb ? arb_wb_req : arb_other_req;
-  assign arb_masked = arb_req & arb_mask_r;
   assign arb_early = any_wb ? pick_wb.early : pick_other.early;
   assign early_head = any_wb ? pick_wb.head : pick_other.head;
   assign early_kind = any_wb ? pick_wb.kind : pick_other.kind;
@@ -789,9 +785,13 @@ module pvh_req_in
 
   // The groups pick what one flat round robin picks, with the kind of the
   // head that won
+  logic [ARB_N-1:0] arb_req;
+  logic [ARB_N-1:0] arb_masked;
   logic [ARB_N-1:0] flat_masked;
   logic [ARB_N-1:0] flat_req;
 
+  assign arb_req = any_wb ? arb_wb_req : arb_other_req;
+  assign arb_masked = arb_req & arb_mask_r;
   assign flat_masked = arb_masked & ~(prefix_or(arb_masked) << 1);
   assign flat_req = arb_req & ~(prefix_or(arb_req) << 1);
 
