@@ -225,9 +225,7 @@ module pvh_tt_done
   // ---------------------------------------------------------------------
   // Look-up after a recovery. The recalled data has been written back, so
   // the slot is emptied and the request reads memory like any other. One
-  // a cycle, and never beside an allocation, which clears a slot too. The
-  // allocation's pick comes late from the intake, so it only masks the
-  // result of the lowest-first choice.
+  // a cycle, and never beside an allocation, which clears a slot too.
   // ---------------------------------------------------------------------
   tvec_t relook_ready;
   tvec_t relook_first;
