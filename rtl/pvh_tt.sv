@@ -371,17 +371,19 @@ module pvh_tt
   // then only compares its tracker, source and kind, and no set is reduced
   // or indexed behind RSP in. The agent's id is an OR of the indexes of the
   // set bits, which is exact for a set of one.
-  logic [3:0] rsp_kind;
+  logic [2**$bits(reply_kind_e)-1:0] rsp_kind;
   tvec_t pend_none;
   tvec_t pend_last;
   agent_t [TRACKERS-1:0] last_agent;
   tvec_t pend_empty;
 
-  assign rsp_kind[3] = 1'b0;
-  assign rsp_kind[RK_OWNER] = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_PUTS) ||
-      (i_rsp_in.op == RSP_EJECT) || (i_rsp_in.op == RSP_PUTX);
-  assign rsp_kind[RK_INV] = (i_rsp_in.op == RSP_INV_ACK);
-  assign rsp_kind[RK_RECALL] = (i_rsp_in.op == RSP_RECALL_DATA) || (i_rsp_in.op == RSP_RECALL_ACK);
+  always_comb begin
+    rsp_kind = '0;
+    rsp_kind[RK_OWNER] = (i_rsp_in.op == RSP_ACCEPTS) || (i_rsp_in.op == RSP_PUTS) ||
+        (i_rsp_in.op == RSP_EJECT) || (i_rsp_in.op == RSP_PUTX);
+    rsp_kind[RK_INV] = (i_rsp_in.op == RSP_INV_ACK);
+    rsp_kind[RK_RECALL] = (i_rsp_in.op == RSP_RECALL_DATA) || (i_rsp_in.op == RSP_RECALL_ACK);
+  end
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
