@@ -255,7 +255,7 @@ module pvh_dcache_front
   assign o_snap_set = {scrub_set, pass_set};
 
   // A held D1 reads its own set again. The early hold steers the address,
-  // because the late one drove the 20 tag macros' address pins.
+  // because the late one drove the tag macros' address pins.
   assign o_tag_re = take || hold_early;
   assign o_tag_raddr = hold_early ? d1_set_r : d0_set;
 

@@ -34,7 +34,8 @@ module pvh_dcache_tags
 );
 
   // Each copy gets its own read address net, so one gate does not drive
-  // all 20 macros' address pins. Synthesis would merge plain copies.
+  // the address pins of both copies' macros. Synthesis would merge plain
+  // copies.
   (* dont_touch *) logic [SET_W-1:0] raddr_a;
   (* dont_touch *) logic [SET_W-1:0] raddr_b;
   logic [ROW_W-1:0] row_a;
