@@ -83,6 +83,9 @@ module pvh_dcache_front
 
   // Block indexes whose upper bits fit the stored tag
   localparam longint unsigned TAG_LIMIT = 64'd1 << TAG_W;
+  // Cycles a scrub pass is refused before it goes ahead of the tracker
+  localparam int unsigned SCRUB_WAIT = 16;
+  localparam int unsigned SCRUB_WAIT_W = $clog2(SCRUB_WAIT);
 
   typedef logic [SET_W-1:0] dset_t;
   typedef logic [WAYS-1:0] way_vec_t;
@@ -104,6 +107,9 @@ module pvh_dcache_front
   logic scrub_idle;
   logic pass_ok;
   logic scrub_ok;
+  logic [SCRUB_WAIT_W-1:0] scrub_wait_r;
+  logic scrub_turn_r;
+  logic pass_pick;
   dset_t d2_set_copy_r;
   dset_t d3_set_copy_r;
   logic take_pass;
@@ -239,14 +245,32 @@ module pvh_dcache_front
 
   // A scrub pass yields to any valid tracker pass, also one whose set is
   // busy, so the scrub ready does not wait for the tracker's set compare.
+  // Once it has been refused for SCRUB_WAIT cycles it has its turn, and the
+  // tracker pass is refused until the scrub pass is taken. The turn is a
+  // register, so it adds no logic ahead of the pass's own checks.
   assign pass_ok = i_rst_n && !hold_early && !pass_busy && err_room;
   assign scrub_ok = i_rst_n && !hold_early && !scrub_busy && err_room && scrub_idle;
-  assign o_pass_ready = pass_ok;
-  assign take_pass = i_pass_valid && pass_ok;
-  assign o_scrub_ready = scrub_ok && !i_pass_valid;
+  assign pass_pick = i_pass_valid && !scrub_turn_r;
+  assign o_pass_ready = pass_ok && !scrub_turn_r;
+  assign take_pass = i_pass_valid && o_pass_ready;
+  assign o_scrub_ready = scrub_ok && !pass_pick;
   assign take_scrub = i_scrub_valid && o_scrub_ready;
   assign take = take_pass || take_scrub;
-  assign d0_set = i_pass_valid ? pass_set : scrub_set;
+  assign d0_set = pass_pick ? pass_set : scrub_set;
+
+  // Scrub turn
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_wait_r <= '0;
+      scrub_turn_r <= 1'b0;
+    end else if (!i_scrub_valid || take_scrub) begin
+      scrub_wait_r <= '0;
+      scrub_turn_r <= 1'b0;
+    end else if (!scrub_turn_r) begin
+      scrub_wait_r <= scrub_wait_r + 1'b1;
+      scrub_turn_r <= (scrub_wait_r == SCRUB_WAIT_W'(SCRUB_WAIT - 1));
+    end
+  end
 
   // Both candidate sets are read at once and both results are registered,
   // and D1 selects by its own scrub flag. With one register for the chosen
@@ -284,7 +308,7 @@ module pvh_dcache_front
     end else begin
       d1_pass_r              <= i_pass;
       d1_set_r               <= d0_set;
-      d1_word_r              <= i_pass_valid ? pass_index[ENT_IDX_W-1] : i_scrub_word;
+      d1_word_r              <= pass_pick ? pass_index[ENT_IDX_W-1] : i_scrub_word;
       d1_key_r               <= bank_key(set_t'(d0_set));
       d1_scrub_way_r         <= i_scrub_way;
       d1_tag_r               <= pass_blk[SET_W+:TAG_W];
@@ -404,7 +428,9 @@ module pvh_dcache_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_d2_valid || (d2_set_copy_r == i_d2_set)) && (!i_d3_valid || (d3_set_copy_r == i_d3_set)));
   a_pick_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (i_pass_valid == take_pass));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (pass_pick == take_pass));
+  a_scrub_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_turn_r |-> !take_pass);
   a_hold_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> hold_early);
   a_scrub_one :
