@@ -356,7 +356,9 @@ the source queued yet, does a grant send it to the back) adds the late
 retry back. The pick thus reaches that register and the queue push but
 none of the 9-bit counters. The queue slot past the tail is written in
 every cycle and only counts once the push moves the tail, so the push
-selects no write enable of the queue storage either.
+selects no write enable of the queue storage either. In a full queue the
+slot past the tail is the head, so there the write waits for a pop, and
+the pop still enables it.
 
 The grant choice only ever looks at four heads. It reads a registered flag
 for each head (past the age limit) and for each pair of heads (which is
