@@ -1472,8 +1472,8 @@ loads of the AR and FWD registers keep their one cycle.
      - The write stage starts from a registered generation check and a
        one-hot slot, which selects the cut-through condition that is worked
        out for every slot from registers. The DATA out credits a send takes
-       leave the counters a cycle later, and the credit check subtracts
-       that take.
+       leave the counters a cycle later, and each agent's credit check is
+       a register, set from the next count less the cycle's take.
      - None at the ports.
    * - pvh_data
      - Each beat of a slot has a full flag beside its byte mask, so the
