@@ -669,11 +669,7 @@ branch of their own (``a_flight_alone`` asserts this). pvh_dcache_decide
 takes the decision's valid bit, tracker and request copies straight from
 its D3 registers, because pvh_proto and the pipeline's own outcome both copy
 them from the pass, so each tracker finds its decision without waiting for
-the select between the two. Before these changes the decision went through
-the new pending set into its empty check in every tracker, and it missed the
-clock by 194 ps at 16 agents. The trackers used to keep a second set beside
-the pending one, the agents that had replied, and carried it in the RESOLVE
-and RECOVER passes. pvh_proto never read it, so it was removed.
+the select between the two.
 
 An allocation's pick also clears a slot, so it keeps the look-up after a
 recovery out of its cycle. The pick comes late from the intake, and it only
@@ -2007,10 +2003,13 @@ reached D1's pending flags at -21 ps. The trackers now decode the decision
 once, find an emptied pending set from registers, and let the pick only
 mask the look-up after a recovery (see "Trackers and serialization"). D1
 registers the way state of both sets that D0 reads, so the tracker pass's
-set compare no longer reaches the state read. We ran ``make synth-unit``
-for both units before and after these changes. The two pvh_dcache runs
-differ only in D1's registers, and the tracker's runs cover every change
-above, the removal of the replied sets included.
+set compare no longer reaches the state read. The trackers also used to
+keep a second set beside the pending one, the agents that had replied, and
+carried it in the RESOLVE and RECOVER passes. pvh_proto never read it, so
+it was removed. We ran ``make synth-unit`` for both units before and after
+these changes. The two pvh_dcache runs differ only in D1's registers, and
+the tracker's runs cover every change above, the removal of the replied
+sets included.
 
 .. list-table::
    :header-rows: 1
