@@ -56,7 +56,8 @@ Tests
    * - test_ecc_single, test_ecc_double, test_ecc_neighbour, test_poison,
        test_scrub
      - error injection at one per 1,000 reads, uncorrectable entries and
-       recovery, poison, the scrubber with fills in the same set
+       recovery, poison, the scrubber with fills in the same set and behind
+       a stream of passes to one set
    * - test_flush, test_irq, test_timeout
      - maintenance by address and range, the interrupt, the tracker timeout
    * - test_grant_before_retry

@@ -1,8 +1,8 @@
 // Testbench reach into the home's SRAM macro models: read and write strobes
 // of the directory-cache data and data-buffer macros and of the tag RAMs,
 // bit flips through the models' flip_bit hook, row peeks, the
-// directory-cache pipeline's D1 hold and the interrupt pin. Only this file
-// names instance paths inside the design.
+// directory-cache pipeline's D1 hold and D0's offers, and the interrupt pin.
+// Only this file names instance paths inside the design.
 
 `define HN_TAG_RAM(copy) tb_top.u_dut.u_dcache.u_tags.copy
 `ifdef PVH_REDUCED
@@ -68,6 +68,11 @@ interface hn_sram_if (
   logic d1_hold;
   logic d1_hold_write;
 
+  // A scrub pass offered to D0 and taken, and a tracker pass offered
+  logic scrub_offer;
+  logic scrub_take;
+  logic pass_offer;
+
   // Pipeline and line-write rates of the eviction mixes: passes entering
   // D0, PUTX trackers held and allocated (one tracker a data-buffer row), ready line-write slots, pushes,
   // pushes held by a full FIFO, and W beats
@@ -111,6 +116,11 @@ interface hn_sram_if (
   assign d1_hold_write = tb_top.u_dut.u_dcache.u_front.hold &&
       tb_top.u_dut.u_dcache.u_front.hold_write;
 
+  assign scrub_offer = tb_top.u_dut.u_dcache.u_front.i_scrub_valid;
+  assign scrub_take = tb_top.u_dut.u_dcache.u_front.i_scrub_valid &&
+      tb_top.u_dut.u_dcache.u_front.o_scrub_ready;
+  assign pass_offer = tb_top.u_dut.u_dcache.u_front.i_pass_valid;
+
   // The tag strobes are taken at the wrapper, whose row numbers run across
   // its macro banks
   assign tag_rd[0] = `HN_TAG_RAM(u_copy_a).i_re;
@@ -134,6 +144,9 @@ interface hn_sram_if (
   assign dcd_addr = '{default: 0};
   assign d1_hold = 1'b0;
   assign d1_hold_write = 1'b0;
+  assign scrub_offer = 1'b0;
+  assign scrub_take = 1'b0;
+  assign pass_offer = 1'b0;
   assign pass_fire = 1'b0;
   assign putx_live = 0;
   assign putx_alloc = 0;

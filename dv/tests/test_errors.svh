@@ -29,6 +29,10 @@ class hn_test_errors extends hn_test_base;
   localparam int SCRUB_FASTEST = 1;
   localparam int SCRUB_BOUND = 400000;
   localparam int SCRUB_SETTLE = 20000;
+  // Refused cycles after which a scrub pass goes ahead of the tracker pass,
+  // and the most a scrub pass may be refused behind a stream to one set
+  localparam int SCRUB_TURN_WAIT = 16;
+  localparam int SCRUB_TURN_BOUND = 24;
   localparam int OWNER_REPLY_DELAY = 30000;
 
   logic [31:0] cnt_base[ERR_TYPES];
@@ -794,6 +798,76 @@ class hn_test_errors extends hn_test_base;
   // ---------------------------------------------------------------------
   // Scrubber
   // ---------------------------------------------------------------------
+
+  // Traffic on the 8 blocks of one set keeps a tracker pass waiting at D0
+  // for its set in nearly every cycle. Every scrub pass must still be taken
+  // within SCRUB_TURN_BOUND refused cycles, and some must have waited
+  // SCRUB_TURN_WAIT cycles beside a tracker pass, or the case was not met.
+  task scrub_behind_stream();
+    hn_rng r;
+    hn_op ops[$];
+    longint blks[$];
+    bit watch;
+    int refused;
+    int beside;
+    int longest;
+    int crowded;
+    int taken;
+    r = new(seed * 61 + 5);
+    for (int k = 0; k < WAYS; k++) blks.push_back(3 + longint'(k) * cfg.sets);
+    foreach (blks[k]) begin
+      hn_op op;
+      op = mk(AOP_LOAD, k % cfg.agents, bl(blks[k], 0));
+      env.push(op);
+      ops.push_back(op);
+    end
+    wait_all(ops, 200000);
+    wait_idle();
+    ops.delete();
+
+    for (int k = 0; k < 60; k++) begin
+      for (int a = 0; a < cfg.agents; a++) begin
+        hn_op op;
+        int   p;
+        p  = int'(r.below(100));
+        op = mk(p < 50 ? AOP_LOAD : (p < 80 ? AOP_STORE : AOP_EVICT), a,
+                bl(blks[r.below(WAYS)], int'(r.below(16))));
+        op.dword = dword_idx_t'(r.below(8));
+        env.push(op);
+        ops.push_back(op);
+      end
+    end
+    watch = 1;
+    fork
+      while (watch) begin
+        @(negedge vif.clk);
+        if (hn_sram_inject::vif.scrub_take) begin
+          taken++;
+          if (refused >= SCRUB_TURN_WAIT && beside == refused) crowded++;
+          if (refused > longest) longest = refused;
+          refused = 0;
+          beside  = 0;
+        end else if (hn_sram_inject::vif.scrub_offer) begin
+          refused++;
+          if (hn_sram_inject::vif.pass_offer) beside++;
+        end
+      end
+    join_none
+    wait_all(ops, 2_000_000);
+    watch = 0;
+    if (refused > longest) longest = refused;
+    $display("METRIC scrub_behind_stream_taken=%0d", taken);
+    $display("METRIC scrub_behind_stream_crowded=%0d", crowded);
+    $display("METRIC scrub_behind_stream_longest_refusal=%0d", longest);
+    expect_that(crowded > 0, $sformatf(
+                "a scrub pass was refused for %0d cycles beside a tracker pass in every one",
+                SCRUB_TURN_WAIT));
+    expect_that(longest <= SCRUB_TURN_BOUND, $sformatf(
+                "a scrub pass behind a stream to one set was refused for %0d cycles, bound %0d",
+                longest, SCRUB_TURN_BOUND));
+    wait_idle();
+  endtask
+
   task test_scrub();
     hn_op ops[$];
     hn_rng r;
@@ -812,6 +886,7 @@ class hn_test_errors extends hn_test_base;
     inj.snap(KIND_DCD);
     apb_write(REG_SCRUB_RATE, SCRUB_FASTEST);
     apb_write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_SCRUB));
+    scrub_behind_stream();
     clear_log();
     mark_counts();
 
