@@ -707,9 +707,11 @@ few client classes.
      - Work
    * - D0
      - Choose a client whose set is free, read both tag copies and the valid,
-       dirty, pending, protected and PLRU flags of the set. The flags of the
-       tracker's set and of the scrubber's set are read together into
-       registers of their own, and D1 uses one of them by its scrub flag.
+       dirty, pending, protected and PLRU flags of the set. A scrub pass
+       goes only when no tracker pass is on offer, unless it has its turn
+       (see "Errors and RAS"). The flags of the tracker's set and of the
+       scrubber's set are read together into registers of their own, and
+       D1 uses one of them by its scrub flag.
    * - D1
      - Compare copy A's raw tags for the 8 ways while both copies' ECC is
        checked, choose the hit way or a victim, read the word {set, L[3]}
@@ -2073,7 +2075,11 @@ o_scrub_ready no longer waits for the pass's set compare, and i_pass_bad
 no longer reaches it. In the full-size layout of pvh_dcache alone that
 port-to-port path had failed by 37 ps. The table gives ``make synth-unit
 UNIT=pvh_dcache`` before and after the three changes, as the worst setup
-slack of each group of endpoints.
+slack of each group of endpoints. The scrub turn (see "Errors and RAS")
+came after these runs and has not been synthesized. It is a register, so
+it reaches both readies and D0's set select early in the cycle, and the
+tracker's set compare still reaches neither the scrub ready nor the set
+select.
 
 .. list-table::
    :header-rows: 1
@@ -2269,6 +2275,21 @@ Poison is never dropped and never cleared by a merge. The scrubber walks
 every set, way and word, one pass every SCRUB_RATE cycles, using idle D0
 slots. It rewrites corrected words and hands each uncorrectable entry to a
 recovery operation, whose line address it rebuilds from L.
+
+D0 refuses a scrub pass whenever a tracker pass is on offer, even one that
+waits for its set, so the scrub pass's ready does not wait for the
+tracker's set compare. A stream of tracker passes to one busy set could
+then hold a scrub pass off for as long as the stream lasts. A scrub pass
+that has been refused for 16 cycles in a row therefore has its turn. A
+register is set in the next cycle, and from then on D0 refuses the tracker
+pass until it takes the scrub pass. The scrub pass then waits only for its
+own checks (its set free, D1 not held, room in the error queue, no scrub
+report in progress), and no new tracker pass can enter ahead of it, so
+without errors it is taken at most a few cycles after its turn. For
+example, a scrub pass for the stream's own set waits until the one pass of
+that set in D1 to D3 has left them and its write buffer has drained.
+``dv-scrub-s1`` drives such a stream on the 8 blocks of one set and
+requires every scrub pass to be taken within 24 refused cycles.
 
 Reset and initialization
 ------------------------
