@@ -764,12 +764,18 @@ next cycle, so that nothing starves.
 
 A D3 write finds its bank's buffer still full only when the write before
 it went to the same bank, or when D1 has read that bank in every cycle
-since, and D1 then holds only if it reads that bank as well. D0 chooses
-the tag address before the compare, so it takes nothing in that cycle
-whenever D1 may read the bank, that is, when a valid way of D1's set that
-is not pending lies in it. Passes to
+since, and D1 then holds only if it reads that bank as well. Passes to
 consecutive sets never share a bank, because their set parity alternates,
 so a way filled in set order is read back at one pass a cycle.
+
+D0 chooses the tag address before the compare, so it takes nothing in the
+cycle of such a write whenever D1 may read the write's bank, that is, when
+a valid way of D1's set that is not pending lies in it. In a full set that
+is nearly every such write. No test counts these empty D0 cycles.
+``dv-read_bw_warm-s1`` and ``dv-read_bw_cold-s1`` count only the cycles in
+which a pass waits on a D1 hold (``_d1_hold``), 0.000 and 0.001 of their
+cycles on this tree, with none for a D3 write, and ``dv-throughput-s1``
+prints no hold rate.
 
 A miss chooses a victim in D1 from the flags read in D0: an invalid way
 first, else the PLRU way if it is a candidate, else the lowest-numbered
