@@ -428,6 +428,7 @@ module tb_data;
   int n_logged;
   int n_dropped;
   int n_lost;
+  int n_lost_bank;
   int n_held;
   int n_count_lost;
   int n_reads_lost;
@@ -920,6 +921,7 @@ module tb_data;
       end else begin
         log_events[i].state = EV_LOST;
         n_lost++;
+        if (log_events[i].source != SRC_DATA_IN) n_lost_bank++;
       end
     end
     for (int source = 0; source < 3; source++) last_logged[source] = -1;
@@ -2223,8 +2225,8 @@ module tb_data;
           end
         endcase
         // Every lifetime that can take a flip takes one just before the
-        // reset. The reset starts in the cycle after a bad read is counted,
-        // while its detail is still in the unit.
+        // reset. The reset is asserted in the cycle that counts a bad read,
+        // so its detail is still in the unit.
         inject_pct = (reset_at >= 0 && lives_started + n_trk >= reset_at) ? 100 : 25;
         if (reset_at >= 0 && lives_started >= reset_at) begin
           reset_wait++;
@@ -2296,7 +2298,7 @@ module tb_data;
     if (io_rd_ready || amo_rd_ready || amo_res_ready) fail("a read port is ready in reset");
     @(posedge clk);
     #1;
-    if (out_valid || lw_valid || evt_full != '0 || evt_wr != '0 || err.valid ||
+    if (out_valid || lw_valid || evt_full != '0 || evt_wr != '0 || err.valid || err_cnt != '0 ||
         io_rd_data_valid || amo_rd_data_valid)
       fail("output valid in reset");
   endtask
@@ -2360,6 +2362,12 @@ module tb_data;
         check_cycle();
         sequencer();
         watch_banks();
+        // The mid-traffic reset takes effect at this cycle's edge, after
+        // every output of the cycle was checked
+        if (reset_left > 0) begin
+          log_reset();
+          rst_n = 0;
+        end
       end
     end
     settle_log();
@@ -2371,6 +2379,7 @@ module tb_data;
     if (n_corr == 0 || n_unc == 0) fail("corrected or uncorrectable errors never logged");
     if (n_events_before_reset == 0)
       fail("no bad word was counted in the 500 cycles before the reset");
+    if (n_lost_bank == 0) fail("the reset in mid-traffic cut off no bank read's detail");
     foreach (log_events[i]) begin
       if (busy_read_at > 0 && log_events[i].counted_at >= busy_read_at &&
           log_events[i].counted_at <= busy_read_at + BUSY_PAIRS + COUNT_LATENCY) begin
@@ -2380,6 +2389,7 @@ module tb_data;
       end
     end
     if (busy_held == 0) fail("no event of the busy-log case met a held detail entry");
+    if (busy_dropped == 0) fail("no event of the busy-log case was dropped");
     if (n_resets == 0) fail("no reset in mid-traffic");
     if (n_drop == 0 || n_drop_pair == 0)
       fail($sformatf("%0d beats dropped after the port, %0d beside a refused beat", n_drop,
@@ -2407,6 +2417,7 @@ module tb_data;
              max_detail_wait);
     $display("data: at the reset, %0d events counted in the 500 cycles before, %0d details lost",
              n_events_before_reset, n_lost);
+    $display("data: at the reset, %0d details of bank reads lost", n_lost_bank);
     $display("data: at the reset, %0d flipped words live, %0d reads and %0d beats not yet counted",
              n_flips_at_reset, n_reads_lost, n_count_lost);
     $display("data: %0d reads met only flips of an earlier life of the slot", n_stale_reads);
