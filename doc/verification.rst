@@ -525,16 +525,76 @@ Data-buffer unit test
 ---------------------
 
 ``make unit_data`` runs pvh_data's own bench at the full size on seeds 1,
-2, 3, 24, 25 and 101 and at the reduced size (4 agents, 16 trackers) on
-seeds 4 and 5. After directed phases for cut-through, a destination
-without credits, simultaneous errors and stashes, tracker lifetimes of
-every kind (reads, write-backs, I/O writes and reads, atomics, merges and
-stashing writes) run at random on the slots against a byte model of each
-slot. DATA out, the line writes, the slot reads, the events, the error log
-and the error counts are checked, with back-pressure, bit flips in the
-banks, poison and a reset in mid-traffic. I/O write beats keep to the I/O
-port's rules, which pvh_data asserts: one slot per write, beats that walk
-up the line, and no beat in the cycle after a write's last beat.
+2, 3, 24, 25, 33 and 101, at the reduced size (4 agents, 16 trackers) on
+seeds 4 and 5, and with 64 agents on seeds 6 and 7. After directed phases
+for cut-through, a destination without credits, simultaneous errors and
+stashes, tracker lifetimes of every kind (reads, write-backs, I/O writes
+and reads, atomics, merges and stashing writes) run at random on the slots
+against a byte model of each slot. Two directed phases close the run, one
+that drops WB_DATA beats beside a clean reply and one that keeps the
+error log busy. DATA out, the line writes, the slot reads, the events, the
+error log and the error counts are checked, with back-pressure, bit flips
+in the banks, poison and a reset in mid-traffic. I/O write beats keep to
+the I/O port's rules, which pvh_data asserts: one slot per write, beats
+that walk up the line, and no beat in the cycle after a write's last beat.
+
+The error counts and the detail log are checked against the bits that the
+testbench flips. It keeps every flipped bit by bank, row and word, watches
+the read and write ports of both bank RAMs, and clears a row's flips when
+the row is written. A flip left from an earlier life of the slot is never
+judged, because allocation and reset clear the slot's valid bytes. The
+check holds pvh_data to these rules.
+
+- Every count is exact. A bank read counts each flipped word it judges,
+  one flipped bit as CORRECTED and two as UNCORR, two cycles after the
+  RAM read. A read whose data is not used counts nothing, and any other
+  count fails. A refused DATA in beat is counted as PROTOCOL one cycle
+  after the port, and a beat dropped beside a clean reply one cycle later
+  than that.
+- A read that reaches a port is counted. An I/O or atomic read, a DATA
+  out beat, a line write, a DATA_STASH or a stash cancel whose beat held a
+  flip from before the request must find a counted read of that beat
+  between the request and the result.
+- Each counted read and each PROTOCOL error is one event for the detail
+  log, whose sources are bank 0, bank 1 and DATA in. A detail must name a
+  counted event that has none yet, with the slot's line address and a
+  kind that its read found (and a nonzero syndrome), or for PROTOCOL the
+  sending agent in info[11:6]. The details of one source come out in the
+  order of their counts, so a detail ends the wait of every older event of
+  its source.
+- An event may lack its detail only while its source's entry still holds
+  an earlier event, which means that an earlier event of that source is
+  logged in or after the cycle of the new count, or when a DATA in event
+  of the same cycle took the entry. A reset empties the entries, so an
+  event whose detail has not come out by then is lost. An event counted
+  more than 64 cycles before the reset must have its detail or a held
+  entry by then.
+
+The design specification leaves four points open, and the check takes
+these readings. A read with several bad words is one event for the log, as
+the simultaneous-error case has always expected. A read whose data is not
+used judges nothing. In the runs this happens, for example, when a send
+candidate reads its beats again while it waits for a credit. A read's
+count comes two cycles after the RAM read, as in the simultaneous-error
+case. The details of one source keep the order of their counts, as one
+entry a source implies. No time limit is set on a detail, because a
+detail can wait behind the other sources (ten cycles for a DATA in
+detail in the busy-log phase of seed 159).
+
+In the busy-log phase four I/O reads of beat 0 and four atomic reads of
+beat 1 are taken in four consecutive cycles, one of each in every cycle.
+Every read beat holds one or two flipped bits in a word, and a refused
+DATA in beat is counted beside each pair. The twelve events share one
+detail output, and the run fails if none of them found its entry held or
+none was dropped. In each of the runs below nine of them found it held,
+and three to six were dropped. Before the reset in mid-traffic every
+lifetime that can take a flip takes one. The reset takes effect at the end
+of a cycle that counts a bad read, after that cycle's outputs are checked,
+so the read's detail is still in the unit and is lost. The run fails if
+the reset cut off no detail of a bank read, or if no bad word was counted
+in the 500 cycles before it. The directed stashes flip a copy word
+only after the slot's memory write, which does not judge copy words, so
+the stash's own read is the one that must count it.
 
 Seeds 24, 25 and 101 used to stop on ``a_queues_no_overflow``. The
 testbench then started an I/O write in the cycle right after the last beat
@@ -543,6 +603,12 @@ took an entry every cycle. In seed 24, beats for slots 36, 45, 45, 21 and
 46 came in five consecutive cycles while bank 1's write stage was held,
 and the fifth entry found the queue full. The testbench now leaves that
 cycle empty, as does the line-write bench, which broke the same rule.
+
+Seed 33 used to stop on ``bit flip at 24915c705aa never logged``, because
+the testbench wanted every flip in the detail log at least once. An atomic
+read a word with two flipped bits once, while bank 1's entry still held
+the event that bank 1 had reported a cycle earlier, and its detail was
+dropped as the design allows. The seed now passes and stays in the list.
 
 The seed runs below used the binary that ``make unit_data`` builds, two
 seeds at a time.
@@ -554,24 +620,19 @@ seeds at a time.
    * - Run
      - Result
    * - ``make unit_data``
-     - the eight fixed runs pass
+     - the eleven fixed runs pass
    * - ``build/unit_data/full/tb_data +seed=N`` for N from 1 to 200
-     - 199 pass and seed 33 fails, with no overflow in any of them
+     - all 200 pass. Over the 200 runs 89,454 details were logged and
+       2,457 events dropped behind a held entry, and each reset cut off
+       one or two details. The longest wait for a detail was 10 cycles,
+       in seeds 40, 63, 159 and 195.
    * - ``make unit_lw``
      - pass
    * - test_io, test_random_amo_io, test_io_recovery,
        test_io_recovery_dirty, test_stash, test_random_stash and
        test_cover_io on seed 1, and test_random_amo_io in the reduced build
-     - pass, with the new assertions on the I/O port's beats
-
-Seed 33 stops on ``bit flip at 24915c705aa never logged``. An atomic reads
-beat 1 of its slot, which holds two flipped bits in one word, finds the
-word uncorrectable and is poisoned, so no line write reads the word again.
-The read is counted, but bank 1's detail entry still holds the
-uncorrectable word that bank 1 reported a cycle earlier, and the new event
-is dropped, as the design allows. The testbench expects every flip in the
-detail log at least once, which is stricter than the specification when
-a flip is read only once.
+     - not run on this tree. They passed on an earlier tree with the
+       assertions on the I/O port's beats.
 
 Cover points
 ------------
