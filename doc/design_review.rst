@@ -331,3 +331,32 @@ named here are in the 64-agent test list and passed with seed 1.
      - dv64-coarse_getx_all_groups, dv64-coarse_flush_all_groups, formal
        proto64 (the count in DATA_E). The model's trackers wait on a set of
        replies, but no run has more than 3 targets.
+
+Findings of the unit tests
+--------------------------
+
+Row 35 comes from a failing seed of a unit test and not from a review. The
+fault was in the testbench, and the specification was left as it was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 35
+     - The data buffer's unit test wanted every injected bit flip in the
+       error detail log. In seed 33 an atomic read a word with two flipped
+       bits once, while bank 1's detail entry still held the event that
+       bank 1 had reported a cycle earlier. The new event's detail was
+       dropped, as the log allows, and the run stopped on a flip never
+       logged.
+     - minor
+     - The test checks every error count exactly and allows a missing
+       detail only behind its source's held entry or at a reset. A
+       busy-log phase and a reset with a detail in flight make sure that
+       both cases run.
+     - unit_data, which runs seed 33 among its fixed seeds
