@@ -199,7 +199,8 @@ in and DATA in always sink. A transfer from an agent with no credit left is
 a protocol error: it is logged and dropped, and its credit is not returned.
 
 Outbound (FWD, RSP out, DATA out), the home's credit counters reset to zero
-and the agents grant credits with i_*_crd pulses. A FWD message takes one
+and the agents grant credits with i_*_crd pulses. An agent may have at most
+15 credits of one channel that the home has not used. A FWD message takes one
 credit of every agent in its target vector, an RSP out message one RSP out
 credit and a DATA out beat one DATA out credit. The home asserts valid only
 while every target holds a credit, and the receiver may still hold ready
@@ -432,7 +433,8 @@ violation is reported by the home as a protocol error where it can see one.
    uses every grant it gets. A grant may arrive before its RETRY, and the
    agent keeps it until a retried request of that class exists. An
    atomic-only grant (amo 1) is used for a retried ATOMIC only. A retried
-   request is never given up.
+   ATOMIC is resent only with an atomic-only grant. A retried request is
+   never given up.
 4. It sinks RSP and DATA unconditionally.
 5. After sending PUTX or EJECT it no longer reads or writes the line. It keeps
    the data only to answer a forward or RECALL.
@@ -541,8 +543,8 @@ EJECT and the answer to a bad request.
        keep nothing
    * - FWD_GETS with to_home
      - any of the above
-     - two WB_DATA beats to the home instead of OWNER_DATA, and the same
-       reply
+     - two WB_DATA beats to the home in all, in place of OWNER_DATA, with
+       the same reply
    * - FWD_GETX
      - E or M, evicting or not
      - OWNER_DATA (dirty 1 if M) to the requester, invalidate, no reply
@@ -723,8 +725,8 @@ strobed) and WUSER set on a poisoned beat. Directory writes are whole blocks
 for victims and the sweep, and strobed per entry for posted writes. Read
 data of different IDs may come in any order and with beats interleaved.
 RUSER or an error RRESP marks the data poisoned, and an error BRESP logs a
-memory error. RREADY and BREADY are high except in reset, and W follows AW
-in order.
+memory error. RREADY and BREADY are high except in reset. W carries the
+lines in AW order and may lead its AW, as AXI4 allows.
 
 I/O slave port
 --------------
