@@ -118,7 +118,7 @@ B[6:0] and the remaining 28 bits are the tag.
      - Meaning
    * - state
      - [1:0]
-     - I, S, P or PS
+     - I 0, S 1, P 2, PS 3
    * - owner
      - [7:2]
      - the agent holding E or M (P and PS)
@@ -193,7 +193,7 @@ has left D3.
      - S + req
      - COMP_ACK
    * - S
-     - GETX, UPGRADE from a non-sharer
+     - GETX from any agent, UPGRADE from a non-sharer
      - INV to the sharers but req (acks to req), memory read, DATA_E with
        the ack count
      - P(req)

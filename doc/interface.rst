@@ -483,7 +483,7 @@ tests can derive it from the history of the line.
      - I
      - DATA_E, acks 0
      - none
-   * - GETX, UPGRADE from a non-sharer
+   * - GETX from any agent, UPGRADE from a non-sharer
      - S
      - DATA_E with acks n, then n INV_ACK
      - every other sharer gets INV (requester named), sends INV_ACK to the
