@@ -2277,8 +2277,9 @@ and writes are decoded from that register, while read data is still taken
 from the port address in the setup phase. A GO write to MAINT_CMD sets
 MAINT_BUSY at once and the sequencer loads its first line a cycle later.
 
-Poison is never dropped and never cleared by a merge. The scrubber walks
-every set, way and word, one pass every SCRUB_RATE cycles, using idle D0
+A beat that an I/O write replaces in full carries no poison. Otherwise
+poison is never dropped or cleared by a merge. The scrubber walks every set,
+way and word, one pass every SCRUB_RATE cycles, using idle D0
 slots. It rewrites corrected words and hands each uncorrectable entry to a
 recovery operation, whose line address it rebuilds from L.
 

@@ -619,8 +619,9 @@ RECALL may reach the requester while its ATOMIC is outstanding.
 Atomic results: ADD writes old + operand (modulo 2^64), SWAP writes the
 operand, CAS writes the new value only when old equals the compare value,
 SMIN, SMAX, UMIN and UMAX write the signed or unsigned minimum or maximum of
-old and the operand. ATOMIC_RESULT returns the old value. If the line's data
-was poisoned the line is not changed and the result beat is poisoned.
+old and the operand. ATOMIC_RESULT returns the old value. If the beat that
+holds the dword, or the OPERAND, was poisoned the line is not changed and
+the result beat is poisoned. The other beat keeps its poison.
 
 Retry, credit grants and reservations
 -------------------------------------
@@ -1038,8 +1039,8 @@ The home sends nothing, and counts the stash as dropped, in these cases:
 * TARGET is not an agent of this build (TARGET ≥ AGENTS).
 * The STASH_MASK bit of TARGET is clear.
 * The line is poisoned: a partial write merged over dirty data with a
-  poisoned beat, which stays poisoned, or the memory read for the copy
-  returned poison or an error response.
+  poisoned beat that the write does not replace in full, or the memory read
+  for the copy returned poison or an error response.
 
 None of these is an error. The first three are decided by the final pass
 from the register values of that cycle, and the pass writes I as without
