@@ -803,7 +803,8 @@ bits [9:0].
      - RESERVE
      - RW
      - 0x0001_0102
-     - [3:0] write-back pool (2), [11:8] class 1 (1), [19:16] class 2 (1)
+     - [3:0] write-back pool (2), [11:8] class 1 (1), [19:16] class 2 (1).
+       The three fields must add up to less than TRACKERS.
    * - 0x01C
      - AGE_LIMIT
      - RW
@@ -816,7 +817,9 @@ bits [9:0].
      - TIMEOUT
      - RW
      - 0
-     - [15:0] tracker timeout in units of 256 cycles, 0 disables
+     - [15:0] tracker timeout in units of 256 cycles, 0 disables. A
+       tracker is logged once per allocation. Its wait counts from its
+       allocation, whatever TIMEOUT was then.
    * - 0x024
      - SLICE
      - RW
@@ -909,7 +912,10 @@ ERR_COUNT, ERR_FIRST and ERR_LOST two cycles after the unit reports it, and
 a write to one of these registers acts before the events of its cycle, so an
 event in the cycle of a clear is counted again. ERR_FIRST records the
 details of at most one event a cycle, the one from the lowest unit, and only
-while VALID is clear. Every other event adds one to ERR_LOST and, if VALID is
+while VALID is clear. The units from the lowest are the request intake, the
+trackers, the directory cache, the transition table, the directory memory,
+the memory master, the data buffer, the atomics and the I/O port. Every
+other event adds one to ERR_LOST and, if VALID is
 set or being set, sets OVF. When a unit reports an event's details a cycle
 or more after its count, ERR_LOST counts the event at first and steps back
 when ERR_FIRST records it, and it never goes below zero. So, once no details
@@ -922,7 +928,8 @@ An uncorrectable directory entry is one UNCORR event, however often it is
 read before its recovery. The first read that finds it (a fill of its
 block, a request for any entry of its word, or a scrub pass) counts it and
 leaves the entry in S with all sharers and the recover bit, so every later
-read finds a legal entry that is due for recovery and counts nothing. A way
+read finds a legal entry that is due for recovery and counts nothing, unless
+the tracker that holds the line then writes its final entry over it. A way
 whose two tag copies are both uncorrectable is dropped and counted as
 exactly one FATAL event, and neither copy adds an UNCORR event.
 
@@ -982,7 +989,8 @@ Without RANGE it flushes or invalidates the line in MAINT_ADDR. With RANGE
 it walks every line index from that of MAINT_ADDR to that of MAINT_END of
 this slice, rebuilding PA[8:6] from SLICE and the HASH masks. MAINT_BUSY
 clears when the last line's operation has completed. A range whose end lies
-below its start does nothing.
+below its start does nothing. A line that is a bad address (Addresses) is
+skipped and logged as one PROTOCOL error, alone or inside a range.
 
 Stashing
 --------
