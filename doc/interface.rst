@@ -180,7 +180,9 @@ Software brings the home up in this order: write DIR_BASE, DIR_BLOCKS,
 SLICE, HASH0 to HASH2 and, if wanted, RESERVE, AGE_LIMIT, TIMEOUT and
 SCRUB_RATE. Write CTRL.SWEEP, wait for STATUS.SWEEP_DONE, then set
 CTRL.ENABLE (with CTRL.SCRUB if wanted). Changing DIR_BASE, DIR_BLOCKS,
-SLICE or the HASH masks while enabled is not allowed.
+SLICE or the HASH masks while enabled is not allowed. ENABLE may be cleared
+only while no transaction is in flight. The agents then keep their credits,
+and setting ENABLE again grants none.
 
 Message channels
 ----------------
@@ -632,7 +634,9 @@ EJECT, not granted) gets a tracker or an immediate RETRY, so no queue ever
 waits for trackers. A class may take a tracker only when the trackers left
 after it cover the unused reservations of the write-back pool and of the
 other classes (RESERVE, defaults 2 for write-backs, 1 for class 1, 1 for
-class 2, none for class 0). Atomics are capped at 8 in flight by the operand
+class 2, none for class 0). A write-back beyond its pool's reservation
+follows the same rule, so it leaves the unused reservations of classes 1
+and 2 free. Atomics are capped at 8 in flight by the operand
 store, and an atomic beyond that is retried.
 
 Retries are counted per source and class, and separately per source for
