@@ -703,9 +703,10 @@ Where requests meet
    * - Inbound credits exhausted
      - The agent must wait. A transfer without a credit is dropped and
        logged.
-   * - Two I/O transfers with one AXI ID
+   * - Two writes, or two reads, with one AXI ID
      - Take effect in AW or AR handshake order, a write only once all its
-       beats are in. B and R responses come in that order.
+       beats are in. B and R responses come in that order. A read and a
+       write with one ID are ordered as transfers with different IDs.
    * - I/O transfers with different IDs
      - Free, except that operations on one line take effect in handshake
        order. An AW and an AR accepted in the same cycle are in a free order.
@@ -1214,8 +1215,9 @@ Where a stash meets other requests
      - DATA_STASH waits for it, like any data. Messages to other agents are
        not held behind it.
    * - STASH_CTRL or STASH_MASK written while stashes are in flight
-     - A write whose final pass comes after the register write uses the new
-       value. A stash already sent goes on.
+     - For a register write between the stashing write's AW handshake and
+       its DATA_STASH, or its count in STASH_DROPPED when none is sent,
+       either value may apply. A stash already sent goes on.
    * - Reset in mid-stash
      - The stash is discarded with every other transaction, STASH_CTRL
        returns to stashing off and both counters to zero. The agents are
