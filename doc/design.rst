@@ -476,7 +476,11 @@ opportunity of its class after it has waited AGE_LIMIT cycles.
 
 In cycles this depends on how fast trackers come back. Let H be the longest
 a tracker stays claimed, from the grant or allocation that claims it to its
-free, and R the sum of the three reservations in RESERVE (4 at reset). Take
+free, and R the sum of the three reservations in RESERVE (4 at reset). A
+request therefore completes within H cycles of its allocation, and a retried
+one within its grant bound below plus H. The 20,000 cycles that the
+testbench allows every request (Coarse sharer vector) are the tests' figure
+for their own traffic. Take
 a saturated slice in which no write-back reaches a queue head, the response
 queue never fills and classes 1 and 2 never fall short of their
 reservations while the source waits. Then every tracker outside the
