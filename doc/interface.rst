@@ -865,7 +865,9 @@ bits [9:0].
      - ERR_ADDR_LO, HI
      - RO
      - 0
-     - line address of the first error
+     - line address (PA[47:6]) of the first error, or the AXI address
+       over 64 for a MEMORY error and for the memory master's POISON
+       event on a directory-block read
    * - 0x054
      - ERR_INFO
      - RO
@@ -912,7 +914,10 @@ registered, so it follows a change of either register one cycle later. The
 first error is kept until software clears ERR_FIRST.VALID.
 
 Every error event is counted in ERR_COUNT of its type, even where the unit
-that found it drops or delays its details. An event reaches ERR_STATUS,
+that found it drops or delays its details. A memory read with RUSER set or
+an error RRESP on either beat is one POISON event. A directory-block read so
+marked adds one POISON event for each poisoned beat, from the directory
+memory, with the line of the beat's first entry as its address. An event reaches ERR_STATUS,
 ERR_COUNT, ERR_FIRST and ERR_LOST two cycles after the unit reports it, and
 a write to one of these registers acts before the events of its cycle, so an
 event in the cycle of a clear is counted again. ERR_FIRST records the
