@@ -123,8 +123,8 @@ void hn_err(const txn_t *x, uint64_t lidx, const char *fmt, ...) {
     printf("hn_model: later errors are counted, not printed\n");
 }
 
-/* An inbound transfer the home must drop */
-void hn_bad_input(const char *fmt, ...) {
+/* An inbound transfer from agent src that the home must drop */
+void hn_bad_input(int src, const char *fmt, ...) {
   char msg[512];
   va_list ap;
 
@@ -132,6 +132,7 @@ void hn_bad_input(const char *fmt, ...) {
   vsnprintf(msg, sizeof msg, fmt, ap);
   va_end(ap);
   hn.bad_inputs++;
+  hn.bad_src = src;
   if (hn.opt_bad_input) {
     if (hn.trace) printf("hn_model: cycle %lld dropped input: %s\n", hn.now, msg);
     return;
@@ -313,8 +314,12 @@ int hn_inputs_left(const txn_t *x) {
   return 0;
 }
 
+/* A poisoned atomic leaves its line as it was, so the write may be left
+ * out, unless the line came back dirty from a RECALL and memory holds an
+ * older copy */
 static int write_optional(const txn_t *x) {
-  return x->kind == OP_ATOMIC && data_poisoned(x);
+  return x->kind == OP_ATOMIC && (data_poisoned(x) || x->operand_poison) &&
+         !x->wb_need;
 }
 
 static int outputs_left(const txn_t *x) {
@@ -334,7 +339,7 @@ int hn_write_ready(const txn_t *x) {
     case WR_IO:
       return x->io_w_done;
     case WR_ALU:
-      return x->operand_got && hn_data_in(x) && !data_poisoned(x);
+      return x->operand_got && hn_data_in(x);
     default:
       return 0;
   }
@@ -1137,6 +1142,7 @@ void hn_model_init(int agents, int trackers) {
   hn.coarse = hn.agents > PRECISE_AGENTS_MAX;
   for (int a = 0; a < hn.agents; a++) hn.all_sharers |= hn_sharer_bit(a);
   hn.max_print = 20;
+  hn.bad_src = -1;
   hn.opt_retry_check = 1;
   hn.free_slack = 16;
   hn.resv_wb = 2;
@@ -1230,7 +1236,7 @@ amask_t hn_sharer_agents(amask_t sharers) {
 static int take_in_credit(int ch, int src, const char *what) {
   if (!hn.crd_on[ch]) return 1;
   if (hn.crd[ch][src] == 0) {
-    hn_bad_input("%s from agent %d without a credit", what, src);
+    hn_bad_input(src, "%s from agent %d without a credit", what, src);
     return 0;
   }
   hn.crd[ch][src]--;
@@ -1284,7 +1290,7 @@ void hn_model_req(long long cycle, int op, int src, int txn, long long addr,
         NAME(req_name, op), src, txn, (unsigned long long)line, qos, granted);
   if (!hn_agent_ok(src, "REQ")) return;
   if (op < HN_REQ_GETS || op > HN_REQ_ATOMIC) {
-    hn_bad_input("REQ with opcode %d", op);
+    hn_bad_input(src, "REQ with opcode %d", op);
     return;
   }
   if (!take_in_credit(HN_CH_REQ, src, "REQ")) return;
@@ -1314,7 +1320,8 @@ void hn_model_req(long long cycle, int op, int src, int txn, long long addr,
     else if (hn.grant_plain[src][c] > 0)
       hn.grant_plain[src][c]--;
     else
-      hn_bad_input("agent %d sent a granted %s without a grant of class %d",
+      hn_bad_input(src,
+                   "agent %d sent a granted %s without a grant of class %d",
                    src, NAME(req_name, op), c);
   }
 
@@ -1605,7 +1612,7 @@ void hn_model_dat_out(long long cycle, int op, int src, int dst, int txn,
       hn_err(x, x->lidx, "ATOMIC_RESULT sent before the operand and the line were in");
     if (data_poisoned(x) && !poison)
       hn_err(x, x->lidx, "ATOMIC_RESULT from poisoned data sent without poison");
-    if (!data_poisoned(x) && poison && !hn.opt_poison)
+    if (!data_poisoned(x) && !x->operand_poison && poison && !hn.opt_poison)
       hn_err(x, x->lidx, "ATOMIC_RESULT poisoned from clean data");
   } else {
     mread_t *m = x->mr;
@@ -1644,7 +1651,7 @@ static void resolve_owner(txn_t *x, int op, int o) {
        agent rules. The home logs it and keeps the data, as if the reply had
        carried it. */
     if (!data && (x->wb_src & AGENT_BIT(o))) {
-      hn_bad_input("%s from agent %d after its write-back data",
+      hn_bad_input(o, "%s from agent %d after its write-back data",
                    NAME(rsp_name, op), o);
       data = 1;
     }
@@ -1707,7 +1714,7 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
   if (!take_in_credit(HN_CH_RSP_IN, src, "RSP")) return;
   x = trk >= 0 && trk < TRK_MAX ? hn.trk_map[trk] : NULL;
   if (!x || x->phase != PH_BOUND) {
-    hn_bad_input("%s from agent %d for tracker %d, which expects nothing",
+    hn_bad_input(src, "%s from agent %d for tracker %d, which expects nothing",
                  NAME(rsp_name, op), src, trk);
     return;
   }
@@ -1716,7 +1723,8 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
     case HN_RSP_COMP_ACK:
       if (!x->need_comp_ack || x->comp_ack_got || x->src != src) break;
       if (x->rsp_left || x->dat_left)
-        hn_bad_input("COMP_ACK from agent %d before the home answered it", src);
+        hn_bad_input(src, "COMP_ACK from agent %d before the home answered it",
+                     src);
       x->comp_ack_got = 1;
       hn_check_done(x);
       return;
@@ -1740,7 +1748,8 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
       x->reply_from &= ~bit;
       /* RECALL_ACK after write-back data is taken as RECALL_DATA */
       if (op == HN_RSP_RECALL_ACK && (x->wb_src & bit)) {
-        hn_bad_input("RECALL_ACK from agent %d after its write-back data", src);
+        hn_bad_input(src, "RECALL_ACK from agent %d after its write-back data",
+                     src);
         op = HN_RSP_RECALL_DATA;
       }
       if (op == HN_RSP_RECALL_DATA) {
@@ -1763,7 +1772,7 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
     default:
       break;
   }
-  hn_bad_input("%s from agent %d for tracker %d not expected by #%d %s",
+  hn_bad_input(src, "%s from agent %d for tracker %d not expected by #%d %s",
                NAME(rsp_name, op), src, trk, x->serial, hn_kind_name(x->kind));
 }
 
@@ -1783,7 +1792,8 @@ void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
   if (!take_in_credit(HN_CH_DAT_IN, src, "DATA")) return;
   x = trk >= 0 && trk < TRK_MAX ? hn.trk_map[trk] : NULL;
   if (!x || x->phase != PH_BOUND || beat < 0 || beat > 1) {
-    hn_bad_input("%s beat %d from agent %d for tracker %d, which expects nothing",
+    hn_bad_input(src,
+                 "%s beat %d from agent %d for tracker %d, which expects nothing",
                  NAME(dat_name, op), beat, src, trk);
     return;
   }
@@ -1798,10 +1808,12 @@ void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
   if (op == HN_DAT_OPERAND && x->operand_need && !x->operand_got &&
       src == x->src && beat == 0) {
     x->operand_got = 1;
+    x->operand_poison = poison;
     hn_check_done(x);
     return;
   }
-  hn_bad_input("%s beat %d from agent %d for tracker %d not expected by #%d %s",
+  hn_bad_input(src,
+               "%s beat %d from agent %d for tracker %d not expected by #%d %s",
                NAME(dat_name, op), beat, src, trk, x->serial,
                hn_kind_name(x->kind));
 }
@@ -1858,9 +1870,11 @@ int hn_model_finish(long long cycle) {
       if (hn.wait_plain[a][c] || hn.wait_amo[a][c])
         hn_err(NULL, 0, "agent %d still waits for a CRD_GRANT of class %d", a, c);
       if (hn.grant_plain[a][c])
-        hn_bad_input("agent %d never used a CRD_GRANT of class %d", a, c);
+        hn_bad_input(a, "agent %d never used a CRD_GRANT of class %d", a,
+                     c);
     }
-    if (hn.grant_amo[a]) hn_bad_input("agent %d never used an atomic CRD_GRANT", a);
+    if (hn.grant_amo[a])
+      hn_bad_input(a, "agent %d never used an atomic CRD_GRANT", a);
   }
   printf("hn_model: %d error(s), %d dropped input(s), %d retries, %d lines\n",
          hn.errors, hn.bad_inputs, hn.retries, hn.n_lines);
@@ -1873,6 +1887,7 @@ int hn_model_finish(long long cycle) {
 int hn_model_errors(void) { return hn.errors; }
 
 int hn_model_bad_inputs(void) { return hn.bad_inputs; }
+int hn_model_bad_input_src(void) { return hn.bad_src; }
 
 static line_t *query_line(long long line_addr) {
   return hn_line(hn_lidx((uint64_t)line_addr), 0);

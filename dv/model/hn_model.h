@@ -242,6 +242,7 @@ int hn_model_open(void);                       /* requests not finished */
 long long hn_model_oldest_age(long long cycle); /* cycles, 0 if none */
 int hn_model_retries(void);                    /* RETRY messages seen */
 int hn_model_bad_inputs(void); /* inbound transfers that broke the rules */
+int hn_model_bad_input_src(void); /* agent of the last of them, -1 if none */
 int hn_model_stash_kept(void);     /* STASH_KEPT as the home must count it */
 int hn_model_stash_dropped(void);  /* STASH_DROPPED as the home must count it */
 int hn_model_stash_open(void);     /* stashing writes not yet counted */

@@ -234,6 +234,10 @@ static void match_w(void) {
     }
     if (!!b->last != (w->seen == w->beats))
       hn_err(NULL, w->lidx, "memory W beat %d has WLAST %d", beat, b->last);
+    if (((w->poison >> (beat & 1)) & 1) && !b->user)
+      hn_err(NULL, w->lidx,
+             "memory W beat %d of #%d dropped the poison of its data", beat,
+             w->serial);
     free(b);
     if (w->seen >= w->beats) {
       hn.w_head = w->next;
@@ -320,6 +324,8 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
   w->any_mask = 0;
   w->serial = x->serial;
   w->mask = x->wr_cond == WR_IO ? x->io_mask : LINE_MASK_ALL;
+  if (x->kind == OP_ATOMIC)
+    w->poison = (x->poison | (x->mr ? x->mr->poison : 0)) & 3;
   x->wr_left = 0;
   x->aw_seen = 1;
   push_wexp(w);
@@ -329,10 +335,10 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
 void hn_model_m_w(long long cycle, long long strb, int last, int user) {
   wbeat_t *b = (wbeat_t *)calloc(1, sizeof *b);
 
-  (void)user;
   hn_at(cycle);
   b->strb = (uint64_t)strb;
   b->last = last;
+  b->user = !!user;
   b->cycle = cycle;
   if (hn.wb_tail)
     hn.wb_tail->next = b;

@@ -196,6 +196,7 @@ struct txn {
   amask_t wb_src;     /* agents whose WB_DATA was taken */
   int operand_need;
   int operand_got;
+  int operand_poison;
   int data_need;
   int poison;
   int any_data;
@@ -241,6 +242,7 @@ typedef struct wexp {
   int beats;
   int seen;
   int serial;
+  int poison; /* beats that must carry WUSER */
   uint64_t lidx;
   struct wexp *next;
 } wexp_t;
@@ -248,6 +250,7 @@ typedef struct wexp {
 typedef struct wbeat {
   uint64_t strb;
   int last;
+  int user;
   long long cycle;
   struct wbeat *next;
 } wbeat_t;
@@ -302,6 +305,7 @@ typedef struct {
   int errors;
   int printed;
   int bad_inputs;
+  int bad_src; /* agent of the last of them, -1 before the first */
   int retries;
   int stash_kept;
   int stash_dropped;
@@ -348,7 +352,7 @@ extern model_t hn_model_ctx;
 /* hn_model.c */
 void hn_err(const txn_t *x, uint64_t lidx, const char *fmt, ...)
     __attribute__((format(printf, 3, 4)));
-void hn_bad_input(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
+void hn_bad_input(int src, const char *fmt, ...) __attribute__((format(printf, 2, 3)));
 line_t *hn_line(uint64_t lidx, int create);
 txn_t *hn_txn_new(int kind, uint64_t line);
 void hn_txn_link_line(txn_t *x);

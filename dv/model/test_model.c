@@ -1050,6 +1050,131 @@ static void test_poison(void) {
         hn_model_errors());
 }
 
+/* An atomic from agent 1 on line n owned by agent 2 in M, which answers the
+ * RECALL with RECALL_DATA and beats poisoned as in wb_poison. The operand
+ * beat is poisoned with operand_poison. */
+static void atomic_recall_dirty(long long n, int wb_poison, int operand_poison,
+                                int result_poison) {
+  gets_on_i(2, 5, 3, n);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 1, 8, LN(n), QOS0, 0, 0, 3);
+  tick(1);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 1, 8, 13, 0, 0, 0);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x4, 1, 0, 0, 13, LN(n));
+  tick(2);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, 13, 0, operand_poison);
+  tick(1);
+  rsp_in(HN_RSP_RECALL_DATA, 2, 13);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 13, 0, wb_poison & 1);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 2, HOME, 0, 13, 1, (wb_poison >> 1) & 1);
+  tick(1);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, 13, 0, 0, 0,
+                   result_poison);
+  tick(1);
+}
+
+static void mem_write_user(int trk, long long n, int user) {
+  hn_model_m_aw(cyc, trk, MEM(n), 1, 5, 1);
+  hn_model_m_w(cyc, ALL_STRB, 0, user & 1);
+  tick(1);
+  hn_model_m_w(cyc, ALL_STRB, 1, (user >> 1) & 1);
+  tick(1);
+  hn_model_m_b(cyc, trk, 0);
+  tick(1);
+}
+
+static void test_poisoned_atomic_dirty(void) {
+  /* the recalled line still reaches memory, its poisoned beat with WUSER */
+  setup(4, 16);
+  atomic_recall_dirty(0xb0, 1, 0, 1);
+  mem_write_user(13, 0xb0, 1);
+  rsp_in(HN_RSP_COMP_ACK, 1, 13);
+  CHECK(finish() == 0, "poisoned atomic, line written");
+
+  setup(4, 16);
+  atomic_recall_dirty(0xb1, 1, 0, 1);
+  rsp_in(HN_RSP_COMP_ACK, 1, 13);
+  CHECK(finish() >= 1, "poisoned atomic on a dirty line without a write not "
+        "flagged");
+
+  setup(4, 16);
+  atomic_recall_dirty(0xb2, 1, 0, 1);
+  mem_write_user(13, 0xb2, 0);
+  rsp_in(HN_RSP_COMP_ACK, 1, 13);
+  CHECK(hn_model_errors() == 1, "write without WUSER on the poisoned beat: "
+        "%d errors", hn_model_errors());
+
+  setup(4, 16);
+  atomic_recall_dirty(0xb3, 1, 0, 0);
+  CHECK(hn_model_errors() == 1, "result from poisoned data without poison: "
+        "%d errors", hn_model_errors());
+
+  /* a poisoned operand: the result may carry poison or not, and the dirty
+     line is written */
+  for (int p = 0; p < 2; p++) {
+    setup(4, 16);
+    atomic_recall_dirty(0xb4, 0, 1, p);
+    mem_write_user(13, 0xb4, 0);
+    rsp_in(HN_RSP_COMP_ACK, 1, 13);
+    CHECK(finish() == 0, "poisoned operand, result poison %d", p);
+  }
+  setup(4, 16);
+  atomic_recall_dirty(0xb5, 0, 1, 1);
+  rsp_in(HN_RSP_COMP_ACK, 1, 13);
+  CHECK(finish() >= 1, "poisoned operand on a dirty line without a write not "
+        "flagged");
+
+  /* a line read poisoned from memory may be left unwritten */
+  setup(4, 16);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 1, 8, LN(0xb6), QOS0, 0, 0, 3);
+  tick(1);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 1, 8, 13, 0, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, 13, 0, 0);
+  tick(1);
+  hn_model_m_ar(cyc, 13, MEM(0xb6), 1, 5, 1);
+  tick(3);
+  hn_model_m_r(cyc, 13, 0, 0, 1);
+  tick(1);
+  hn_model_m_r(cyc, 13, 0, 1, 0);
+  tick(1);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, 13, 0, 0, 0, 1);
+  tick(1);
+  rsp_in(HN_RSP_COMP_ACK, 1, 13);
+  CHECK(finish() == 0, "poisoned memory line, no write");
+}
+
+/* An OPERAND for an idle tracker, and one from an agent whose atomic the
+ * tracker does not serve, are dropped and name their sender */
+static void test_stray_operand(void) {
+  setup(16, 64);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 15, HOME, 0, 58, 0, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1 && hn_model_bad_input_src() == 15,
+        "OPERAND for an idle tracker: %d bad inputs, last from %d",
+        hn_model_bad_inputs(), hn_model_bad_input_src());
+  hn_model_req(cyc, HN_REQ_ATOMIC, 6, 8, LN(0xb8), QOS0, 0, 0, 1);
+  tick(1);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 6, 8, 58, 0, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 9, HOME, 0, 58, 0, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 2 && hn_model_bad_input_src() == 9,
+        "OPERAND from another agent: %d bad inputs, last from %d",
+        hn_model_bad_inputs(), hn_model_bad_input_src());
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 6, HOME, 8, 58, 0, 0);
+  tick(1);
+  mem_read(58, 0xb8);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 6, 8, 58, 0, 0, 0, 0);
+  tick(1);
+  mem_write(58, 0xb8, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 6, 58);
+  CHECK(hn_model_bad_inputs() == 2, "own OPERAND taken: %d bad inputs",
+        hn_model_bad_inputs());
+  CHECK(finish() == 0, "errors");
+}
+
 /* Thousands of lines through I, P and back to I with trackers reused, to
  * exercise the freeing of finished requests */
 static void test_long_run(void) {
@@ -2024,6 +2149,8 @@ int main(void) {
   test_io_read_then_getx();
   test_io_write_meets_atomic();
   test_poison();
+  test_poisoned_atomic_dirty();
+  test_stray_operand();
   test_long_run();
   test_stash_on_i_full();
   test_stash_on_i_partial();

@@ -193,6 +193,7 @@ import "DPI-C" function int hn_model_open();
 import "DPI-C" function longint hn_model_oldest_age(longint cycle);
 import "DPI-C" function int hn_model_retries();
 import "DPI-C" function int hn_model_bad_inputs();
+import "DPI-C" function int hn_model_bad_input_src();
 import "DPI-C" function int hn_model_stash_kept();
 import "DPI-C" function int hn_model_stash_dropped();
 import "DPI-C" function int hn_model_stash_open();
