@@ -203,6 +203,12 @@ Tests
        stashing registers at their reset values in the first cycle after
        it, a hint refused until software enables stashing again, then a
        stash kept
+   * - test_atomic_poison_dirty
+     - an ADD on a line that another agent holds in M after a store to its
+       second beat, with the line read poisoned in its first beat, with the
+       atomic's OPERAND poisoned, and with neither. The recalled line must
+       reach memory (the poisoned beat with WUSER) and a GETS from a third
+       agent must read the store
    * - test_stash_bench
      - the testbench's own handling of DATA_STASH, without the home
    * - test_random_stash

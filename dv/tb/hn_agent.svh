@@ -170,11 +170,12 @@ class hn_agent;
   int n_stash_evicted;  // kept lines written back by the agent
   bit from_stash[line_addr_t];  // lines held since a kept stash
 
-  // Tests may hold forwards of one kind back until a cycle, and poison one
-  // beat of the next write-back (-1 for none)
+  // Tests may hold forwards of one kind back until a cycle, poison one
+  // beat of the next write-back (-1 for none) and poison the next OPERAND
   fwd_op_e hold_fwd_op = FWD_INV;
   longint hold_fwd_until;
   int poison_wb_beat = -1;
+  bit poison_operand;
 
   // Tests may hold one kind of RSP back until a cycle while others pass
   rsp_op_e hold_rsp_op = RSP_RETRY;
@@ -265,6 +266,7 @@ class hn_agent;
     stash_evict_kept = 0;
     hold_fwd_until = 0;
     poison_wb_beat = -1;
+    poison_operand = 0;
     crd_req = 0;
     crd_rsp = 0;
     crd_dat = 0;
@@ -928,7 +930,13 @@ class hn_agent;
           b[63:0] = r.op_h.value;
           b[127:64] = r.op_h.compare;
           send_dat(DAT_OPERAND, r.txn, m.trk, 1'b0, b);
+          if (poison_operand) begin
+            dat_q[$].poison = 1'b1;
+            chk.note($sformatf("%s poisons its OPERAND", name()));
+            poison_operand = 0;
+          end
           r.op_h.operands++;
+          r.op_h.trk = int'(m.trk);
           r.operand_sent = 1;
           r.trk = m.trk;
         end else begin
