@@ -209,6 +209,11 @@ Tests
        atomic's OPERAND poisoned, and with neither. The recalled line must
        reach memory (the poisoned beat with WUSER) and a GETS from a third
        agent must read the store
+   * - test_reset_outputs
+     - every valid, ready and credit output low at power-up and in every
+       cycle of three resets driven at a random cycle of traffic, the
+       last two with an APB access phase in their first cycle, each
+       followed by an APB and an I/O read in the first cycle after reset
    * - test_stash_bench
      - the testbench's own handling of DATA_STASH, without the home
    * - test_random_stash

@@ -71,6 +71,27 @@ module tb_top
   hn_tb_if u_if (.clk(clk));
   logic irq;
 
+  assign u_if.rst_n = rst_n;
+  assign u_if.req_ready = req_ready;
+  assign u_if.req_crd = agent_vec_t'(req_crd);
+  assign u_if.fwd_valid = fwd_valid;
+  assign u_if.rsp_out_valid = rsp_out_valid;
+  assign u_if.rsp_in_ready = rsp_in_ready;
+  assign u_if.rsp_in_crd = agent_vec_t'(rsp_in_crd);
+  assign u_if.dat_out_valid = dat_out_valid;
+  assign u_if.dat_in_ready = dat_in_ready;
+  assign u_if.dat_in_crd = agent_vec_t'(dat_in_crd);
+  assign u_if.m_awvalid = m_req.awvalid;
+  assign u_if.m_wvalid = m_req.wvalid;
+  assign u_if.m_bready = m_req.bready;
+  assign u_if.m_arvalid = m_req.arvalid;
+  assign u_if.m_rready = m_req.rready;
+  assign u_if.s_awready = s_rsp.awready;
+  assign u_if.s_wready = s_rsp.wready;
+  assign u_if.s_bvalid = s_rsp.bvalid;
+  assign u_if.s_arready = s_rsp.arready;
+  assign u_if.s_rvalid = s_rsp.rvalid;
+
   // SRAM error injection and the interrupt pin
   hn_sram_if u_sram (.clk(clk));
   assign u_sram.irq = irq;
