@@ -209,6 +209,12 @@ Tests
        atomic's OPERAND poisoned, and with neither. The recalled line must
        reach memory (the poisoned beat with WUSER) and a GETS from a third
        agent must read the store
+   * - test_stray_operand
+     - an OPERAND for an idle tracker right after bring-up, then atomics of
+       one agent until one gets that tracker, and an OPERAND from another
+       agent ahead of a waiting atomic's own. Each stray beat is one
+       PROTOCOL error naming its sender in ERR_INFO, and the atomic is
+       served with its own operand
    * - test_reset_outputs
      - every valid, ready and credit output low at power-up and in every
        cycle of three resets driven at a random cycle of traffic, the

@@ -27,6 +27,7 @@ package hn_tb_pkg;
   `include "test_stash.svh"
   `include "test_coarse.svh"
   `include "test_atomic_dirty.svh"
+  `include "test_stray_operand.svh"
   `include "test_reset_outputs.svh"
   `include "hn_tests.svh"
 endpackage

@@ -17,6 +17,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_stash t_stash;
   hn_test_coarse t_coarse;
   hn_test_atomic_dirty t_atomic_dirty;
+  hn_test_stray_operand t_stray_operand;
   hn_test_reset_outputs t_reset_outputs;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
@@ -50,6 +51,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_coarse.knows(name)) return t_coarse;
   t_atomic_dirty = new(c, e, v, name, s);
   if (t_atomic_dirty.knows(name)) return t_atomic_dirty;
+  t_stray_operand = new(c, e, v, name, s);
+  if (t_stray_operand.knows(name)) return t_stray_operand;
   t_reset_outputs = new(c, e, v, name, s);
   if (t_reset_outputs.knows(name)) return t_reset_outputs;
   // nobody knows it, so the base reports it and fails
