@@ -203,6 +203,23 @@ Tests
        stashing registers at their reset values in the first cycle after
        it, a hint refused until software enables stashing again, then a
        stash kept
+   * - test_atomic_poison_dirty
+     - an ADD on a line that another agent holds in M after a store to its
+       second beat, with the line read poisoned in its first beat, with the
+       atomic's OPERAND poisoned, and with neither. The recalled line must
+       reach memory (the poisoned beat with WUSER) and a GETS from a third
+       agent must read the store
+   * - test_stray_operand
+     - an OPERAND for an idle tracker right after bring-up, then atomics of
+       one agent until one gets that tracker, and an OPERAND from another
+       agent ahead of a waiting atomic's own. Each stray beat is one
+       PROTOCOL error naming its sender in ERR_INFO, and the atomic is
+       served with its own operand
+   * - test_reset_outputs
+     - every valid, ready and credit output low at power-up and in every
+       cycle of three resets driven at a random cycle of traffic, the
+       last two with an APB access phase in their first cycle, each
+       followed by an APB and an I/O read in the first cycle after reset
    * - test_stash_bench
      - the testbench's own handling of DATA_STASH, without the home
    * - test_random_stash
