@@ -2,7 +2,9 @@
 // REQ_CREDITS requests, and each cycle one queue head or one internal I/O or
 // RAS request is given a tracker, or a RETRY when its class may not take
 // one. Retried sources wait per class in age order, and a CRD_GRANT reserves
-// a tracker for the resend, so a granted request is never retried. The pick
+// a tracker for the resend, so a granted request is never retried. An I/O
+// or RAS request that INT_PASS_GRANTS grants have passed holds back the
+// grants that would take its room and goes ahead of the heads. The pick
 // sees only registered room flags and ends in the allocation register, which
 // the trackers, the data buffer and D0 take in the next cycle. The round
 // robin over the heads runs in groups of eight, so the winner's kind is known
@@ -184,6 +186,10 @@ module pvh_req_in
   logic amo_new;
   logic io_cap_ok;
   logic ras_cap_ok;
+  logic [2:1] short_cls;
+  logic io_due_r;
+  logic ras_due_r;
+  logic int_hold;
   logic [WQ_N-1:0] gsel;
   logic grant_cand;
   src_t grant_src;
@@ -257,6 +263,11 @@ module pvh_req_in
   assign io_elig  = i_io_valid && i_alloc_avail && can_new[POOL_IO] && io_cap_ok;
   assign ras_elig = i_ras_valid && i_alloc_avail && can_new[POOL_RAS] && ras_cap_ok;
 
+  // A due internal request below its cap stops every grant that would take
+  // shared room. A class 1 or 2 grant that its own reservation covers
+  // still goes.
+  assign int_hold = (io_due_r && io_cap_ok) || (ras_due_r && ras_cap_ok);
+
   // ---------------------------------------------------------------------
   // One head a cycle
   // ---------------------------------------------------------------------
@@ -292,6 +303,8 @@ module pvh_req_in
   logic arb_valid;
   logic io_first;
   logic io_take;
+  logic ras_take;
+  logic int_take;
   logic [AGENTS-1:0] early_src;
   logic early_head;
   logic early_alloc;
@@ -429,11 +442,14 @@ module pvh_req_in
   assign early_kind = any_wb ? pick_wb.kind : pick_other.kind;
 
   // The I/O valid arrives late from pvh_iocoh, so it only decides at the
-  // end whether I/O, which sits between the heads and RAS, comes first.
+  // end whether I/O, which sits between the heads and RAS, comes first. A
+  // due I/O or RAS request takes the pick from the heads in the same way.
   assign io_first = arb_mask_r[ARB_IO] ? !pick_other.heads_masked :
       (!pick_other.any_masked && !pick_other.heads_req);
-  assign io_take = io_elig && !any_wb && io_first;
-  assign arb_grant = io_take ? ARB_N'(1) << ARB_IO : arb_early;
+  assign io_take = io_elig && !any_wb && (io_first || io_due_r);
+  assign ras_take = ras_elig && !any_wb && ras_due_r && !io_take;
+  assign int_take = io_take || ras_take;
+  assign arb_grant = io_take ? ARB_N'(1) << ARB_IO : ras_take ? ARB_N'(1) << ARB_RAS : arb_early;
   assign arb_valid = any_wb || (arb_other_req != '0) || io_take;
 
   // Pointer: every position above the winner
@@ -466,14 +482,15 @@ module pvh_req_in
   assign win_cls = early_head ? early_kind.cls : 2'd0;
   assign early_alloc = arb_early[ARB_RAS] || (early_head && early_kind.alloc);
 
-  // A head or RAS picked early loses to I/O when I/O comes first
+  // A head or RAS picked early loses to I/O when I/O comes first, and a
+  // head loses to a due RAS request
   assign win_io = io_take;
-  assign win_ras = arb_early[ARB_RAS] && !io_take;
-  assign win_src = io_take ? '0 : early_src;
-  assign win_amo = early_amo && !io_take;
-  assign win_granted = early_granted && !io_take;
-  assign win_alloc = io_take || early_alloc;
-  assign win_retry = early_head && !early_kind.alloc && !io_take;
+  assign win_ras = (arb_early[ARB_RAS] && !io_take) || ras_take;
+  assign win_src = int_take ? '0 : early_src;
+  assign win_amo = early_amo && !int_take;
+  assign win_granted = early_granted && !int_take;
+  assign win_alloc = int_take || early_alloc;
+  assign win_retry = early_head && !early_kind.alloc && !int_take;
   // The retried head as a one-hot vector, from each head's own flag
   assign retry_hit = win_src & ~hd_alloc_ok;
   assign q_pop = win_src;
@@ -509,6 +526,42 @@ module pvh_req_in
   assign o_ras_ready = win_ras;
   assign o_io_trk = i_alloc_trk;
   assign o_ras_trk = i_alloc_trk;
+
+  // Grants that pass a waiting I/O or RAS request, counted until it is
+  // taken or drops its valid
+  localparam int unsigned PASS_W = $clog2(INT_PASS_GRANTS + 1);
+
+  logic [PASS_W-1:0] io_pass_r;
+  logic [PASS_W-1:0] ras_pass_r;
+  logic [PASS_W-1:0] io_pass_nxt;
+  logic [PASS_W-1:0] ras_pass_nxt;
+
+  function automatic logic [PASS_W-1:0] count_pass(logic [PASS_W-1:0] count, logic waiting,
+                                                   logic passed);
+    if (!waiting) begin
+      return '0;
+    end else if (passed && (count != PASS_W'(INT_PASS_GRANTS))) begin
+      return count + 1'b1;
+    end
+    return count;
+  endfunction
+
+  assign io_pass_nxt  = count_pass(io_pass_r, i_io_valid && !win_io, grant_now);
+  assign ras_pass_nxt = count_pass(ras_pass_r, i_ras_valid && !win_ras, grant_now);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      io_pass_r  <= '0;
+      ras_pass_r <= '0;
+      io_due_r   <= 1'b0;
+      ras_due_r  <= 1'b0;
+    end else begin
+      io_pass_r  <= io_pass_nxt;
+      ras_pass_r <= ras_pass_nxt;
+      io_due_r   <= (io_pass_nxt == PASS_W'(INT_PASS_GRANTS));
+      ras_due_r  <= (ras_pass_nxt == PASS_W'(INT_PASS_GRANTS));
+    end
+  end
 
   // Allocation register
   logic alloc_valid_r;
@@ -564,6 +617,7 @@ module pvh_req_in
       .o_pend_amo_nz  (pend_amo_nz),
       .o_amo_room1    (amo_room1),
       .o_amo_new      (amo_new),
+      .o_short        (short_cls),
       .o_io_cap_ok    (io_cap_ok),
       .o_ras_cap_ok   (ras_cap_ok)
   );
@@ -576,7 +630,12 @@ module pvh_req_in
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_age_limit (i_cfg.age_limit),
-      .i_room      ({can1[POOL_C0] && amo_room1, can1[POOL_C2], can1[POOL_C1], can1[POOL_C0]}),
+      .i_room      ({
+        can1[POOL_C0] && amo_room1 && !int_hold,
+        can1[POOL_C2] && (!int_hold || short_cls[2]),
+        can1[POOL_C1] && (!int_hold || short_cls[1]),
+        can1[POOL_C0] && !int_hold
+      }),
       .i_retry_hit (retry_hit),
       .i_retry_src (win_id),
       .i_head_amo  (hd_amo),
@@ -654,7 +713,7 @@ module pvh_req_in
     err_hit[ERR_REQ_CRD] = req_fire && !req_ok;
     err_hit[ERR_RSP_CRD] = rsp_fire && !o_rsp_in_ok;
     err_hit[ERR_DAT_CRD] = dat_fire && !o_dat_in_ok;
-    err_hit[ERR_GRANT] = win_grant_bad && !io_take;
+    err_hit[ERR_GRANT] = win_grant_bad && !int_take;
     err_in[ERR_REQ_CRD] = '{
         valid: 1'b1,
         kind: ERR_PROTOCOL,
@@ -780,6 +839,17 @@ module pvh_req_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_now && win_retry));
   a_granted_never_retried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_retry |-> !win_granted && !win_wb);
+  // A due internal request with room goes ahead of every head, I/O first
+  a_io_due_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      io_due_r && io_elig && !any_wb |-> win_io);
+  a_ras_due_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ras_due_r && ras_elig && !any_wb && !win_io |-> win_ras);
+  a_due_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (io_due_r == (io_pass_r == PASS_W'(INT_PASS_GRANTS))) &&
+      (ras_due_r == (ras_pass_r == PASS_W'(INT_PASS_GRANTS))));
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_req_ready && !o_rsp_in_ready && !o_dat_in_ready);
 

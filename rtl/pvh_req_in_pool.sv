@@ -41,6 +41,8 @@ module pvh_req_in_pool
     output logic                   o_pend_amo_nz,
     output logic                   o_amo_room1,
     output logic                   o_amo_new,
+    // Class 1 and 2 short of their reservations
+    output logic [              2:1] o_short,
     output logic                   o_io_cap_ok,
     output logic                   o_ras_cap_ok
 );
@@ -154,6 +156,7 @@ module pvh_req_in_pool
   assign o_amo_room1   = amo_room1_r;
   assign o_io_cap_ok   = io_cap_r;
   assign o_ras_cap_ok  = ras_cap_r;
+  assign o_short       = {short_c2_r, short_c1_r};
 
   // Room left for a new request once this cycle's grant has claimed its
   // tracker. A class 1 or 2 grant takes from its own reservation first,

@@ -14,6 +14,9 @@ module tb_req_in;
   // AGE_LIMIT cycles, no more than 4 x AGENTS - 1 other grants go in cycles
   // where its class could take one
   localparam int GRANT_PASS_BOUND = 4 * int'(AGENTS) - 1;
+  // A waiting I/O or RAS request below its cap is passed by at most this
+  // many grants that take shared room, then goes ahead of them
+  localparam int INT_PASS_BOUND = int'(INT_PASS_GRANTS);
 
   // -----------------------------------------------------------------------
   // Design
@@ -171,6 +174,8 @@ module tb_req_in;
     rsp_msg_t rsp;
     bit retry_taken;
     agent_t retry_src;
+    bit grant_taken;
+    logic [3:0] grant_sel;
     err_evt_t err;
     err_cnt_t err_cnt;
   } rec_t;
@@ -204,6 +209,12 @@ module tb_req_in;
   int m_owed[3][AGENTS];
   int m_owed_age[3][AGENTS];
   bit m_en = 0;
+  // Grants that passed the waiting I/O and RAS requests, as the rule counts
+  // them and as the bound counts them
+  int m_io_pass = 0;
+  int m_ras_pass = 0;
+  int m_io_shared = 0;
+  int m_ras_shared = 0;
   int exp_err = 0;
   int obs_err = 0;
   int obs_err_cnt = 0;
@@ -221,6 +232,9 @@ module tb_req_in;
   int n_io = 0;
   int n_ras = 0;
   int n_io_hint = 0;
+  int n_io_due = 0;
+  int n_ras_due = 0;
+  int n_int_passed_max = 0;
   int n_ras_hint = 0;
   int n_amo_cap = 0;
   int n_granted_alloc = 0;
@@ -266,6 +280,10 @@ module tb_req_in;
       m_wait[q].delete();
     end
     m_rsp_q.delete();
+    m_io_pass = 0;
+    m_ras_pass = 0;
+    m_io_shared = 0;
+    m_ras_shared = 0;
   endfunction
 
   // A source joins the back of a wait queue behind every entry waiting now
@@ -420,6 +438,10 @@ module tb_req_in;
     int amo_claims;
     bit en;
     bit aged;
+    bit io_due;
+    bit ras_due;
+    bit int_hold;
+    bit grant_shared;
 
     if (r.err.valid) begin
       obs_err++;
@@ -477,11 +499,39 @@ module tb_req_in;
 
     // Pool rooms and the grant the rules call for
     rooms(r, room, short_of);
+
+    // Bound of a waiting I/O or RAS request below its cap, on the grants
+    // the unit made. A class 1 or 2 grant that its own reservation covers
+    // leaves the shared room as it was and does not count.
+    grant_shared = r.grant_taken && !((r.grant_sel[1] && short_of[POOL_C1] > 0) ||
+                                      (r.grant_sel[2] && short_of[POOL_C2] > 0));
+    if (!r.io_valid || r.io_ready) m_io_shared = 0;
+    else if (grant_shared && m_used[POOL_IO] < IO_TRK_CAP) m_io_shared++;
+    if (!r.ras_valid || r.ras_ready) m_ras_shared = 0;
+    else if (grant_shared && m_used[POOL_RAS] < RAS_TRK_CAP) m_ras_shared++;
+    if (m_io_shared > n_int_passed_max) n_int_passed_max = m_io_shared;
+    if (m_ras_shared > n_int_passed_max) n_int_passed_max = m_ras_shared;
+    if (m_io_shared > INT_PASS_BOUND || m_ras_shared > INT_PASS_BOUND) begin
+      fail($sformatf("waiting %s request passed by %0d grants, bound %0d",
+                     (m_io_shared > INT_PASS_BOUND) ? "I/O" : "RAS",
+                     (m_io_shared > INT_PASS_BOUND) ? m_io_shared : m_ras_shared,
+                     INT_PASS_BOUND));
+      m_io_shared = 0;
+      m_ras_shared = 0;
+    end
     amo_claims = m_amo_used + m_pend_amo;
-    cand[0] = (m_wait[0].size() > 0) && room[POOL_C0] >= 1;
-    cand[1] = (m_wait[1].size() > 0) && room[POOL_C1] >= 1;
-    cand[2] = (m_wait[2].size() > 0) && room[POOL_C2] >= 1;
-    cand[3] = (m_wait[3].size() > 0) && room[POOL_C0] >= 1 && amo_claims < AMO_CAP;
+    // A due I/O or RAS request below its cap stops the grants that would
+    // take shared room
+    io_due = (m_io_pass >= INT_PASS_BOUND);
+    ras_due = (m_ras_pass >= INT_PASS_BOUND);
+    int_hold = (io_due && m_used[POOL_IO] < IO_TRK_CAP) ||
+        (ras_due && m_used[POOL_RAS] < RAS_TRK_CAP);
+    cand[0] = (m_wait[0].size() > 0) && room[POOL_C0] >= 1 && !int_hold;
+    cand[1] = (m_wait[1].size() > 0) && room[POOL_C1] >= 1 &&
+        (!int_hold || short_of[POOL_C1] > 0);
+    cand[2] = (m_wait[2].size() > 0) && room[POOL_C2] >= 1 &&
+        (!int_hold || short_of[POOL_C2] > 0);
+    cand[3] = (m_wait[3].size() > 0) && room[POOL_C0] >= 1 && amo_claims < AMO_CAP && !int_hold;
     any_cand = cand[0] || cand[1] || cand[2] || cand[3];
     // A write of the age limit takes effect one cycle late, so the choice
     // of this cycle compares the ages with the limit of the cycle before
@@ -583,6 +633,15 @@ module tb_req_in;
     if ((r.io_ready && !r.alloc_valid) || (r.ras_ready && !r.alloc_valid)) begin
       fail("internal request accepted without allocation");
     end
+    // A due internal request that can go goes ahead of the heads, I/O first
+    if (!any_wb && io_due && io_ok && !r.io_ready) begin
+      fail("due I/O request not taken");
+    end
+    if (!any_wb && ras_due && ras_ok && !r.io_ready && !r.ras_ready) begin
+      fail("due RAS request not taken");
+    end
+    if (io_due && r.io_ready) n_io_due++;
+    if (ras_due && r.ras_ready) n_ras_due++;
 
     // Allocation
     if (r.alloc_valid) begin
@@ -691,6 +750,13 @@ module tb_req_in;
         end
       end
     end
+
+    // Grants that pass the waiting internal requests, as the rule counts
+    // them
+    if (!r.io_valid || r.io_ready) m_io_pass = 0;
+    else if (grant_exp && m_io_pass < INT_PASS_BOUND) m_io_pass++;
+    if (!r.ras_valid || r.ras_ready) m_ras_pass = 0;
+    else if (grant_exp && m_ras_pass < INT_PASS_BOUND) m_ras_pass++;
 
     // Grant
     if (grant_exp) begin
@@ -1187,6 +1253,8 @@ module tb_req_in;
     r.rsp = rsp;
     r.retry_taken = dut.win_retry;
     r.retry_src = agent_t'(dut.win_id);
+    r.grant_taken = dut.grant_now;
+    r.grant_sel = dut.gsel;
     r.err = err;
     r.err_cnt = err_cnt;
     return r;
@@ -1441,7 +1509,7 @@ module tb_req_in;
         n_amo_cap == 0 || n_nocrd[0] == 0 || n_nocrd[1] == 0 || n_nocrd[2] == 0 ||
         n_free_retry == 0 || n_free_grant == 0 || n_free_pick == 0 || n_free_grant_pick == 0 ||
         n_free_b2b_full == 0 || n_grant_pick == 0 || n_io_hint == 0 || n_ras_hint == 0 ||
-        n_age_first == 0 || n_age_second == 0) begin
+        n_age_first == 0 || n_age_second == 0 || n_io_due == 0 || n_ras_due == 0) begin
       fail("coverage goal missed");
     end
     $display("allocs %0d retries %0d (atomic %0d, at cap %0d) grants c0 %0d c1 %0d c2 %0d amo %0d",
@@ -1455,6 +1523,8 @@ module tb_req_in;
              n_io, n_ras, obs_err);
     $display("I/O allocations with STASH set %0d, RAS requests with a stray hint %0d", n_io_hint,
              n_ras_hint);
+    $display("due allocations: io %0d, ras %0d; most grants past a waiting one %0d (bound %0d)",
+             n_io_due, n_ras_due, n_int_passed_max, INT_PASS_BOUND);
     $display("transfers without a credit: REQ %0d, RSP in %0d, DATA in %0d", n_nocrd[0],
              n_nocrd[1], n_nocrd[2]);
     $display("frees beside a retry %0d, a grant %0d, a pick %0d, a grant and a pick %0d",
