@@ -1038,6 +1038,57 @@ module fv_req_in
       !rsp_valid || (((rsp.op == RSP_RETRY) || (rsp.op == RSP_CRD_GRANT)) &&
                      (rsp.dst < agent_t'(AGENTS))));
 
+  // A waiting I/O or RAS request below its cap is passed by at most
+  // INT_PASS_GRANTS grants that take shared room. A class 1 or 2 grant that
+  // its own reservation covers does not count.
+  localparam int unsigned PASS_W = $clog2(INT_PASS_GRANTS + 1);
+
+  logic grant_shared;
+  logic [PASS_W:0] io_passed_r;
+  logic [PASS_W:0] ras_passed_r;
+
+  assign grant_shared = u_req_in.grant_now &&
+      !(u_req_in.gsel[1] && u_req_in.u_pool.short_c1_r) &&
+      !(u_req_in.gsel[2] && u_req_in.u_pool.short_c2_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_io_valid || io_ready) begin
+      io_passed_r <= '0;
+    end else if (grant_shared && u_req_in.io_cap_ok && (io_passed_r != '1)) begin
+      io_passed_r <= io_passed_r + 1'b1;
+    end
+    if (!i_rst_n || !i_ras_valid || ras_ready) begin
+      ras_passed_r <= '0;
+    end else if (grant_shared && u_req_in.ras_cap_ok && (ras_passed_r != '1)) begin
+      ras_passed_r <= ras_passed_r + 1'b1;
+    end
+  end
+
+  a_io_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      io_passed_r <= (PASS_W + 1)'(INT_PASS_GRANTS));
+  a_ras_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ras_passed_r <= (PASS_W + 1)'(INT_PASS_GRANTS));
+
+  // The unit's own counts are at least the harness's, and due once full
+  logic int_pass_ok;
+
+  always_comb begin
+    int_pass_ok = (u_req_in.io_pass_r <= PASS_W'(INT_PASS_GRANTS)) &&
+        (u_req_in.ras_pass_r <= PASS_W'(INT_PASS_GRANTS)) &&
+        (io_passed_r <= (PASS_W + 1)'(u_req_in.io_pass_r)) &&
+        (ras_passed_r <= (PASS_W + 1)'(u_req_in.ras_pass_r)) &&
+        (u_req_in.io_due_r == (u_req_in.io_pass_r == PASS_W'(INT_PASS_GRANTS))) &&
+        (u_req_in.ras_due_r == (u_req_in.ras_pass_r == PASS_W'(INT_PASS_GRANTS)));
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      h_int_pass : assert (int_pass_ok);
+    end
+  end
+
   // Scenarios the bound reaches
   c_retry :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) retry_new);
