@@ -443,8 +443,9 @@ Entries enter a wait queue at the back, and at most one entry is pushed a
 cycle, so every waiting entry has an age of its own. We call a cycle a
 grant opportunity of a class when that class's pool has room for one more
 claim (for atomics the operand store as well), no write-back at a queue head
-can take a tracker, the response queue has room and the home is enabled.
-A grant is made in every such cycle.
+can take a tracker, no due I/O or RAS request holds the grants back (see
+below), the response queue has room and the home is enabled. A grant is
+made in every such cycle.
 
 Take an entry that has waited AGE_LIMIT cycles, counted from the cycle its
 RETRY was decided, or from its previous grant if it went to the back
@@ -480,15 +481,38 @@ free, and R the sum of the three reservations in RESERVE (4 at reset). Take
 a saturated slice in which no write-back reaches a queue head, the response
 queue never fills and classes 1 and 2 never fall short of their
 reservations while the source waits. Then every tracker outside the
-reservations that frees gives the class one grant opportunity in the next
-cycle, because a new request, the I/O port and RAS need room for two in a
-cycle with a grant. At least TRACKERS - R such trackers free in any H
-cycles, so a retried source waits at most AGE_LIMIT + ⌈N / (TRACKERS -
-R)⌉ × H + 1 cycles for its grant, with N the opportunities of the table. At
-64 agents with the reset values and no atomics that is AGE_LIMIT + 4 × H +
-1, for example 857 cycles with H = 150, and with atomics waiting AGE_LIMIT
-+ 5 × H + 1. At 16 agents it is AGE_LIMIT + H + 1 without atomics and
-AGE_LIMIT + 2 × H + 1 with them.
+reservations that frees either gives the class one grant opportunity in
+the next cycle or goes to a due I/O or RAS request, because a new request
+and an I/O or RAS request that is not due need room for two in a cycle with
+a grant. An internal request only becomes due after K = INT_PASS_GRANTS =
+4 grants, and its count starts again with the source's next request, so
+while N grants are made each of the two internal sources takes at most
+⌊N / K⌋ + 1 trackers ahead of them. At most N + 2 × (⌊N / K⌋ + 1) trackers
+therefore free before the source's grant. At least TRACKERS - R such
+trackers free in any H cycles, so a retried source waits at most AGE_LIMIT
++ ⌈(N + 2 × ⌊N / K⌋ + 2) / (TRACKERS - R)⌉ × H + 1 cycles for its grant,
+with N the opportunities of the table. At 64 agents with the reset values
+and no atomics that is AGE_LIMIT + 5 × H + 1, for example 1,007 cycles
+with H = 150, and with atomics waiting AGE_LIMIT + 7 × H + 1. At 16 agents
+it is AGE_LIMIT + 2 × H + 1 with or without atomics.
+
+I/O and RAS requests are never retried and sit in no wait queue, so the
+intake counts for each of them the grants made while its request waits.
+Once K grants have been made it is due, and in the next cycle it holds back
+every grant that would take shared room, as long as it is below its cap. A
+class 1 or 2 grant that its own reservation covers still goes, because it
+leaves the shared room as it was. The due request also takes the pick from
+the heads, after the write-backs, so it is allocated in the first cycle in
+which its pool has room for one claim and no write-back can take a tracker.
+When both are due, I/O goes first. In the saturated slice above, an I/O
+request therefore waits for at most K grants, one allocation of a due RAS
+request and its own, that is K + 2 freed trackers outside the reservations.
+A RAS request can also see an I/O request go first twice, once due when
+the RAS request arrives and once more after the K grants, so it waits for
+at most K + 3. Both fit in TRACKERS - R at every build size, so either
+waits at most H + 1 cycles. When no source waits for a grant, neither is
+held back by grants, and both take their turns in the round robin with the
+heads.
 
 Trackers and serialization
 --------------------------

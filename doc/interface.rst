@@ -634,12 +634,13 @@ store, and an atomic beyond that is retried.
 
 Retries are counted per source and class, and separately per source for
 atomics. A tracker that frees goes first to a write-back waiting at a queue
-head, then to a CRD_GRANT, and only then to a new request. Grants go to the
-oldest waiting source of the highest class that has one, with atomic-only
-grants after the classes, except that a source that has waited more than
-AGE_LIMIT cycles wins over every class. A grant reserves a tracker for the
-resend (and for an atomic-only grant an operand entry too), so a granted
-request is never retried. A resend marked granted for which no grant is
+head, then to a due I/O or RAS operation (below), then to a CRD_GRANT, and
+only then to a new request. Grants go to the oldest waiting source of the
+highest class that has one, with atomic-only grants after the classes,
+except that a source that has waited more than AGE_LIMIT cycles wins over
+every class. A grant reserves a tracker for the resend (and for an
+atomic-only grant an operand entry too), so a granted request is never
+retried. A resend marked granted for which no grant is
 outstanding is handled as a new request and logged as a protocol error.
 The design description states how long a retried source can wait for its
 grant (Request intake, Grant bound).
@@ -648,7 +649,13 @@ PUTX and EJECT are never retried. A write-back waits at the head of its
 source queue only while the write-back pool and the shared trackers are all
 busy, so it can hold up the requests behind it from the same agent. I/O and
 RAS operations never get RETRY. They wait (the I/O port holds its ready low)
-and are capped at 16 and 2 trackers.
+and are capped at 16 and 2 trackers. An operation that has waited while 4
+CRD_GRANTs were sent is due. From the next cycle, while it is below its
+cap, no grant takes a shared tracker until the operation has one, and it
+goes ahead of every new request and granted resend. A class 1 or 2 grant
+that the class's own reservation covers still goes. When the I/O port and
+RAS both have an operation due, the I/O operation goes first. The design
+description states how long each can wait (Request intake, Grant bound).
 
 Where requests meet
 -------------------

@@ -460,18 +460,23 @@ credit. A tracker pool frees trackers after short or long holds, and the
 I/O port and RAS raise requests beside them. A model of the intake,
 written from the interface specification, follows every cycle: each
 source's requests are taken in order, a request that its class has no room
-for is retried, a tracker that frees goes to a waiting write-back first
-and then to a grant, the grant goes to the oldest head past the age limit
-or else the highest class, reservations and caps hold, and every credit
-comes back to its own source. The age limit is lowered and restored under
-traffic, and a reset comes in the middle of the run.
+for is retried, a tracker that frees goes to a waiting write-back first,
+then to a due I/O or RAS request and then to a grant, the grant goes to
+the oldest head past the age limit or else the highest class,
+reservations and caps hold, and every credit comes back to its own source.
+The age limit is lowered and restored under traffic, and a reset comes in
+the middle of the run.
 
 The model also checks the grant bound of the design description. For every
 waiting source that has waited the age limit, it counts the grants that go
 to others in cycles where the source's class could take one, and the count
 may pass neither the entries that were waiting when the source was pushed
 nor 4 x AGENTS - 1. In the runs of this tree the largest count was 9 at 4
-agents, 38 at 16 and 125 at 64.
+agents, 37 at 16 and 141 at 64. For the I/O port and RAS it counts, from
+the grants the unit makes, those that take shared room while a request
+waits below its cap, and more than INT_PASS_GRANTS fails the run. The
+count reached 4 in every run, and each run allocated between 95 and 491
+I/O requests and between 66 and 253 RAS requests while due.
 
 Line writes
 -----------
@@ -919,8 +924,10 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        atomics in flight (holding a tracker or granted) and at most
        IO_TRK_CAP I/O trackers held, as the harness counts them from the
        picks, frees and grants; the allocation register repeats the pick,
-       the free count never goes below zero, and a granted resend at a
-       queue head always finds a free tracker
+       the free count never goes below zero, a granted resend at a queue
+       head always finds a free tracker, and a waiting I/O or RAS request
+       below its cap is passed by at most INT_PASS_GRANTS grants that take
+       shared room
      - unbounded (k-induction, depth 3)
      - pass, 299 s
    * - req_in_cover
@@ -1194,7 +1201,7 @@ counts twice.
      - the other 15 harness assertions
      - all, to depth 13
    * - req_in
-     - 68 harness assertions, ``h_*`` invariants included
+     - 71 harness assertions, ``h_*`` invariants included
      - all, unbounded
    * - tt
      - 41 harness assertions (without ``a_head_offered`` and ``a_done_*``)
