@@ -1313,9 +1313,12 @@ void hn_model_req(long long cycle, int op, int src, int txn, long long addr,
       hn.grant_amo[src]--;
     else if (hn.grant_plain[src][c] > 0)
       hn.grant_plain[src][c]--;
-    else
+    else {
+      /* The home takes it as a new request, which it may retry */
       hn_bad_input("agent %d sent a granted %s without a grant of class %d",
                    src, NAME(req_name, op), c);
+      x->granted = 0;
+    }
   }
 
   if (!x->bad) hn_txn_link_line(x);

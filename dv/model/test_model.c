@@ -435,6 +435,33 @@ static void test_retry(void) {
   CHECK(hn_model_retries() == 1, "retries %d", hn_model_retries());
   CHECK(finish() == 0, "errors");
 
+  /* a resend marked granted with no grant: one rule break, and a RETRY of
+   * it is legal with the trackers full */
+  setup(4, 4);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  for (int i = 0; i < 4; i++) req(HN_REQ_GETS, i, 1, LN(0xb1 + i));
+  hn_model_req(cyc, HN_REQ_GETX, 1, 2, LN(0xb8), QOS0, 1, 0, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1, "granted GETX without a grant: %d bad inputs",
+        hn_model_bad_inputs());
+  hn_model_rsp_out(cyc, HN_RSP_RETRY, HOME, 1, 2, 0, 0, 0, 0);
+  tick(1);
+  CHECK(hn_model_errors() == 0, "RETRY of a granted GETX without a grant flagged");
+  for (int i = 0; i < 4; i++) {
+    mem_read(i, 0xb1 + i);
+    data_out(HN_DAT_DATA_E, i, 1, i, 0);
+    rsp_in(HN_RSP_COMP_ACK, i, i);
+  }
+  hn_model_rsp_out(cyc, HN_RSP_CRD_GRANT, HOME, 1, 0, 0, QOS0, 0, 0);
+  tick(2);
+  hn_model_req(cyc, HN_REQ_GETX, 1, 2, LN(0xb8), QOS0, 1, 0, 0);
+  tick(1);
+  mem_read(2, 0xb8);
+  data_out(HN_DAT_DATA_E, 1, 2, 2, 0);
+  rsp_in(HN_RSP_COMP_ACK, 1, 2);
+  CHECK(hn_model_bad_inputs() == 1, "the real resend counted as a rule break");
+  CHECK(finish() == 0, "errors");
+
   /* a grant with no retried request */
   setup(4, 16);
   hn_model_rsp_out(cyc, HN_RSP_CRD_GRANT, HOME, 2, 0, 0, QOS1, 0, 0);
