@@ -15,6 +15,7 @@ class hn_op;
   amo_op_e amo = AMO_ADD;
   qos_t qos = '0;
   req_op_e raw_op = REQ_GETS;  // AOP_RAW only
+  bit mark_granted;  // sent marked granted although no grant is held
 
   bit done;
   bit error;  // answered with ERROR
@@ -531,7 +532,7 @@ class hn_agent;
     busy[op.line] = r;
     if (r.evict_slot) outstanding_evictions++;
     else outstanding++;
-    send_req(r, 1'b0);
+    send_req(r, op.mark_granted);
     chk.note($sformatf("%s sends %s txn %0d line %h", name(), rop.name(), t, op.line));
     return r;
   endfunction

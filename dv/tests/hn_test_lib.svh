@@ -482,34 +482,40 @@ class hn_test_base;
     end
   endtask
 
+  // A random I/O transfer on one of the lines, a write only where no other
+  // write to its line is in flight
+  function hn_io_op random_io_op(hn_rng r, longint base, int lines);
+    hn_io_op op;
+    line_addr_t line;
+    lidx_t l;
+    line = ln(base + longint'(r.below(lines)));
+    l = line_index(line);
+    op = new();
+    op.write = r.pct(50) && !env.chk.io_pend.exists(l);
+    op.id = int'(r.below(1 << IO_ID_W));
+    op.beats = r.pct(50) ? 2 : 1;
+    op.addr = {line, 6'd0};
+    if (op.beats == 1 && r.pct(50)) op.addr[5] = 1'b1;
+    if (op.write) begin
+      op.wdata = {r.next(), r.next(), r.next(), r.next(), r.next(), r.next(), r.next(), r.next()};
+      op.wstrb = '0;
+      for (int b = 0; b < op.beats; b++) begin
+        int pos;
+        logic [STRB_W-1:0] sb;
+        pos = int'(op.addr[5]) + b;
+        sb = r.pct(50) ? '1 : STRB_W'(r.next());
+        op.wstrb[pos*STRB_W+:STRB_W] = sb;
+      end
+    end
+    return op;
+  endfunction
+
   // Random I/O transfers on the shared lines, one write in flight per line
   task io_traffic(hn_rng r, int count, longint base, int lines, int gap);
     for (int k = 0; k < count; k++) begin
-      hn_io_op op;
-      line_addr_t line;
-      lidx_t l;
       wait_cycles(r.range(1, gap));
       while (env.io.n_open >= 8) @(posedge vif.clk);
-      line = ln(base + longint'(r.below(lines)));
-      l = line_index(line);
-      op = new();
-      op.write = r.pct(50) && !env.chk.io_pend.exists(l);
-      op.id = int'(r.below(1 << IO_ID_W));
-      op.beats = r.pct(50) ? 2 : 1;
-      op.addr = {line, 6'd0};
-      if (op.beats == 1 && r.pct(50)) op.addr[5] = 1'b1;
-      if (op.write) begin
-        op.wdata = {r.next(), r.next(), r.next(), r.next(), r.next(), r.next(), r.next(), r.next()};
-        op.wstrb = '0;
-        for (int b = 0; b < op.beats; b++) begin
-          int pos;
-          logic [STRB_W-1:0] sb;
-          pos = int'(op.addr[5]) + b;
-          sb = r.pct(50) ? '1 : STRB_W'(r.next());
-          op.wstrb[pos*STRB_W+:STRB_W] = sb;
-        end
-      end
-      env.io.push(op);
+      env.io.push(random_io_op(r, base, lines));
     end
   endtask
 endclass

@@ -81,19 +81,14 @@ class hn_test_perf extends hn_test_base;
     finish_test();
   endtask
 
-  // Every access a read miss to a line in I, at most 4 requests per agent,
-  // all three classes. Warm: the directory blocks are cached first. Cold:
-  // every access is to a block the directory cache has never held.
-  task test_read_bw(bit cold);
+  // Read misses to lines in I, at most 4 requests per agent. Warm: the
+  // directory blocks are cached first. Cold: every access is to a block the
+  // directory cache has never held. Returns the lines in the order they are
+  // to be read.
+  task read_bw_setup(bit cold, hn_rng r, ref int next[$]);
     hn_op ops[$];
-    hn_rng r;
-    int next[$];
     int blocks;
     int usable_blocks;
-    string name;
-    real bw;
-    r = new(seed * 23 + 11);
-    name = cold ? "read_bw_cold" : "read_bw_warm";
     blocks = cold ? 16384 : 1024;
     cfg.place_carveout(blocks);
     usable_blocks = blocks * 15 / 16;
@@ -126,14 +121,12 @@ class hn_test_perf extends hn_test_base;
         next[j] = t;
       end
     end
+  endtask
 
-    foreach (next[i]) begin
-      hn_op op;
-      op = mk(r.pct(50) ? AOP_LOAD : AOP_STORE, i % cfg.agents, ln(next[i]));
-      op.qos = qos_t'(r.below(QOS_CLASSES));
-      env.push(op);
-      ops.push_back(op);
-    end
+  // The read-bandwidth window over the traffic pushed, its figures and the
+  // target, then the rest of the traffic dropped
+  task read_bw_measure(string name);
+    real bw;
     measure_window(1500, 8000);
     bw = real'(env.meas_r_beats) / real'(env.meas_cycles);
     $display("METRIC %s=%0.3f", name, bw);
@@ -148,6 +141,21 @@ class hn_test_perf extends hn_test_base;
                 "%s: %0.3f of read-data cycles carry a beat, target %0.2f", name, bw, READ_BW_TARGET
                 ));
     drain_ops();
+  endtask
+
+  // Loads and stores in all three classes
+  task test_read_bw(bit cold);
+    hn_rng r;
+    int next[$];
+    r = new(seed * 23 + 11);
+    read_bw_setup(cold, r, next);
+    foreach (next[i]) begin
+      hn_op op;
+      op = mk(r.pct(50) ? AOP_LOAD : AOP_STORE, i % cfg.agents, ln(next[i]));
+      op.qos = qos_t'(r.below(QOS_CLASSES));
+      env.push(op);
+    end
+    read_bw_measure(cold ? "read_bw_cold" : "read_bw_warm");
     finish_test();
   endtask
 
