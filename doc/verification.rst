@@ -211,6 +211,30 @@ Tests
        among them), agents keeping at the stated chance, some storing to
        and evicting a kept line at once, the registers changed once while
        the I/O port is idle, and the counters against the model at the end
+   * - test_io_ras_wait
+     - reduced build: the four agents keep up to six requests of every kind
+       and class open, the I/O port up to 40 transfers, and memory answers
+       in 200 to 400 cycles. After 1,000 cycles a flush of a line nobody
+       uses, and in a second round an invalidate, must clear MAINT_BUSY
+       within one I/O and RAS wait of the design's grant bound and one
+       tracker hold, with H the longest hold seen at the ports. Each I/O
+       transfer gets one such wait for itself and for every transfer
+       accepted before it that is still open
+   * - test_read_bw_one_class_warm, test_read_bw_one_class_cold
+     - the read-bandwidth target with every read a class-0 GETS, so the 64
+       reads of 16 agents meet the 60 trackers that class 0 may take. Both
+       beats of a line come back to back and a granted resend goes ahead of
+       the agent's new requests
+   * - test_granted_without_grant
+     - ten GETS and GETX marked granted with no grant outstanding, one at a
+       time: each served from I and logged as one PROTOCOL error naming the
+       agent, as the model counts it. Then every agent reads in all three
+       classes until requests are retried, and nothing more is logged
+   * - test_reserve_in_traffic
+     - reduced build: RESERVE raised from 0 to 0x0000_0102 while class 0
+       fills every tracker. Once the requests open at the write are done,
+       class 0 holds at most 13 trackers as seen at the ports (first data
+       beat or grant to COMP_ACK), and a class-1 GETS is never retried
 
 64-agent build
 --------------

@@ -26,5 +26,6 @@ package hn_tb_pkg;
   `include "test_replies.svh"
   `include "test_stash.svh"
   `include "test_coarse.svh"
+  `include "test_intake.svh"
   `include "hn_tests.svh"
 endpackage

@@ -16,6 +16,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_replies t_replies;
   hn_test_stash t_stash;
   hn_test_coarse t_coarse;
+  hn_test_intake t_intake;
+  hn_test_read_bw_class t_read_bw_class;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
   t_table = new(c, e, v, name, s);
@@ -46,6 +48,10 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_stash.knows(name)) return t_stash;
   t_coarse = new(c, e, v, name, s);
   if (t_coarse.knows(name)) return t_coarse;
+  t_intake = new(c, e, v, name, s);
+  if (t_intake.knows(name)) return t_intake;
+  t_read_bw_class = new(c, e, v, name, s);
+  if (t_read_bw_class.knows(name)) return t_read_bw_class;
   // nobody knows it, so the base reports it and fails
   return t_basic;
 endfunction
