@@ -29,5 +29,6 @@ package hn_tb_pkg;
   `include "test_atomic_dirty.svh"
   `include "test_stray_operand.svh"
   `include "test_reset_outputs.svh"
+  `include "test_intake.svh"
   `include "hn_tests.svh"
 endpackage
