@@ -1053,7 +1053,14 @@ Atomics
 -------
 
 pvh_atomic registers each OPERAND beat at the port and keeps it in one of
-8 store entries until the atomic's result has been sent. An atomic whose
+8 store entries until the atomic's result has been sent. With each beat
+the trackers report which of them wait for an operand from the beat's
+source. An atomic's tracker waits for one from its requester until the
+operand event reaches it. A beat that names no such tracker, or one whose
+operand is already in the store, is dropped and logged as one PROTOCOL
+error with the agent's id in ERR_INFO[11:6], so it takes no entry and
+cannot stand in for the operand of a later atomic on that tracker. An
+atomic whose
 look-up goes through a broadcast recovery is ordered only after the second
 look-up, and it finds its operand still in the store, because the tracker
 sends no second DBID. The read of the slot beat returns in the next cycle.

@@ -1,9 +1,10 @@
-// Far atomics. Operand beats wait in an 8-entry store until the tracker
-// orders execution; the unit then reads the slot beat holding the target
-// 64-bit word, computes in two stages (each 16-bit quarter of the sum with
-// and without a carry in, and the quarter comparisons, then the carries and
-// the select), writes the new word back into the slot and queues one
-// ATOMIC_RESULT beat with the old value for pvh_data to send. A poisoned line or operand leaves the slot as it is and
+// Far atomics. Operand beats that their tracker expects wait in an 8-entry
+// store until the tracker orders execution; the unit then reads the slot
+// beat holding the target 64-bit word, computes in two stages (each 16-bit
+// quarter of the sum with and without a carry in, and the quarter
+// comparisons, then the carries and the select), writes the new word back
+// into the slot and queues one ATOMIC_RESULT beat with the old value for
+// pvh_data to send. A poisoned line or operand leaves the slot as it is and
 // poisons the result.
 module pvh_atomic
   import pvh_pkg::*;
@@ -14,11 +15,13 @@ module pvh_atomic
     input logic i_rst_n,
 
     // Operand beats from DATA in. The operand message names its tracker; the
-    // requester and transaction come with the execution order.
-    input logic     i_opnd_valid,
+    // requester and transaction come with the execution order. The trackers
+    // that wait for an operand from the beat's source come beside it.
+    input logic                i_opnd_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input dat_msg_t i_opnd,
+    input dat_msg_t            i_opnd,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [TRACKERS-1:0] i_opnd_expect,
 
     // Execution order from the tracker
     input logic    i_go_valid,
@@ -61,6 +64,7 @@ module pvh_atomic
   localparam logic [3:0] WHY_STORE_FULL = 4'd1;
   localparam logic [3:0] WHY_DUP_OPERAND = 4'd2;
   localparam logic [3:0] WHY_NO_OPERAND = 4'd3;
+  localparam logic [3:0] WHY_UNEXPECTED = 4'd4;
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [ENT_W-1:0] ent_t;
@@ -76,12 +80,16 @@ module pvh_atomic
   } res_t;
 
   // ---------------------------------------------------------------------
-  // Operand store. Operands are registered at the port; an entry keeps its
-  // operand until the result is sent, so an atomic that looks up again
-  // after a recovery finds the operand it sent once.
+  // Operand store. Operands are checked against the waiting trackers and
+  // registered at the port; an entry keeps its operand until the result is
+  // sent, so an atomic that looks up again after a recovery finds the
+  // operand it sent once.
   // ---------------------------------------------------------------------
+  logic                       opnd_ok;
   logic                       opnd_valid_r;
+  logic                       opnd_ok_r;
   trk_t                       opnd_trk_r;
+  agent_t                     opnd_src_r;
   logic                       opnd_poison_r;
   word_t                      opnd_data_r;
   word_t                      opnd_cmp_r;
@@ -103,6 +111,7 @@ module pvh_atomic
   ent_t                       free_idx;
   ent_t                       go_idx;
   logic                       opnd_take;
+  logic                       opnd_stray;
   logic                       opnd_full;
   logic                       opnd_dup;
   logic                       go_take;
@@ -125,6 +134,8 @@ module pvh_atomic
   logic                       res_push;
   logic                       res_pop;
 
+  assign opnd_ok = (32'(i_opnd.trk) < TRACKERS) && i_opnd_expect[i_opnd.trk[SLOT_W-1:0]];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       opnd_valid_r <= 1'b0;
@@ -135,7 +146,9 @@ module pvh_atomic
 
   always_ff @(posedge i_clk) begin
     if (i_opnd_valid) begin
+      opnd_ok_r     <= opnd_ok;
       opnd_trk_r    <= i_opnd.trk;
+      opnd_src_r    <= i_opnd.src;
       opnd_poison_r <= i_opnd.poison;
       opnd_data_r   <= i_opnd.data[WORD_W-1:0];
       opnd_cmp_r    <= i_opnd.data[2*WORD_W-1:WORD_W];
@@ -165,11 +178,13 @@ module pvh_atomic
     end
   end
 
-  assign opnd_dup  = opnd_valid_r && (opnd_match != '0);
-  assign opnd_full = opnd_valid_r && (free_ent == '0);
-  assign opnd_take = opnd_valid_r && !opnd_dup && !opnd_full;
-  assign go_take   = i_go_valid && (go_match != '0);
-  assign go_miss   = i_go_valid && (go_match == '0);
+  // A beat that no tracker waits for is dropped whatever the store holds
+  assign opnd_stray = opnd_valid_r && !opnd_ok_r;
+  assign opnd_dup   = opnd_valid_r && opnd_ok_r && (opnd_match != '0);
+  assign opnd_full  = opnd_valid_r && opnd_ok_r && (free_ent == '0);
+  assign opnd_take  = opnd_valid_r && opnd_ok_r && !opnd_dup && !opnd_full;
+  assign go_take    = i_go_valid && (go_match != '0);
+  assign go_miss    = i_go_valid && (go_match == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -493,6 +508,11 @@ module pvh_atomic
   logic     [TRACKERS-1:0] evt_operand_r;
   logic     [TRACKERS-1:0] evt_alu_r;
   err_evt_t                err_r;
+  logic                    opnd_refused;
+  logic     [         3:0] opnd_why;
+
+  assign opnd_refused = opnd_stray || opnd_dup || opnd_full;
+  assign opnd_why = opnd_stray ? WHY_UNEXPECTED : opnd_dup ? WHY_DUP_OPERAND : WHY_STORE_FULL;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -508,7 +528,7 @@ module pvh_atomic
       if (res_pop) begin
         evt_alu_r[res_head.trk[SLOT_W-1:0]] <= 1'b1;
       end
-      err_r.valid <= opnd_dup || opnd_full || go_miss;
+      err_r.valid <= opnd_refused || go_miss;
     end
   end
 
@@ -516,10 +536,10 @@ module pvh_atomic
   always_ff @(posedge i_clk) begin
     err_r.kind <= ERR_PROTOCOL;
     err_r.addr <= '0;
-    if (opnd_dup || opnd_full) begin
-      err_r.info <= {opnd_full ? WHY_STORE_FULL : WHY_DUP_OPERAND, 6'd0, opnd_trk_r};
+    if (opnd_refused) begin
+      err_r.info <= {opnd_why, opnd_src_r, opnd_trk_r};
     end else begin
-      err_r.info <= {WHY_NO_OPERAND, 6'd0, i_go.trk};
+      err_r.info <= {WHY_NO_OPERAND, i_go.src, i_go.trk};
     end
   end
 
@@ -536,7 +556,7 @@ module pvh_atomic
       err_cnt_r <= '0;
     end else begin
       err_cnt_r <= '0;
-      err_cnt_r[ERR_PROTOCOL] <= ERR_CNT_W'(opnd_dup || opnd_full) + ERR_CNT_W'(go_miss);
+      err_cnt_r[ERR_PROTOCOL] <= ERR_CNT_W'(opnd_refused) + ERR_CNT_W'(go_miss);
     end
   end
 
@@ -572,7 +592,8 @@ module pvh_atomic
       32'(pipe_cnt_r) + 32'(res_count) <= RES_DEPTH);
   a_trk_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (opnd_valid_r |-> 32'(opnd_trk_r) < TRACKERS) and (i_go_valid |-> 32'(i_go.trk) < TRACKERS));
+      (opnd_valid_r && opnd_ok_r |-> 32'(opnd_trk_r) < TRACKERS) and
+      (i_go_valid |-> 32'(i_go.trk) < TRACKERS));
   a_issue_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_grant));
 

@@ -203,6 +203,7 @@ module pvh_top
   logic [TRACKERS-1:0] evt_dat_in;
   logic [TRACKERS-1:0] evt_dat_beat;
   logic [TRACKERS-1:0] dat_expect;
+  logic [TRACKERS-1:0] opnd_expect;
   logic beat_drop;
 
   // Stashing: cancels from pvh_data, accepted replies from pvh_tt
@@ -413,6 +414,7 @@ module pvh_top
       .i_evt_stash_cancel(stash_cancel),
       .o_dat_expect      (dat_expect),
       .o_beat_drop       (beat_drop),
+      .o_opnd_expect     (opnd_expect),
       .o_amo_go_valid    (amo_go_valid),
       .o_amo_go          (amo_go),
       .o_io_done_valid   (io_done_valid),
@@ -704,6 +706,7 @@ module pvh_top
       .i_rst_n        (i_rst_n),
       .i_opnd_valid   (dat_in_fire && dat_in_is_operand),
       .i_opnd         (i_dat_in),
+      .i_opnd_expect  (opnd_expect),
       .i_go_valid     (amo_go_valid),
       .i_go           (amo_go),
       .o_rd_valid     (amo_rd_valid),

@@ -79,6 +79,9 @@ module pvh_tt
     output logic [TRACKERS-1:0] o_dat_expect,
     output logic                o_beat_drop,
 
+    // Trackers that wait for an OPERAND from the DATA in beat's source
+    output logic [TRACKERS-1:0] o_opnd_expect,
+
     // Atomic execution
     output logic    o_amo_go_valid,
     output amo_go_t o_amo_go,
@@ -625,6 +628,16 @@ module pvh_tt
           ((ctl_r[t].rphase && (ctl_r[t].rkind != RK_INV)) || ctl_r[t].rdata ||
            ((info[t].op == OP_IO_READ) && ctl_r[t].need.data && !ctl_r[t].full) ||
            ((info[t].op == OP_PUTX) && ctl_r[t].need.mem_wr && !ctl_r[t].full));
+    end
+  end
+
+  // An atomic takes its operand from its own requester, once. The tracker
+  // sees the operand event three cycles after the beat, so a second beat in
+  // between passes here and pvh_atomic refuses it as a duplicate.
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      o_opnd_expect[t] = ctl_r[t].valid && ctl_r[t].need.operand && !ctl_r[t].opnd &&
+          (info[t].src == i_dat_beat_src);
     end
   end
 

@@ -1,7 +1,7 @@
 // Unit test of pvh_atomic: random atomics on lines held by a slot model,
-// with back-pressure on the slot read and the result, poison, stray
-// operands, orders held back as by a recovery, error counts and a reset in
-// mid-traffic.
+// with back-pressure on the slot read and the result, poison, stray and
+// duplicate operands, orders held back as by a recovery, the error log and
+// counts, and a reset in mid-traffic.
 module tb_atomic;
   import pvh_pkg::*;
 
@@ -40,6 +40,7 @@ module tb_atomic;
 
   logic                      opnd_valid;
   dat_msg_t                  opnd;
+  logic       [TRACKERS-1:0] opnd_expect;
   logic                      go_valid;
   amo_go_t                   go;
   logic                      rd_valid;
@@ -69,6 +70,7 @@ module tb_atomic;
       .i_rst_n        (rst_n),
       .i_opnd_valid   (opnd_valid),
       .i_opnd         (opnd),
+      .i_opnd_expect  (opnd_expect),
       .i_go_valid     (go_valid),
       .i_go           (go),
       .o_rd_valid     (rd_valid),
@@ -97,6 +99,7 @@ module tb_atomic;
   // ---------------------------------------------------------------------
   typedef enum int {
     A_IDLE,
+    A_WAIT,  // the tracker waits for the operand
     A_OPERAND,  // operand sent, event pending
     A_READY,  // operand in, order not yet given
     A_ORDERED,  // waiting for the slot read
@@ -130,10 +133,14 @@ module tb_atomic;
   bit          rd_return;
   trk_t        rd_return_trk;
   bit          rd_return_beat;
-  int          exp_err;
+  logic [15:0] exp_info       [$];  // protocol records due, in order
+  bit          opnd_real;  // the beat driven is its tracker's operand
   int          n_err_events;
   int          n_err_counted;
   int          n_held;
+  int          n_stray_src;
+  int          n_stray_other;
+  int          n_dup;
   int          errors;
   int          cycle;
   int          started;
@@ -190,7 +197,21 @@ module tb_atomic;
     end
     in_store  = 0;
     rd_return = 0;
-    exp_err   = 0;
+    exp_info.delete();
+  endtask
+
+  // A tracker waits for an operand from its requester until the operand
+  // event, as the trackers report it beside each beat
+  task automatic set_expect();
+    for (int t = 0; t < TRACKERS; t++) begin
+      opnd_expect[t] = (job[t].phase inside {A_WAIT, A_OPERAND}) && (job[t].src == opnd.src);
+    end
+  endtask
+
+  // A refused beat is logged with the reason, the agent and the tracker
+  task automatic expect_refusal(logic [3:0] why);
+    exp_info.push_back({why, opnd.src, opnd.trk});
+    n_err_events++;
   endtask
 
   // ---------------------------------------------------------------------
@@ -211,9 +232,12 @@ module tb_atomic;
       rd_poison = line_poison[rd_return_trk][rd_return_beat];
     end
     rd_return = 0;
+    opnd_real = 0;
+    set_expect();
     if (!traffic_on) return;
 
-    // New atomic: a fresh line in the slot and its operand beat
+    // New atomic: a fresh line in the slot, and its tracker waits for the
+    // operand from the requester
     if (in_store < AMO_CAP && started < ATOMICS && !pause_new && rng.chance(30)) begin
       trk_t t = trk_t'(rng.below(TRACKERS));
       if (job[t].phase == A_IDLE) begin
@@ -222,31 +246,67 @@ module tb_atomic;
         job[t].operand = pick_value();
         job[t].compare = rng.chance(50) ? line[t][rng.below(8)] : pick_value();
         job[t].opnd_poison = rng.chance(3);
-        job[t].phase = A_OPERAND;
-        opnd_valid = 1;
-        opnd.op = DAT_OPERAND;
-        opnd.trk = t;
-        opnd.poison = job[t].opnd_poison;
-        opnd.data[63:0] = job[t].operand;
-        opnd.data[127:64] = job[t].compare;
+        job[t].src = agent_t'(rng.below(AGENTS));
+        job[t].phase = A_WAIT;
+        job[t].wait_until = cycle + int'(rng.below(8));
         in_store++;
         started++;
       end
     end
 
-    // A stray operand for a tracker that already has one. Operands are
-    // registered at the port, so a stray one that meets its entry's release
-    // is taken as new; strays go to atomics that have not been read yet.
-    if (!opnd_valid && rng.chance(1)) begin
-      trk_t t = trk_t'(rng.below(TRACKERS));
-      if (job[t].phase inside {A_READY, A_ORDERED}) begin
-        opnd_valid = 1;
-        opnd.op = DAT_OPERAND;
-        opnd.trk = t;
-        exp_err++;
-        n_err_events++;
+    // Operand beat of a waiting tracker
+    begin
+      int first = int'(rng.below(TRACKERS));
+      for (int i = 0; i < TRACKERS && !opnd_valid; i++) begin
+        trk_t t = trk_t'((first + i) % TRACKERS);
+        if (job[t].phase == A_WAIT && job[t].wait_until <= cycle) begin
+          job[t].phase = A_OPERAND;
+          opnd_valid = 1;
+          opnd_real = 1;
+          opnd.op = DAT_OPERAND;
+          opnd.trk = t;
+          opnd.src = job[t].src;
+          opnd.poison = job[t].opnd_poison;
+          opnd.data[63:0] = job[t].operand;
+          opnd.data[127:64] = job[t].compare;
+        end
       end
     end
+
+    // A stray operand: to a tracker that waits for another agent's, to one
+    // whose operand is in, to an idle one or past the build's trackers. Only
+    // a beat from the requester while the operand event is still pending
+    // passes the trackers, and the store finds it a duplicate.
+    if (!opnd_valid && rng.chance(2)) begin
+      int t = int'(rng.below(64));
+      int first = int'(rng.below(TRACKERS));
+      if (rng.chance(50)) begin
+        for (int i = 0; i < TRACKERS; i++) begin
+          int u = (first + i) % TRACKERS;
+          if (job[u].phase == A_WAIT) t = u;
+        end
+        for (int i = 0; i < TRACKERS; i++) begin
+          int u = (first + i) % TRACKERS;
+          if (job[u].phase == A_OPERAND) t = u;
+        end
+      end
+      opnd_valid = 1;
+      opnd.op = DAT_OPERAND;
+      opnd.trk = trk_t'(t);
+      opnd.src = agent_t'(rng.below(AGENTS));
+      if (t < TRACKERS && job[t].phase == A_OPERAND && rng.chance(50)) opnd.src = job[t].src;
+      if (t < TRACKERS && job[t].phase == A_WAIT && opnd.src == job[t].src)
+        opnd.src = agent_t'((int'(opnd.src) + 1) % AGENTS);
+      if (t < TRACKERS && job[t].phase == A_OPERAND && opnd.src == job[t].src) begin
+        expect_refusal(4'd2);
+        n_dup++;
+      end else begin
+        expect_refusal(4'd4);
+        if (t < TRACKERS && job[t].phase inside {A_WAIT, A_OPERAND}) n_stray_src++;
+        else n_stray_other++;
+      end
+    end
+    set_expect();
 
     // Execution order once the operand is in
     for (int i = 0; i < 4 && !go_valid; i++) begin
@@ -256,11 +316,10 @@ module tb_atomic;
         go.trk = t;
         go.amo = amo_op_e'(rng.below(7));
         go.dword = dword_idx_t'(rng.below(8));
-        go.src = agent_t'(rng.below(AGENTS));
+        go.src = job[t].src;
         go.txn = txn_t'(rng.next());
         job[t].amo = go.amo;
         job[t].dword = go.dword;
-        job[t].src = go.src;
         job[t].txn = go.txn;
         job[t].phase = A_ORDERED;
       end
@@ -290,9 +349,12 @@ module tb_atomic;
     end
 
     if (err.valid) begin
-      if (exp_err == 0) fail("unexpected error event");
-      else if (err.kind != ERR_PROTOCOL) fail("error event of the wrong type");
-      exp_err--;
+      if (exp_info.size() == 0) fail("unexpected error event");
+      else begin
+        logic [15:0] want = exp_info.pop_front();
+        if (err.kind != ERR_PROTOCOL) fail("error event of the wrong type");
+        if (err.info != want) fail($sformatf("error info %h, expected %h", err.info, want));
+      end
     end
 
     // One protocol error at most a cycle here, so the count follows the log
@@ -303,7 +365,7 @@ module tb_atomic;
       n_err_counted += int'(err_cnt[k]);
     end
 
-    if (opnd_valid && job[opnd.trk].phase == A_OPERAND) opnd_taken[opnd.trk] = 1;
+    if (opnd_valid && opnd_real) opnd_taken[opnd.trk] = 1;
 
     // Slot read
     if (rd_valid && rd_ready) begin
@@ -378,6 +440,8 @@ module tb_atomic;
     go_valid = 1;
     rd_ready = 1;
     res_ready = 1;
+    // A read taken just before the reset returns nothing
+    rd_data_valid = 0;
     repeat (cycles) begin
       @(posedge clk);
       #1;
@@ -388,7 +452,7 @@ module tb_atomic;
     opnd_valid = 0;
     go_valid   = 0;
     // Errors not yet reported are lost with the reset
-    n_err_events -= exp_err;
+    n_err_events -= exp_info.size();
     model_reset();
     rst_n = 1;
   endtask
@@ -405,24 +469,30 @@ module tb_atomic;
       opnd_valid = 1;
       opnd.op = DAT_OPERAND;
       opnd.trk = base + trk_t'(i);
+      opnd.src = agent_t'(rng.below(AGENTS));
       opnd.poison = 0;
       if (i < AMO_CAP) begin
         job[opnd.trk].phase = A_OPERAND;
+        job[opnd.trk].src = opnd.src;
         job[opnd.trk].operand = opnd.data[63:0];
         job[opnd.trk].compare = opnd.data[127:64];
         job[opnd.trk].opnd_poison = 0;
         for (int w = 0; w < 8; w++) line[opnd.trk][w] = rng.next();
         line_poison[opnd.trk] = '0;
+        opnd_real = 1;
         in_store++;
+        set_expect();
       end else begin
-        exp_err++;
-        n_err_events++;
+        // The last tracker waits too, as the intake's cap would not let it
+        set_expect();
+        opnd_expect[opnd.trk] = 1'b1;
+        expect_refusal(4'd1);
       end
       #4;
       check_cycle();
     end
     repeat (3) one_cycle();
-    if (exp_err != 0) fail("refused operand not logged");
+    if (exp_info.size() != 0) fail("refused operand not logged");
     traffic_on = 1;
   endtask
 
@@ -476,7 +546,9 @@ module tb_atomic;
     for (int t = 0; t < TRACKERS; t++) begin
       if (job[t].phase != A_IDLE) fail($sformatf("atomic on trk %0d never finished", t));
     end
-    if (exp_err != 0) fail("a stray operand was not logged");
+    if (exp_info.size() != 0) fail("a stray operand was not logged");
+    if (n_stray_src == 0 || n_stray_other == 0 || n_dup == 0)
+      fail("stray operands of every kind did not all run");
     if (n_cas_hit == 0 || n_poisoned == 0) fail("CAS hits or poisoned atomics never ran");
     if (n_held == 0) fail("no atomic was ordered long after its operand");
     if (n_err_counted != n_err_events)
@@ -485,6 +557,8 @@ module tb_atomic;
     $display("atomic: seed %0d, %0d started, %0d finished, %0d CAS hits, %0d poisoned, %0d resets",
              seed, started, finished, n_cas_hit, n_poisoned, n_resets);
     $display("atomic: %0d orders held back, %0d protocol errors counted", n_held, n_err_counted);
+    $display("atomic: %0d operands from the wrong agent, %0d other strays, %0d duplicates",
+             n_stray_src, n_stray_other, n_dup);
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL (%0d errors)", errors);
     $finish;
