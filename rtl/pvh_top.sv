@@ -313,6 +313,7 @@ module pvh_top
   // A reply that carries data keeps its tracker until the last beat is in,
   // so no beat can reach the slot after the tracker is reused. The slot may
   // already be full (an I/O full-line write), so its full event can't tell.
+  // A beat that pvh_data refuses raises no event either.
   always_comb begin
     evt_dat_in   = '0;
     evt_dat_beat = '0;
@@ -320,6 +321,8 @@ module pvh_top
       evt_dat_in[i_dat_in.trk[$clog2(TRACKERS)-1:0]]   = i_dat_in.beat;
       evt_dat_beat[i_dat_in.trk[$clog2(TRACKERS)-1:0]] = 1'b1;
     end
+    evt_dat_in   = evt_dat_in & dat_expect;
+    evt_dat_beat = evt_dat_beat & dat_expect;
   end
 
   // Request intake and inbound credits
