@@ -940,8 +940,11 @@ it. Because the holding register is free whenever a line returns, a full
 FIFO never keeps the next ready slot from being read, and the next push can
 follow in the cycle after the FIFO frees an entry. A take needs no take in
 the cycle before, so with the FIFO free a line is pushed every second
-cycle, the rate at which W drains it. A poisoned atomic ends its job
-without a write.
+cycle, the rate at which W drains it. A poisoned atomic leaves its slot as
+it is. If a D3 decision read the line from memory, which pvh_data notes
+per slot, the job then ends without a write, since memory holds the line.
+A line recalled dirty is still written to memory, with WUSER on each
+poisoned beat, because memory holds no other copy of it.
 
 A memory beat for a slot whose read serves a stash copy alone is a copy
 beat. It fills the bytes that are not valid, as any write does, but it

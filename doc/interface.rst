@@ -618,7 +618,10 @@ Atomic results: ADD writes old + operand (modulo 2^64), SWAP writes the
 operand, CAS writes the new value only when old equals the compare value,
 SMIN, SMAX, UMIN and UMAX write the signed or unsigned minimum or maximum of
 old and the operand. ATOMIC_RESULT returns the old value. If the line's data
-was poisoned the line is not changed and the result beat is poisoned.
+or the operand was poisoned, the line is not changed and the result beat is
+poisoned. A line recalled dirty is still written to memory, unchanged and
+with WUSER set on each poisoned beat, while a line read from memory is not
+written again.
 
 Retry, credit grants and reservations
 -------------------------------------

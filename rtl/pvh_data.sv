@@ -107,11 +107,12 @@ module pvh_data
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [LINE_BYTES-1:0] mask_t;
 
-  // Outcome of the atomic's write into the slot
+  // Outcome of the atomic's write into the slot: the line goes to memory,
+  // or the atomic was poisoned and memory already holds the line
   typedef enum logic [1:0] {
-    ALU_WAIT     = 2'd0,
-    ALU_WRITTEN  = 2'd1,
-    ALU_POISONED = 2'd2
+    ALU_WAIT    = 2'd0,
+    ALU_WRITTEN = 2'd1,
+    ALU_SKIP    = 2'd2
   } alu_e;
 
   // ---------------------------------------------------------------------
@@ -122,6 +123,7 @@ module pvh_data
   logic       [TRACKERS-1:0][   BEATS-1:0] poison_r;
   logic       [TRACKERS-1:0]               io_loaded_r;
   alu_e       [TRACKERS-1:0]               alu_r;
+  logic       [TRACKERS-1:0]               mem_read_r;  // the line was read from memory
   logic       [TRACKERS-1:0]               full_seen_r;
   logic       [TRACKERS-1:0]               gen_r;  // flips at allocation
   logic       [TRACKERS-1:0]               gen_now;
@@ -131,7 +133,7 @@ module pvh_data
   logic       [TRACKERS-1:0]               full_now;
   logic       [TRACKERS-1:0]               line_valid;
   logic       [TRACKERS-1:0]               alu_written;
-  logic       [TRACKERS-1:0]               alu_poisoned;
+  logic       [TRACKERS-1:0]               alu_skip;
 
   // Stash copy: the slot's memory read serves the copy alone, the beats it
   // has filled, and its poison or a bad copy word found by a read
@@ -514,7 +516,7 @@ module pvh_data
   always_comb begin
     for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
       alu_written[slot]     = (alu_r[slot] == ALU_WRITTEN);
-      alu_poisoned[slot]    = (alu_r[slot] == ALU_POISONED);
+      alu_skip[slot]        = (alu_r[slot] == ALU_SKIP);
       alu_written_nxt[slot] = (alu_nxt[slot] == ALU_WRITTEN);
     end
   end
@@ -666,7 +668,7 @@ module pvh_data
       .i_line_valid     (line_valid),
       .i_io_loaded      (io_loaded_r),
       .i_alu_written    (alu_written),
-      .i_alu_poisoned   (alu_poisoned),
+      .i_alu_skip       (alu_skip),
       .i_inflight       (inflight),
       .i_line_valid_nxt (line_valid_nxt),
       .i_io_loaded_nxt  (io_loaded_nxt),
@@ -733,9 +735,12 @@ module pvh_data
         io_loaded_nxt[x_slot[bank]] = 1'b1;
       end
 
-      // The atomic's write carries whether it was poisoned
+      // The atomic's write carries whether it was poisoned. A poisoned
+      // atomic leaves the slot as it is, and a line recalled dirty must
+      // still reach memory, which holds no other copy.
       if (x_go[bank] && !x_stale[bank] && x_amo[bank]) begin
-        alu_nxt[x_slot[bank]] = x_en[bank] ? ALU_WRITTEN : ALU_POISONED;
+        alu_nxt[x_slot[bank]] = (x_en[bank] || !mem_read_r[x_slot[bank]]) ? ALU_WRITTEN :
+            ALU_SKIP;
       end
       bank_full_nxt[bank] = bank_full_nxt[bank] & ~clear_onehot_r;
       for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
@@ -783,6 +788,21 @@ module pvh_data
       end
       if (i_act.valid && i_act.mem_rd && i_act.stash_read) begin
         stash_rd_r[act_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Lines read from memory. A decision in the clearing cycle is for the new
+  // tracker.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_read_r <= '0;
+    end else begin
+      if (clear_valid_r) begin
+        mem_read_r[clear_slot_r] <= 1'b0;
+      end
+      if (i_act.valid && i_act.mem_rd) begin
+        mem_read_r[act_slot] <= 1'b1;
       end
     end
   end

@@ -4,9 +4,9 @@
 // the line is pushed into the memory master's write-data FIFO from an
 // output register, which ends the job. A second line can be read into a
 // holding register while the first waits for room, so a line can leave
-// every second cycle. A poisoned atomic ends its job without a write. The
-// round-robin pick is made a cycle ahead from the next slot state, so the
-// banks' read address comes from a register.
+// every second cycle. A poisoned atomic on a line read from memory ends its
+// job without a write. The round-robin pick is made a cycle ahead from the
+// next slot state, so the banks' read address comes from a register.
 module pvh_data_lw
   import pvh_pkg::*;
 #(
@@ -26,7 +26,7 @@ module pvh_data_lw
     input logic       [TRACKERS-1:0] i_line_valid,    // every byte valid
     input logic       [TRACKERS-1:0] i_io_loaded,
     input logic       [TRACKERS-1:0] i_alu_written,
-    input logic       [TRACKERS-1:0] i_alu_poisoned,
+    input logic       [TRACKERS-1:0] i_alu_skip,
     input logic       [TRACKERS-1:0] i_inflight,
     input line_addr_t [TRACKERS-1:0] i_addr,
 
@@ -122,14 +122,14 @@ module pvh_data_lw
         i_alu_written_nxt[slot],
         i_inflight_nxt[slot]
       );
-      skip_ready[slot] = (wr_cond_r[slot] == WR_ALU) && i_alu_poisoned[slot] && !i_inflight[slot];
+      skip_ready[slot] = (wr_cond_r[slot] == WR_ALU) && i_alu_skip[slot] && !i_inflight[slot];
     end
   end
 
   assign lw_ready_nxt = lw_take ? ready_taken : ready_kept;
 
-  // A poisoned atomic leaves the line as it is in memory, so its write job
-  // ends without a write
+  // A poisoned atomic leaves a line read from memory as memory holds it, so
+  // its write job ends without a write
   assign skip_pick = TRACKERS'(lowest_onehot(PICK_W'(skip_ready)));
   assign skip_any = (skip_ready != '0);
 
@@ -366,7 +366,7 @@ module pvh_data_lw
   a_lw_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lw_grant));
   a_alu_outcome_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alu_written & i_alu_poisoned) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alu_written & i_alu_skip) == '0);
 `endif
 
 endmodule

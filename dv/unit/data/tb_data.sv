@@ -265,6 +265,7 @@ module tb_data;
     wr_cond_e wr;
     int       flips;       // S_INJECT: 1 or 2 bits
     bit       stash_read;  // S_ACT: the memory read serves the stash copy
+    bit       mem_rd;      // S_ACT: the line is read from memory
     bit       copy_word;   // S_INJECT: in a word that holds copy bytes alone
   } step_t;
 
@@ -300,6 +301,7 @@ module tb_data;
   logic       [63:0] amo_old         [ TRACKERS];
   bit                amo_poison      [ TRACKERS];
   bit                amo_skip        [ TRACKERS];
+  bit                amo_mem         [ TRACKERS];  // the atomic's line was read from memory
   bit                res_pending     [ TRACKERS];
   dat_msg_t          res_msg         [ TRACKERS];
   bit                res_seen        [ TRACKERS];
@@ -467,6 +469,8 @@ module tb_data;
   int   n_stash_sent;
   int   n_stash_cancel;
   int   n_copy_first;  // copy read complete before the memory write
+  int   n_amo_skip;  // poisoned atomics on lines read from memory
+  int   n_amo_kept;  // poisoned atomics on lines recalled dirty, written
   int   n_write_first;  // memory write before any copy beat
   int   n_copy_merge;  // an I/O beat merged over copy bytes
   int   stash_sent_at;
@@ -963,6 +967,7 @@ module tb_data;
     st.wr = WR_NONE;
     st.flips = 0;
     st.stash_read = 0;
+    st.mem_rd = 0;
     st.copy_word = 0;
     return st;
   endfunction
@@ -1162,10 +1167,21 @@ module tb_data;
         end
       end
       K_ATOMIC: begin
+        // The line comes from memory, read at the decision that arms the
+        // write or at a later one as after a clean recall, or from the
+        // recalled owner's write-back
+        bit from_memory = rng.chance(60);
+        bit read_later = from_memory && rng.chance(40);
         st = mk(S_ACT);
         st.wr = WR_ALU;
+        st.mem_rd = from_memory && !read_later;
         steps[s].push_back(st);
-        add_fill(s, rng.chance(70), 1 + int'(rng.below(4)));
+        if (read_later) begin
+          st = mk(S_ACT, int'(rng.below(4)));
+          st.mem_rd = 1;
+          steps[s].push_back(st);
+        end
+        add_fill(s, from_memory, 1 + int'(rng.below(4)));
         steps[s].push_back(mk(S_WAIT_FULL));
         add_inject(s);
         steps[s].push_back(mk(S_AMO_RD, int'(rng.below(3))));
@@ -1249,6 +1265,7 @@ module tb_data;
     io_loaded[s] = 0;
     alu_done[s] = 0;
     amo_skip[s] = 0;
+    amo_mem[s] = 0;
     res_pending[s] = 0;
     res_seen[s] = 0;
     amo_upper[s] = 0;
@@ -1385,10 +1402,9 @@ module tb_data;
       act.wr_cond = st.wr;
       act.stash_target = tgt[s];
       act.stash_read = st.stash_read;
-      if (st.stash_read) begin
-        act.mem_rd  = 1;
-        stash_rd[s] = 1;
-      end
+      act.mem_rd = st.stash_read || st.mem_rd;
+      if (st.stash_read) stash_rd[s] = 1;
+      if (st.mem_rd) amo_mem[s] = 1;
       if (st.send) begin
         send_armed[s] = 1;
         send_armed_at[s] = cycle;
@@ -1510,6 +1526,8 @@ module tb_data;
       amo_wr_valid = 1;
       amo_wr_trk = trk_t'(s);
       amo_wr_dword = amo_dword[s];
+      // A poisoned operand poisons the result as a poisoned line does
+      if (rng.chance(8)) amo_poison[s] = 1;
       amo_wr_en = !amo_poison[s];
       if (amo_wr_en) begin
         int beat = amo_dword[s][2];
@@ -1517,8 +1535,14 @@ module tb_data;
         // The merge rewrites the beat; a single flip is corrected on the way
         if (inj[s][beat] == 1) inj[s][beat] = 0;
       end
+      // Memory keeps a line that it holds, and gets a line recalled dirty
+      // as it is
       alu_done[s] = 1;
-      amo_skip[s] = !amo_wr_en;
+      amo_skip[s] = !amo_wr_en && amo_mem[s];
+      if (!amo_wr_en) begin
+        if (amo_mem[s]) n_amo_skip++;
+        else n_amo_kept++;
+      end
       advance(s);
     end
 
@@ -1622,8 +1646,8 @@ module tb_data;
   task automatic check_cycle();
     // Events
     for (int s = 0; s < n_trk; s++) begin
-      // A poisoned atomic ends its write job without a write, some cycles
-      // after its result reached the slot
+      // A poisoned atomic on a line read from memory ends its write job
+      // without a write, some cycles after its result reached the slot
       if (evt_wr[s] && !exp_evt_wr[s] && amo_skip[s] && wr_armed[s]) begin
         wr_armed[s]   = 0;
         amo_skip[s]   = 0;
@@ -1761,7 +1785,7 @@ module tb_data;
         ) : (wr_cond[s] == WR_IO) ? io_loaded[s] : alu_done[s];
         if (!cond) fail($sformatf("slot %0d written before its condition", s));
         if (wr_cond[s] == WR_ALU && amo_skip[s])
-          fail($sformatf("slot %0d: poisoned atomic written", s));
+          fail($sformatf("slot %0d: poisoned atomic on a line from memory written", s));
         if (lw.addr != line_byte_addr(addr[s])) fail($sformatf("slot %0d: write address", s));
         for (int b = 0; b < 2; b++) expect_read(b, s, wr_armed_at[s], cycle, "line write", 0);
         if (stash_rd[s] && cdone[s][0] && cdone[s][1]) n_copy_first++;
@@ -1909,6 +1933,7 @@ module tb_data;
       steps[s].push_back(mk(S_ALLOC));
       st = mk(S_ACT);
       st.wr = i ? WR_ALU : WR_NONE;
+      st.mem_rd = 1;
       steps[s].push_back(st);
       for (int beat = 0; beat < 2; beat++) begin
         st = mk(S_LR, 1);
@@ -1962,6 +1987,7 @@ module tb_data;
       steps[s].push_back(mk(S_ALLOC));
       st = mk(S_ACT);
       st.wr = atomic ? WR_ALU : WR_NONE;
+      st.mem_rd = 1;
       steps[s].push_back(st);
       for (int beat = 0; beat < 2; beat++) begin
         st = mk(S_LR, 1);
@@ -2395,6 +2421,9 @@ module tb_data;
       fail($sformatf("%0d beats dropped after the port, %0d beside a refused beat", n_drop,
                      n_drop_pair));
     if (n_stash_sent == 0 || n_stash_cancel == 0) fail("stashes never sent or never cancelled");
+    if (n_amo_skip == 0 || n_amo_kept == 0)
+      fail($sformatf("poisoned atomics: %0d on lines from memory, %0d on dirty lines", n_amo_skip,
+                     n_amo_kept));
     if (n_copy_first == 0 || n_write_first == 0 || n_copy_merge == 0)
       fail($sformatf(
            "copy read before the memory write %0d times, after it %0d, under I/O data %0d",
@@ -2428,6 +2457,8 @@ module tb_data;
              n_drop_pair);
     $display("data: %0d stashes sent, %0d cancelled; copy before the memory write %0d, after %0d",
              n_stash_sent, n_stash_cancel, n_copy_first, n_write_first);
+    $display("data: poisoned atomics, %0d skipped on lines from memory, %0d dirty lines written",
+             n_amo_skip, n_amo_kept);
     $display("data: counted %0d corrected, %0d uncorrectable and %0d protocol errors",
              cnt_total[ERR_CORRECTED], cnt_total[ERR_UNCORR], cnt_total[ERR_PROTOCOL]);
     if (errors == 0) $display("RESULT PASS");
