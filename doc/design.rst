@@ -968,8 +968,11 @@ it. Because the holding register is free whenever a line returns, a full
 FIFO never keeps the next ready slot from being read, and the next push can
 follow in the cycle after the FIFO frees an entry. A take needs no take in
 the cycle before, so with the FIFO free a line is pushed every second
-cycle, the rate at which W drains it. A poisoned atomic ends its job
-without a write.
+cycle, the rate at which W drains it. A poisoned atomic leaves its slot as
+it is. If a D3 decision read the line from memory, which pvh_data notes
+per slot, the job then ends without a write, since memory holds the line.
+A line recalled dirty is still written to memory, with WUSER on each
+poisoned beat, because memory holds no other copy of it.
 
 A memory beat for a slot whose read serves a stash copy alone is a copy
 beat. It fills the bytes that are not valid, as any write does, but it
@@ -1081,7 +1084,14 @@ Atomics
 -------
 
 pvh_atomic registers each OPERAND beat at the port and keeps it in one of
-8 store entries until the atomic's result has been sent. An atomic whose
+8 store entries until the atomic's result has been sent. With each beat
+the trackers report which of them wait for an operand from the beat's
+source. An atomic's tracker waits for one from its requester until the
+operand event reaches it. A beat that names no such tracker, or one whose
+operand is already in the store, is dropped and logged as one PROTOCOL
+error with the agent's id in ERR_INFO[11:6], so it takes no entry and
+cannot stand in for the operand of a later atomic on that tracker. An
+atomic whose
 look-up goes through a broadcast recovery is ordered only after the second
 look-up, and it finds its operand still in the store, because the tracker
 sends no second DBID. The read of the slot beat returns in the next cycle.

@@ -623,7 +623,9 @@ operand, CAS writes the new value only when old equals the compare value,
 SMIN, SMAX, UMIN and UMAX write the signed or unsigned minimum or maximum of
 old and the operand. ATOMIC_RESULT returns the old value. If the beat that
 holds the dword, or the OPERAND, was poisoned the line is not changed and
-the result beat is poisoned. The other beat keeps its poison.
+the result beat is poisoned. The other beat keeps its poison. A line
+recalled dirty is still written to memory, unchanged and with WUSER set on
+each poisoned beat, while a line read from memory is not written again.
 
 Retry, credit grants and reservations
 -------------------------------------

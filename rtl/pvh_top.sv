@@ -203,6 +203,7 @@ module pvh_top
   logic [TRACKERS-1:0] evt_dat_in;
   logic [TRACKERS-1:0] evt_dat_beat;
   logic [TRACKERS-1:0] dat_expect;
+  logic [TRACKERS-1:0] opnd_expect;
   logic beat_drop;
 
   // Stashing: cancels from pvh_data, accepted replies from pvh_tt
@@ -312,6 +313,7 @@ module pvh_top
   // A reply that carries data keeps its tracker until the last beat is in,
   // so no beat can reach the slot after the tracker is reused. The slot may
   // already be full (an I/O full-line write), so its full event can't tell.
+  // A beat that pvh_data refuses raises no event either.
   always_comb begin
     evt_dat_in   = '0;
     evt_dat_beat = '0;
@@ -319,6 +321,8 @@ module pvh_top
       evt_dat_in[i_dat_in.trk[$clog2(TRACKERS)-1:0]]   = i_dat_in.beat;
       evt_dat_beat[i_dat_in.trk[$clog2(TRACKERS)-1:0]] = 1'b1;
     end
+    evt_dat_in   = evt_dat_in & dat_expect;
+    evt_dat_beat = evt_dat_beat & dat_expect;
   end
 
   // Request intake and inbound credits
@@ -413,6 +417,7 @@ module pvh_top
       .i_evt_stash_cancel(stash_cancel),
       .o_dat_expect      (dat_expect),
       .o_beat_drop       (beat_drop),
+      .o_opnd_expect     (opnd_expect),
       .o_amo_go_valid    (amo_go_valid),
       .o_amo_go          (amo_go),
       .o_io_done_valid   (io_done_valid),
@@ -704,6 +709,7 @@ module pvh_top
       .i_rst_n        (i_rst_n),
       .i_opnd_valid   (dat_in_fire && dat_in_is_operand),
       .i_opnd         (i_dat_in),
+      .i_opnd_expect  (opnd_expect),
       .i_go_valid     (amo_go_valid),
       .i_go           (amo_go),
       .o_rd_valid     (amo_rd_valid),
