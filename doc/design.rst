@@ -2300,8 +2300,10 @@ requires every scrub pass to be taken within 24 refused cycles.
 Reset and initialization
 ------------------------
 
-In reset no port accepts a transfer and no credit is issued. After reset
-software programs DIR_BASE, DIR_BLOCKS, SLICE, the HASH masks and the
+In reset no port accepts a transfer and no credit is issued. The units'
+valid, ready and credit registers take their reset value only at a clock
+edge, so pvh_top gates each of these outputs with i_rst_n. They are then low
+in the first reset cycle and at power-up too. After reset software programs DIR_BASE, DIR_BLOCKS, SLICE, the HASH masks and the
 reservations, starts the sweep, which writes every directory block with I
 entries, waits for it, and sets enable. Only then does the home grant its
 inbound credits and accept I/O transfers. A reset in mid-traffic discards

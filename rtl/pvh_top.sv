@@ -135,6 +135,28 @@ module pvh_top
   err_evt_t [ERR_SRCS-1:0] err;
   err_cnt_t [ERR_SRCS-1:0] err_cnt;
 
+  // Handshake and credit outputs of the units, before the reset gate
+  logic req_ready;
+  logic [AGENTS-1:0] req_crd;
+  logic fwd_valid;
+  logic rsp_out_valid;
+  logic rsp_in_ready;
+  logic [AGENTS-1:0] rsp_in_crd;
+  logic dat_out_valid;
+  logic dat_in_ready;
+  logic [AGENTS-1:0] dat_in_crd;
+  logic m_awvalid;
+  logic m_wvalid;
+  logic m_bready;
+  logic m_arvalid;
+  logic m_rready;
+  logic s_awready;
+  logic s_wready;
+  logic s_bvalid;
+  logic s_arready;
+  logic s_rvalid;
+  logic pready;
+
   // Inbound credit checks
   logic rsp_in_ok;
   logic dat_in_ok;
@@ -330,19 +352,19 @@ module pvh_top
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
       .i_req_valid    (i_req_valid),
-      .o_req_ready    (o_req_ready),
+      .o_req_ready    (req_ready),
       .i_req          (i_req),
-      .o_req_crd      (o_req_crd),
+      .o_req_crd      (req_crd),
       .i_rsp_in_valid (i_rsp_in_valid),
       .i_rsp_in_src   (i_rsp_in.src),
       .o_rsp_in_ok    (rsp_in_ok),
-      .o_rsp_in_ready (o_rsp_in_ready),
-      .o_rsp_in_crd   (o_rsp_in_crd),
+      .o_rsp_in_ready (rsp_in_ready),
+      .o_rsp_in_crd   (rsp_in_crd),
       .i_dat_in_valid (i_dat_in_valid),
       .i_dat_in_src   (i_dat_in.src),
       .o_dat_in_ok    (dat_in_ok),
-      .o_dat_in_ready (o_dat_in_ready),
-      .o_dat_in_crd   (o_dat_in_crd),
+      .o_dat_in_ready (dat_in_ready),
+      .o_dat_in_crd   (dat_in_crd),
       .i_io_valid     (io_req_valid),
       .o_io_ready     (io_req_ready),
       .i_io_req       (io_req),
@@ -575,24 +597,24 @@ module pvh_top
       .i_bw_data      (bw_data),
       .o_bw_done_valid(bw_done_valid),
       .o_bw_done_idx  (bw_done_idx),
-      .o_awvalid      (o_m_awvalid),
+      .o_awvalid      (m_awvalid),
       .i_awready      (i_m_awready),
       .o_awid         (o_m_awid),
       .o_awaddr       (o_m_awaddr),
       .o_awlen        (o_m_awlen),
       .o_awsize       (o_m_awsize),
       .o_awburst      (o_m_awburst),
-      .o_wvalid       (o_m_wvalid),
+      .o_wvalid       (m_wvalid),
       .i_wready       (i_m_wready),
       .o_wdata        (o_m_wdata),
       .o_wstrb        (o_m_wstrb),
       .o_wlast        (o_m_wlast),
       .o_wuser        (o_m_wuser),
       .i_bvalid       (i_m_bvalid),
-      .o_bready       (o_m_bready),
+      .o_bready       (m_bready),
       .i_bid          (i_m_bid),
       .i_bresp        (i_m_bresp),
-      .o_arvalid      (o_m_arvalid),
+      .o_arvalid      (m_arvalid),
       .i_arready      (i_m_arready),
       .o_arid         (o_m_arid),
       .o_araddr       (o_m_araddr),
@@ -600,7 +622,7 @@ module pvh_top
       .o_arsize       (o_m_arsize),
       .o_arburst      (o_m_arburst),
       .i_rvalid       (i_m_rvalid),
-      .o_rready       (o_m_rready),
+      .o_rready       (m_rready),
       .i_rid          (i_m_rid),
       .i_rdata        (i_m_rdata),
       .i_rresp        (i_m_rresp),
@@ -662,7 +684,7 @@ module pvh_top
       .o_lw_valid         (lw_valid),
       .i_lw_ready         (lw_ready),
       .o_lw               (lw),
-      .o_dat_out_valid    (o_dat_out_valid),
+      .o_dat_out_valid    (dat_out_valid),
       .i_dat_out_ready    (i_dat_out_ready),
       .o_dat_out          (o_dat_out),
       .i_dat_out_crd      (i_dat_out_crd),
@@ -684,11 +706,11 @@ module pvh_top
       .i_rin_valid(rin_valid),
       .o_rin_ready(rin_ready),
       .i_rin      (rin),
-      .o_fwd_valid(o_fwd_valid),
+      .o_fwd_valid(fwd_valid),
       .i_fwd_ready(i_fwd_ready),
       .o_fwd      (o_fwd),
       .i_fwd_crd  (i_fwd_crd),
-      .o_rsp_valid(o_rsp_out_valid),
+      .o_rsp_valid(rsp_out_valid),
       .i_rsp_ready(i_rsp_out_ready),
       .o_rsp      (o_rsp_out),
       .i_rsp_crd  (i_rsp_out_crd),
@@ -735,7 +757,7 @@ module pvh_top
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
       .i_awvalid      (i_s_awvalid),
-      .o_awready      (o_s_awready),
+      .o_awready      (s_awready),
       .i_awid         (i_s_awid),
       .i_awaddr       (i_s_awaddr),
       .i_awlen        (i_s_awlen),
@@ -743,22 +765,22 @@ module pvh_top
       .i_awburst      (i_s_awburst),
       .i_awuser       (i_s_awuser),
       .i_wvalid       (i_s_wvalid),
-      .o_wready       (o_s_wready),
+      .o_wready       (s_wready),
       .i_wdata        (i_s_wdata),
       .i_wstrb        (i_s_wstrb),
       .i_wlast        (i_s_wlast),
-      .o_bvalid       (o_s_bvalid),
+      .o_bvalid       (s_bvalid),
       .i_bready       (i_s_bready),
       .o_bid          (o_s_bid),
       .o_bresp        (o_s_bresp),
       .i_arvalid      (i_s_arvalid),
-      .o_arready      (o_s_arready),
+      .o_arready      (s_arready),
       .i_arid         (i_s_arid),
       .i_araddr       (i_s_araddr),
       .i_arlen        (i_s_arlen),
       .i_arsize       (i_s_arsize),
       .i_arburst      (i_s_arburst),
-      .o_rvalid       (o_s_rvalid),
+      .o_rvalid       (s_rvalid),
       .i_rready       (i_s_rready),
       .o_rid          (o_s_rid),
       .o_rdata        (o_s_rdata),
@@ -803,7 +825,7 @@ module pvh_top
       .i_paddr         (i_paddr),
       .i_pwdata        (i_pwdata),
       .o_prdata        (o_prdata),
-      .o_pready        (o_pready),
+      .o_pready        (pready),
       .o_pslverr       (o_pslverr),
       .o_irq           (o_irq),
       .o_cfg           (cfg),
@@ -829,5 +851,40 @@ module pvh_top
       .i_stash_refused (act.valid && act.stash_refused)
   );
 
+  // Reset gate. The units' valids, readies and credits come from registers
+  // with a synchronous reset, so we gate them with i_rst_n to hold them low
+  // in the first reset cycle and at power-up as well.
+  assign o_req_ready     = i_rst_n && req_ready;
+  assign o_req_crd       = i_rst_n ? req_crd : '0;
+  assign o_fwd_valid     = i_rst_n && fwd_valid;
+  assign o_rsp_out_valid = i_rst_n && rsp_out_valid;
+  assign o_rsp_in_ready  = i_rst_n && rsp_in_ready;
+  assign o_rsp_in_crd    = i_rst_n ? rsp_in_crd : '0;
+  assign o_dat_out_valid = i_rst_n && dat_out_valid;
+  assign o_dat_in_ready  = i_rst_n && dat_in_ready;
+  assign o_dat_in_crd    = i_rst_n ? dat_in_crd : '0;
+  assign o_m_awvalid     = i_rst_n && m_awvalid;
+  assign o_m_wvalid      = i_rst_n && m_wvalid;
+  assign o_m_bready      = i_rst_n && m_bready;
+  assign o_m_arvalid     = i_rst_n && m_arvalid;
+  assign o_m_rready      = i_rst_n && m_rready;
+  assign o_s_awready     = i_rst_n && s_awready;
+  assign o_s_wready      = i_rst_n && s_wready;
+  assign o_s_bvalid      = i_rst_n && s_bvalid;
+  assign o_s_arready     = i_rst_n && s_arready;
+  assign o_s_rvalid      = i_rst_n && s_rvalid;
+  assign o_pready        = i_rst_n && pready;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_reset_outputs_low :
+  assert property (@(posedge i_clk) !i_rst_n |->
+      !(o_req_ready || o_fwd_valid || o_rsp_out_valid || o_rsp_in_ready || o_dat_out_valid ||
+        o_dat_in_ready || o_m_awvalid || o_m_wvalid || o_m_bready || o_m_arvalid || o_m_rready ||
+        o_s_awready || o_s_wready || o_s_bvalid || o_s_arready || o_s_rvalid || o_pready) &&
+      (o_req_crd == '0) && (o_rsp_in_crd == '0) && (o_dat_in_crd == '0));
+`endif
 
 endmodule
