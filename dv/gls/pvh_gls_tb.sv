@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
 
 // Reset check of the reduced build's netlist. Every register starts
-// unknown; the testbench holds reset with all inputs idle, releases it and
+// unknown; the testbench holds reset with all inputs idle, checks that every
+// valid, ready and credit output is low from power-up on, releases reset and
 // checks that no handshake, credit or interrupt output is unknown from the
 // last reset cycle on. Define PVH_GLS_RTL to run the same check on the RTL.
 module pvh_gls_tb;
@@ -209,6 +210,40 @@ module pvh_gls_tb;
     end
   endtask
 
+  // One valid, ready or credit output in reset
+  task automatic check_low(input string name, input logic [AGENTS-1:0] value);
+    checks++;
+    if (value !== '0) begin
+      errors++;
+      if (errors <= 20) begin
+        $error("%0t: %s is not low in reset (%b)", $realtime, name, value);
+      end
+    end
+  endtask
+
+  task automatic check_reset_low();
+    check_low("o_req_ready", AGENTS'(o_req_ready));
+    check_low("o_req_crd", o_req_crd);
+    check_low("o_fwd_valid", AGENTS'(o_fwd_valid));
+    check_low("o_rsp_out_valid", AGENTS'(o_rsp_out_valid));
+    check_low("o_rsp_in_ready", AGENTS'(o_rsp_in_ready));
+    check_low("o_rsp_in_crd", o_rsp_in_crd);
+    check_low("o_dat_out_valid", AGENTS'(o_dat_out_valid));
+    check_low("o_dat_in_ready", AGENTS'(o_dat_in_ready));
+    check_low("o_dat_in_crd", o_dat_in_crd);
+    check_low("o_m_awvalid", AGENTS'(o_m_awvalid));
+    check_low("o_m_wvalid", AGENTS'(o_m_wvalid));
+    check_low("o_m_bready", AGENTS'(o_m_bready));
+    check_low("o_m_arvalid", AGENTS'(o_m_arvalid));
+    check_low("o_m_rready", AGENTS'(o_m_rready));
+    check_low("o_s_awready", AGENTS'(o_s_awready));
+    check_low("o_s_wready", AGENTS'(o_s_wready));
+    check_low("o_s_bvalid", AGENTS'(o_s_bvalid));
+    check_low("o_s_arready", AGENTS'(o_s_arready));
+    check_low("o_s_rvalid", AGENTS'(o_s_rvalid));
+    check_low("o_pready", AGENTS'(o_pready));
+  endtask
+
   task automatic check_outputs();
     check("o_req_ready", AGENTS'(o_req_ready));
     check("o_req_crd", o_req_crd);
@@ -233,10 +268,15 @@ module pvh_gls_tb;
     check("o_irq", AGENTS'(o_irq));
   endtask
 
-  // Reset, release, then sample between clock edges
+  // Power-up and reset, release, then sample between clock edges
   initial begin
-    repeat (RESET_CYCLES) @(posedge i_clk);
-    @(negedge i_clk);
+    #0.5;
+    check_reset_low();
+    repeat (RESET_CYCLES) begin
+      @(posedge i_clk);
+      @(negedge i_clk);
+      check_reset_low();
+    end
     check_outputs();
     i_rst_n = 1'b1;
     repeat (CHECK_CYCLES) begin
@@ -245,10 +285,12 @@ module pvh_gls_tb;
     end
 
     if (errors == 0) begin
-      $display("PASS: %0d checks of control outputs, none unknown", checks);
+      $display("PASS: %0d checks of control outputs, none unknown or high in reset", checks);
       $finish;
+    end else begin
+      $fatal(1, "FAIL: %0d of %0d checks found a control output unknown or high in reset",
+             errors, checks);
     end
-    $fatal(1, "FAIL: %0d of %0d checks found an unknown control output", errors, checks);
   end
 
 endmodule
