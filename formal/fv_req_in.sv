@@ -422,7 +422,28 @@ module fv_req_in
     end
   end
 
-  assign alloc_granted = agent_alloc && alloc_sh.granted && !is_wb(alloc_sh.op);
+  // A resend marked granted takes a grant only if one of its kind is
+  // outstanding, queued or seen, and is otherwise a new request
+  logic grant_left;
+
+  always_comb begin
+    logic [SUM_W-1:0] left;
+    left = SUM_W'(pend_amo_r);
+    for (int unsigned a = 0; a < AGENTS; a++) begin
+      left = left + SUM_W'(unseen_grant[QOS_CLASSES][a]);
+    end
+    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+      if ((alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c))) begin
+        left = SUM_W'(pend_r[c]);
+        for (int unsigned a = 0; a < AGENTS; a++) begin
+          left = left + SUM_W'(unseen_grant[c][a]);
+        end
+      end
+    end
+    grant_left = (left != '0);
+  end
+
+  assign alloc_granted = agent_alloc && alloc_sh.granted && !is_wb(alloc_sh.op) && grant_left;
   assign alloc_atomic  = agent_alloc && (alloc_sh.op == REQ_ATOMIC);
 
   always_ff @(posedge i_clk) begin

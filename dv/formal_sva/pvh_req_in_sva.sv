@@ -110,19 +110,26 @@ module pvh_req_in_sva
   int pend[QOS_CLASSES];
   int pend_amo;
 
-  // Response queue copy, and the RETRYs and atomic grants in it not yet
-  // seen
+  // Response queue copy, and the RETRYs and grants in it not yet seen
   rsp_msg_t rsp_q[$];
   int retry_pending[AGENTS];
+  int grant_pending[QOS_CLASSES];
   int amo_grant_pending;
   logic rsp_q_match;
 
   always_comb begin
     rsp_q_match = (o_rsp_valid == (rsp_q.size() > 0)) && (!o_rsp_valid || (o_rsp == rsp_q[0]));
     amo_grant_pending = 0;
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      grant_pending[c] = 0;
+    end
     for (int i = 0; i < rsp_q.size(); i++) begin
-      if (((i > 0) || !rsp_hold_r) && (rsp_q[i].op == RSP_CRD_GRANT) && rsp_q[i].amo) begin
-        amo_grant_pending++;
+      if (((i > 0) || !rsp_hold_r) && (rsp_q[i].op == RSP_CRD_GRANT)) begin
+        if (rsp_q[i].amo) begin
+          amo_grant_pending++;
+        end else if (int'(rsp_q[i].qos) < QOS_CLASSES) begin
+          grant_pending[rsp_q[i].qos]++;
+        end
       end
     end
     for (int s = 0; s < AGENTS; s++) begin
@@ -169,6 +176,36 @@ module pvh_req_in_sva
     end
   end
 
+  // Grants outstanding as the intake counts them, from the cycle each is
+  // queued. A resend marked granted takes one only if one of its kind is
+  // left. Otherwise it is handled as a new request, which may be retried,
+  // so a RETRY decided for it clears its mark in the shadow queue.
+  int grant_out[QOS_CLASSES];
+  int grant_out_amo;
+  logic alloc_grant_used;
+  logic retry_push;
+  logic retry_unmark;
+
+  function automatic logic grant_left(shadow_t e, int out_cls, int out_amo);
+    return e.granted && !is_wb(e.op) && (((e.op == REQ_ATOMIC) ? out_amo : out_cls) > 0);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      grant_out[c] = pend[c] + grant_pending[c];
+    end
+    grant_out_amo = pend_amo + amo_grant_pending;
+    alloc_grant_used = agent_alloc && grant_left(alloc_sh, grant_out[alloc_sh.cls], grant_out_amo);
+    retry_push = rsp_push && (rsp_nxt.op == RSP_RETRY);
+    retry_unmark = 1'b0;
+    for (int s = 0; s < AGENTS; s++) begin
+      if (retry_push && (rsp_nxt.dst == agent_t'(s)) && (sq[s].size() > retry_pending[s])) begin
+        retry_unmark = sq[s][retry_pending[s]].granted && !grant_left(
+            sq[s][retry_pending[s]], grant_out[sq[s][retry_pending[s]].cls], grant_out_amo);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < AGENTS; s++) begin
@@ -196,6 +233,9 @@ module pvh_req_in_sva
         logic to_me;
         mine  = i_req_valid && o_req_ready && (i_req.src == agent_t'(s)) && (agent_req[s] > 0);
         to_me = o_rsp.dst == agent_t'(s);
+        if (retry_unmark && (rsp_nxt.dst == agent_t'(s))) begin
+          sq[s][retry_pending[s]].granted = 1'b0;
+        end
         if (pop_alloc[s] && (sq[s].size() > retry_pending[s])) begin
           sq[s].delete(retry_pending[s]);
         end
@@ -232,12 +272,10 @@ module pvh_req_in_sva
             2'(c)
         )));
         pend[c] <= pend[c] + int'(grant_new && !o_rsp.amo && (o_rsp.qos == 2'(c)))
-            - int'(agent_alloc && alloc_sh.granted && !is_wb(
-            alloc_sh.op
-        ) && (alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c)));
+            - int'(alloc_grant_used && (alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c)));
       end
       pend_amo <= pend_amo + int'(grant_new && o_rsp.amo)
-          - int'(agent_alloc && alloc_sh.granted && (alloc_sh.op == REQ_ATOMIC));
+          - int'(alloc_grant_used && (alloc_sh.op == REQ_ATOMIC));
       if (o_rsp_valid && i_rsp_ready && (rsp_q.size() > 0)) begin
         void'(rsp_q.pop_front());
       end
@@ -249,13 +287,13 @@ module pvh_req_in_sva
 
   function automatic int claimed_and_short();
     int sum;
-    sum = pend[0] + pend[1] + pend[2] + pend_amo;
+    sum = grant_out[0] + grant_out[1] + grant_out[2] + grant_out_amo;
     for (int p = 0; p < POOLS; p++) begin
       sum += used[p];
     end
     sum += shortfall(int'(i_cfg.resv_wb), used[POOL_WB]);
-    sum += shortfall(int'(i_cfg.resv_c1), used[POOL_C1] + pend[1]);
-    sum += shortfall(int'(i_cfg.resv_c2), used[POOL_C2] + pend[2]);
+    sum += shortfall(int'(i_cfg.resv_c1), used[POOL_C1] + grant_out[1]);
+    sum += shortfall(int'(i_cfg.resv_c2), used[POOL_C2] + grant_out[2]);
     return sum;
   endfunction
 
@@ -271,7 +309,7 @@ module pvh_req_in_sva
       sq_cnt[s] = sq[s].size();
     end
     claimed = claimed_and_short();
-    taken = pend[0] + pend[1] + pend[2] + pend_amo;
+    taken = grant_out[0] + grant_out[1] + grant_out[2] + grant_out_amo;
     for (int p = 0; p < POOLS; p++) begin
       taken += used[p];
     end
@@ -333,10 +371,10 @@ module pvh_req_in_sva
   // free, while the reservations fit in the trackers
   a_reservations :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (int'(i_cfg.resv_wb) + int'(i_cfg.resv_c1) + int'(i_cfg.resv_c2) <= TRACKERS) &&
+      (int'(i_cfg.resv_wb) + int'(i_cfg.resv_c1) + int'(i_cfg.resv_c2) <= int'(TRACKERS)) &&
       $stable(
       {i_cfg.resv_wb, i_cfg.resv_c1, i_cfg.resv_c2}
-  ) |-> claimed <= TRACKERS);
+  ) |-> claimed <= int'(TRACKERS));
   a_ras_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used[POOL_RAS] <= RAS_TRK_CAP);
   a_io_cap :
@@ -381,7 +419,7 @@ module pvh_req_in_sva
   // The free count never goes below zero, and a granted resend at a queue
   // head always finds a free tracker
   a_free_never_negative :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken <= TRACKERS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken <= int'(TRACKERS));
   a_granted_finds_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) granted_head |-> i_alloc_avail);
 
