@@ -285,30 +285,49 @@ module pvh_req_in_sva
     end
   end
 
-  function automatic int claimed_and_short();
+  // Trackers held by the pools and by the grants outstanding, and the part
+  // of each reservation that they leave unmet
+  function automatic int claimed_and_short(int held[POOLS], int out[QOS_CLASSES], int out_amo);
     int sum;
-    sum = grant_out[0] + grant_out[1] + grant_out[2] + grant_out_amo;
+    sum = out[0] + out[1] + out[2] + out_amo;
     for (int p = 0; p < POOLS; p++) begin
-      sum += used[p];
+      sum += held[p];
     end
-    sum += shortfall(int'(i_cfg.resv_wb), used[POOL_WB]);
-    sum += shortfall(int'(i_cfg.resv_c1), used[POOL_C1] + grant_out[1]);
-    sum += shortfall(int'(i_cfg.resv_c2), used[POOL_C2] + grant_out[2]);
+    sum += shortfall(int'(i_cfg.resv_wb), held[POOL_WB]);
+    sum += shortfall(int'(i_cfg.resv_c1), held[POOL_C1] + out[1]);
+    sum += shortfall(int'(i_cfg.resv_c2), held[POOL_C2] + out[2]);
     return sum;
   endfunction
 
   // Checks read from the model through signals, so the assertions sample
-  // the model as they sample the ports
+  // the model as they sample the ports. The claims of this cycle, without
+  // its frees, give claimed_next.
   int sq_cnt  [AGENTS];
+  int used_next[POOLS];
+  int out_next[QOS_CLASSES];
+  int out_amo_next;
   int claimed;
+  int claimed_next;
   int taken;
   int amo_in_flight;
+  logic grant_push;
 
   always_comb begin
     for (int s = 0; s < AGENTS; s++) begin
       sq_cnt[s] = sq[s].size();
     end
-    claimed = claimed_and_short();
+    grant_push = rsp_push && (rsp_nxt.op == RSP_CRD_GRANT);
+    for (int p = 0; p < POOLS; p++) begin
+      used_next[p] = used[p] + int'(pick_valid && (pick_req.pool == pool_e'(p)));
+    end
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      out_next[c] = grant_out[c] + int'(grant_push && !rsp_nxt.amo && (rsp_nxt.qos == 2'(c))) -
+          int'(alloc_grant_used && (alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c)));
+    end
+    out_amo_next = grant_out_amo + int'(grant_push && rsp_nxt.amo) -
+        int'(alloc_grant_used && (alloc_sh.op == REQ_ATOMIC));
+    claimed = claimed_and_short(used, grant_out, grant_out_amo);
+    claimed_next = claimed_and_short(used_next, out_next, out_amo_next);
     taken = grant_out[0] + grant_out[1] + grant_out[2] + grant_out_amo;
     for (int p = 0; p < POOLS; p++) begin
       taken += used[p];
@@ -367,14 +386,18 @@ module pvh_req_in_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dat_in_valid && o_dat_in_ready && (agent_dat[i_dat_in_src] > 0) |-> o_dat_in_ok);
 
-  // Reservations: the claims of all pools leave every unmet reservation
-  // free, while the reservations fit in the trackers
+  // Reservations, while they fit in the trackers: no claim takes a tracker
+  // that an unmet reservation needs. RESERVE may be raised while the
+  // trackers are busy, and the raised part is then met only as trackers
+  // free, so the claims and shortfalls may stay above TRACKERS but must not
+  // grow. The intake decides on room flags formed a cycle earlier, so the
+  // check waits for RESERVE to be stable over that cycle.
   a_reservations :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(i_cfg.resv_wb) + int'(i_cfg.resv_c1) + int'(i_cfg.resv_c2) <= int'(TRACKERS)) &&
       $stable(
       {i_cfg.resv_wb, i_cfg.resv_c1, i_cfg.resv_c2}
-  ) |-> claimed <= int'(TRACKERS));
+  ) |-> (claimed_next <= int'(TRACKERS)) || (claimed_next <= claimed));
   a_ras_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used[POOL_RAS] <= RAS_TRK_CAP);
   a_io_cap :
