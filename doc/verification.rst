@@ -1179,6 +1179,17 @@ takes in the atomic grants still in the response queue, as the
 proof does, and dv-smoke-s1, dv-saturation-s1 and dv-atomic_retry-s1
 passed with it in Verilator.
 
+The simulation form of the intake properties also meets two cases that the
+proof's agents never produce. A resend marked granted uses a grant only if
+one of its kind is outstanding, counted from the cycle the grant is queued,
+and is otherwise a new request that may be retried. RESERVE may change
+while enabled, so ``a_reservations`` lets a raised reservation stay short
+and checks instead that the claims of each cycle, taken without its frees,
+never raise the claimed trackers and shortfalls above both TRACKERS and
+their value before the cycle. With the fault of R08 (below) planted in a
+copy of the tree, a run that raises RESERVE in saturated traffic stopped at
+``a_reservations``.
+
 The coarse properties of proto64 sit in a generate block of
 ``pvh_proto_sva`` that only a coarse build elaborates, so the 64-agent
 testbench (``-DPVH_AGENTS64``) is the one that checks them. Its entry and
