@@ -110,19 +110,26 @@ module pvh_req_in_sva
   int pend[QOS_CLASSES];
   int pend_amo;
 
-  // Response queue copy, and the RETRYs and atomic grants in it not yet
-  // seen
+  // Response queue copy, and the RETRYs and grants in it not yet seen
   rsp_msg_t rsp_q[$];
   int retry_pending[AGENTS];
+  int grant_pending[QOS_CLASSES];
   int amo_grant_pending;
   logic rsp_q_match;
 
   always_comb begin
     rsp_q_match = (o_rsp_valid == (rsp_q.size() > 0)) && (!o_rsp_valid || (o_rsp == rsp_q[0]));
     amo_grant_pending = 0;
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      grant_pending[c] = 0;
+    end
     for (int i = 0; i < rsp_q.size(); i++) begin
-      if (((i > 0) || !rsp_hold_r) && (rsp_q[i].op == RSP_CRD_GRANT) && rsp_q[i].amo) begin
-        amo_grant_pending++;
+      if (((i > 0) || !rsp_hold_r) && (rsp_q[i].op == RSP_CRD_GRANT)) begin
+        if (rsp_q[i].amo) begin
+          amo_grant_pending++;
+        end else if (int'(rsp_q[i].qos) < QOS_CLASSES) begin
+          grant_pending[rsp_q[i].qos]++;
+        end
       end
     end
     for (int s = 0; s < AGENTS; s++) begin
@@ -169,6 +176,36 @@ module pvh_req_in_sva
     end
   end
 
+  // Grants outstanding as the intake counts them, from the cycle each is
+  // queued. A resend marked granted takes one only if one of its kind is
+  // left. Otherwise it is handled as a new request, which may be retried,
+  // so a RETRY decided for it clears its mark in the shadow queue.
+  int grant_out[QOS_CLASSES];
+  int grant_out_amo;
+  logic alloc_grant_used;
+  logic retry_push;
+  logic retry_unmark;
+
+  function automatic logic grant_left(shadow_t e, int out_cls, int out_amo);
+    return e.granted && !is_wb(e.op) && (((e.op == REQ_ATOMIC) ? out_amo : out_cls) > 0);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      grant_out[c] = pend[c] + grant_pending[c];
+    end
+    grant_out_amo = pend_amo + amo_grant_pending;
+    alloc_grant_used = agent_alloc && grant_left(alloc_sh, grant_out[alloc_sh.cls], grant_out_amo);
+    retry_push = rsp_push && (rsp_nxt.op == RSP_RETRY);
+    retry_unmark = 1'b0;
+    for (int s = 0; s < AGENTS; s++) begin
+      if (retry_push && (rsp_nxt.dst == agent_t'(s)) && (sq[s].size() > retry_pending[s])) begin
+        retry_unmark = sq[s][retry_pending[s]].granted && !grant_left(
+            sq[s][retry_pending[s]], grant_out[sq[s][retry_pending[s]].cls], grant_out_amo);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < AGENTS; s++) begin
@@ -196,6 +233,9 @@ module pvh_req_in_sva
         logic to_me;
         mine  = i_req_valid && o_req_ready && (i_req.src == agent_t'(s)) && (agent_req[s] > 0);
         to_me = o_rsp.dst == agent_t'(s);
+        if (retry_unmark && (rsp_nxt.dst == agent_t'(s))) begin
+          sq[s][retry_pending[s]].granted = 1'b0;
+        end
         if (pop_alloc[s] && (sq[s].size() > retry_pending[s])) begin
           sq[s].delete(retry_pending[s]);
         end
@@ -232,12 +272,10 @@ module pvh_req_in_sva
             2'(c)
         )));
         pend[c] <= pend[c] + int'(grant_new && !o_rsp.amo && (o_rsp.qos == 2'(c)))
-            - int'(agent_alloc && alloc_sh.granted && !is_wb(
-            alloc_sh.op
-        ) && (alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c)));
+            - int'(alloc_grant_used && (alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c)));
       end
       pend_amo <= pend_amo + int'(grant_new && o_rsp.amo)
-          - int'(agent_alloc && alloc_sh.granted && (alloc_sh.op == REQ_ATOMIC));
+          - int'(alloc_grant_used && (alloc_sh.op == REQ_ATOMIC));
       if (o_rsp_valid && i_rsp_ready && (rsp_q.size() > 0)) begin
         void'(rsp_q.pop_front());
       end
@@ -247,31 +285,50 @@ module pvh_req_in_sva
     end
   end
 
-  function automatic int claimed_and_short();
+  // Trackers held by the pools and by the grants outstanding, and the part
+  // of each reservation that they leave unmet
+  function automatic int claimed_and_short(int held[POOLS], int out[QOS_CLASSES], int out_amo);
     int sum;
-    sum = pend[0] + pend[1] + pend[2] + pend_amo;
+    sum = out[0] + out[1] + out[2] + out_amo;
     for (int p = 0; p < POOLS; p++) begin
-      sum += used[p];
+      sum += held[p];
     end
-    sum += shortfall(int'(i_cfg.resv_wb), used[POOL_WB]);
-    sum += shortfall(int'(i_cfg.resv_c1), used[POOL_C1] + pend[1]);
-    sum += shortfall(int'(i_cfg.resv_c2), used[POOL_C2] + pend[2]);
+    sum += shortfall(int'(i_cfg.resv_wb), held[POOL_WB]);
+    sum += shortfall(int'(i_cfg.resv_c1), held[POOL_C1] + out[1]);
+    sum += shortfall(int'(i_cfg.resv_c2), held[POOL_C2] + out[2]);
     return sum;
   endfunction
 
   // Checks read from the model through signals, so the assertions sample
-  // the model as they sample the ports
+  // the model as they sample the ports. The claims of this cycle, without
+  // its frees, give claimed_next.
   int sq_cnt  [AGENTS];
+  int used_next[POOLS];
+  int out_next[QOS_CLASSES];
+  int out_amo_next;
   int claimed;
+  int claimed_next;
   int taken;
   int amo_in_flight;
+  logic grant_push;
 
   always_comb begin
     for (int s = 0; s < AGENTS; s++) begin
       sq_cnt[s] = sq[s].size();
     end
-    claimed = claimed_and_short();
-    taken = pend[0] + pend[1] + pend[2] + pend_amo;
+    grant_push = rsp_push && (rsp_nxt.op == RSP_CRD_GRANT);
+    for (int p = 0; p < POOLS; p++) begin
+      used_next[p] = used[p] + int'(pick_valid && (pick_req.pool == pool_e'(p)));
+    end
+    for (int c = 0; c < QOS_CLASSES; c++) begin
+      out_next[c] = grant_out[c] + int'(grant_push && !rsp_nxt.amo && (rsp_nxt.qos == 2'(c))) -
+          int'(alloc_grant_used && (alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c)));
+    end
+    out_amo_next = grant_out_amo + int'(grant_push && rsp_nxt.amo) -
+        int'(alloc_grant_used && (alloc_sh.op == REQ_ATOMIC));
+    claimed = claimed_and_short(used, grant_out, grant_out_amo);
+    claimed_next = claimed_and_short(used_next, out_next, out_amo_next);
+    taken = grant_out[0] + grant_out[1] + grant_out[2] + grant_out_amo;
     for (int p = 0; p < POOLS; p++) begin
       taken += used[p];
     end
@@ -329,14 +386,18 @@ module pvh_req_in_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dat_in_valid && o_dat_in_ready && (agent_dat[i_dat_in_src] > 0) |-> o_dat_in_ok);
 
-  // Reservations: the claims of all pools leave every unmet reservation
-  // free, while the reservations fit in the trackers
+  // Reservations, while they fit in the trackers: no claim takes a tracker
+  // that an unmet reservation needs. RESERVE may be raised while the
+  // trackers are busy, and the raised part is then met only as trackers
+  // free, so the claims and shortfalls may stay above TRACKERS but must not
+  // grow. The intake decides on room flags formed a cycle earlier, so the
+  // check waits for RESERVE to be stable over that cycle.
   a_reservations :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (int'(i_cfg.resv_wb) + int'(i_cfg.resv_c1) + int'(i_cfg.resv_c2) <= TRACKERS) &&
+      (int'(i_cfg.resv_wb) + int'(i_cfg.resv_c1) + int'(i_cfg.resv_c2) <= int'(TRACKERS)) &&
       $stable(
       {i_cfg.resv_wb, i_cfg.resv_c1, i_cfg.resv_c2}
-  ) |-> claimed <= TRACKERS);
+  ) |-> (claimed_next <= int'(TRACKERS)) || (claimed_next <= claimed));
   a_ras_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used[POOL_RAS] <= RAS_TRK_CAP);
   a_io_cap :
@@ -381,7 +442,7 @@ module pvh_req_in_sva
   // The free count never goes below zero, and a granted resend at a queue
   // head always finds a free tracker
   a_free_never_negative :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken <= TRACKERS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken <= int'(TRACKERS));
   a_granted_finds_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) granted_head |-> i_alloc_avail);
 
