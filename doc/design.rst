@@ -1175,8 +1175,13 @@ upgrades (25). Below a directory hit rate of about 80% the trackers, and
 below about 60% the AXI read channel, cannot sustain 0.4 requests a cycle.
 With a 120-cycle write response, 0.21 victim writes a cycle keep about 26
 writes in flight, within the 64 that pvh_axim allows. The default
-reservations leave 60 trackers to class 0 alone, so the 57 reads fit in one
-class. The dirty-eviction mix needs 65 trackers, one more than the home
+reservations leave 60 trackers to class 0 alone. With the directory warm
+the 57 reads fit in one class, and the one-class test measures 0.862 beats
+a cycle. With the directory cold a read holds its tracker about 282 cycles
+(two memory latencies, the block's way through pvh_dmem and the cache,
+and a second pass), so 60 trackers carry about 0.84 beats a cycle less the
+cycles a freed tracker waits for the grant and the resend, and the test
+measures 0.831, below the target. The dirty-eviction mix needs 65 trackers, one more than the home
 has, so even with nothing else in the way the trackers hold it just below
 0.85 beats a cycle, and the clean mix needs 61. At the REQ and RSP-out
 channels one message a cycle is the limit, and when trackers run out every

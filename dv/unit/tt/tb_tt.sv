@@ -72,6 +72,7 @@ module tb_tt;
   logic stash_kept;
   logic stash_dropped;
   logic [TRACKERS-1:0] dat_expect;
+  logic [TRACKERS-1:0] opnd_expect;
   logic beat_drop;
   logic amo_go_valid;
   amo_go_t amo_go;
@@ -128,6 +129,7 @@ module tb_tt;
     .i_dat_beat_src  (dat_beat_src),
     .i_evt_stash_cancel(evt_stash_cancel),
     .o_dat_expect    (dat_expect),
+    .o_opnd_expect   (opnd_expect),
     .o_beat_drop     (beat_drop),
     .o_amo_go_valid  (amo_go_valid),
     .o_amo_go        (amo_go),
@@ -1501,6 +1503,11 @@ module tb_tt;
       // Data accepted exactly in the phases that can send it
       if (dat_expect[k] != takes_data(k)) begin
         fail($sformatf("DATA in expectation of tracker %0d", k));
+      end
+      // An operand only from the atomic's own requester, once
+      if (opnd_expect[k] != (m[k].live && m[k].need.operand && !m[k].opnd &&
+                             m[k].src == dat_beat_src)) begin
+        fail($sformatf("OPERAND expectation of tracker %0d", k));
       end
     end
 
