@@ -1179,9 +1179,10 @@ reservations leave 60 trackers to class 0 alone. With the directory warm
 the 57 reads fit in one class, and the one-class test measures 0.862 beats
 a cycle. With the directory cold a read holds its tracker about 282 cycles
 (two memory latencies, the block's way through pvh_dmem and the cache,
-and a second pass), so 60 trackers carry about 0.84 beats a cycle less the
-cycles a freed tracker waits for the grant and the resend, and the test
-measures 0.831, below the target. The dirty-eviction mix needs 65 trackers, one more than the home
+and a second pass). Four beats a read over 60 trackers held all the time
+would give 0.85 beats a cycle, but a freed tracker waits about 6 cycles for
+the grant and the resend, so about 58.7 are in use and the test measures
+0.831, below the target. The dirty-eviction mix needs 65 trackers, one more than the home
 has, so even with nothing else in the way the trackers hold it just below
 0.85 beats a cycle, and the clean mix needs 61. At the REQ and RSP-out
 channels one message a cycle is the limit, and when trackers run out every
