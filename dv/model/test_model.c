@@ -462,6 +462,33 @@ static void test_retry(void) {
   CHECK(hn_model_bad_inputs() == 1, "the real resend counted as a rule break");
   CHECK(finish() == 0, "errors");
 
+  /* agent 0 holds a grant when agent 1 sends a granted GETS: the rule
+   * break is agent 1's, and agent 0's resend is still granted */
+  setup(4, 4);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  for (int i = 0; i < 4; i++) req(HN_REQ_GETS, i, 1, LN(0xc1 + i));
+  req(HN_REQ_GETS, 0, 2, LN(0xc8));
+  hn_model_rsp_out(cyc, HN_RSP_RETRY, HOME, 0, 2, 0, 0, 0, 0);
+  tick(1);
+  gets_on_i_bound(3, 1, 3, 0xc4);
+  hn_model_rsp_out(cyc, HN_RSP_CRD_GRANT, HOME, 0, 0, 0, QOS0, 0, 0);
+  tick(2);
+  hn_model_req(cyc, HN_REQ_GETS, 1, 3, LN(0xc9), QOS0, 1, 0, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1 && hn_model_bad_input_src() == 1,
+        "granted GETS of agent 1 beside agent 0's grant: %d bad inputs, last from %d",
+        hn_model_bad_inputs(), hn_model_bad_input_src());
+  hn_model_rsp_out(cyc, HN_RSP_RETRY, HOME, 1, 3, 0, 0, 0, 0);
+  tick(1);
+  CHECK(hn_model_errors() == 0, "RETRY of agent 1's GETS beside agent 0's grant flagged");
+  hn_model_req(cyc, HN_REQ_GETS, 0, 2, LN(0xc8), QOS0, 1, 0, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1, "agent 0's resend counted as a rule break");
+  hn_model_rsp_out(cyc, HN_RSP_RETRY, HOME, 0, 2, 0, 0, 0, 0);
+  tick(1);
+  CHECK(hn_model_errors() == 1, "RETRY of agent 0's granted resend: %d errors",
+        hn_model_errors());
+
   /* a grant with no retried request */
   setup(4, 16);
   hn_model_rsp_out(cyc, HN_RSP_CRD_GRANT, HOME, 2, 0, 0, QOS1, 0, 0);
