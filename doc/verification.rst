@@ -247,6 +247,16 @@ Tests
        time: each served from I and logged as one PROTOCOL error naming the
        agent, as the model counts it. Then every agent reads in all three
        classes until requests are retried, and nothing more is logged
+   * - test_granted_other_source, test_granted_other_source_atomic
+     - every agent but the last keeps class-0 reads and writes open (or, in
+       the atomic form, atomics that fill the operand store) with memory
+       answering in 200 to 400 cycles. One of them, B, holds back the
+       CRD_GRANTs it gets. While B holds a class-0 grant (an atomic-only
+       one), the last agent A, which has no grant, sends a class-0 GETS (an
+       ATOMIC) marked granted. Once the home has answered A, B resends. A's
+       request is handled as new, served or retried, and logged as one
+       PROTOCOL error with A in ERR_INFO[11:6], which is also the model's one
+       rule break. B's resends are never retried and nothing names B
    * - test_reserve_in_traffic
      - reduced build: RESERVE raised from 0 to 0x0000_0102 while class 0
        fills every tracker. Once the requests open at the write are done,

@@ -30,5 +30,6 @@ package hn_tb_pkg;
   `include "test_stray_operand.svh"
   `include "test_reset_outputs.svh"
   `include "test_intake.svh"
+  `include "test_grant_source.svh"
   `include "hn_tests.svh"
 endpackage
