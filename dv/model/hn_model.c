@@ -1782,6 +1782,12 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
 /* ------------------------------------------------------------------ */
 /* DATA in */
 
+/* Write-back data comes from the evicting owner, or from the agents that
+   the tracker's forward or RECALL went to */
+static amask_t wb_sources(const txn_t *x) {
+  return x->kind == OP_PUTX ? AGENT_BIT(x->src) : x->fwd_targets;
+}
+
 void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
                      int trk, int beat, int poison) {
   txn_t *x;
@@ -1801,7 +1807,7 @@ void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,
     return;
   }
   if (op == HN_DAT_WB_DATA && x->wb_ok && !((x->wb_got >> beat) & 1) &&
-      (x->kind == OP_PUTX ? src == x->src : 1)) {
+      (wb_sources(x) & AGENT_BIT(src))) {
     x->wb_got |= 1 << beat;
     x->wb_src |= AGENT_BIT(src);
     if (poison) x->poison |= 1 << beat;

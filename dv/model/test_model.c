@@ -1202,6 +1202,68 @@ static void test_stray_operand(void) {
   CHECK(finish() == 0, "errors");
 }
 
+/* WB_DATA for a tracker that takes none, and from an agent other than the
+ * one whose data the tracker waits for, is dropped and names its sender */
+static void test_stray_wb_data(void) {
+  /* forwarded GETX: the owner sends its data to the requester alone */
+  setup(16, 64);
+  gets_on_i(3, 5, 3, 0x140);
+  req(HN_REQ_GETX, 5, 7, LN(0x140));
+  hn_model_fwd(cyc, HN_FWD_GETX, 0x8, 0, 5, 7, 9, LN(0x140));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  wb_data(7, 9);
+  CHECK(hn_model_bad_inputs() == 2 && hn_model_bad_input_src() == 7,
+        "WB_DATA for a forwarded GETX: %d bad inputs, last from %d",
+        hn_model_bad_inputs(), hn_model_bad_input_src());
+  rsp_in(HN_RSP_COMP_ACK, 5, 9);
+  CHECK(hn_model_dir_owner(LN(0x140)) == 5, "owner after the GETX");
+  CHECK(finish() == 0, "errors");
+
+  /* PUTX: a beat from another agent ahead of the owner's */
+  setup(16, 64);
+  gets_on_i(3, 5, 3, 0x141);
+  req(HN_REQ_PUTX, 3, 6, LN(0x141));
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 3, 6, 11, 0, 0, 0);
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 9, HOME, 0, 11, 0, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1 && hn_model_bad_input_src() == 9,
+        "WB_DATA of another agent for a PUTX: %d bad inputs, last from %d",
+        hn_model_bad_inputs(), hn_model_bad_input_src());
+  CHECK(hn_model_open() == 1, "PUTX still waits for its data");
+  wb_data(3, 11);
+  mem_write(11, 0x141, ALL_STRB, ALL_STRB);
+  CHECK(hn_model_bad_inputs() == 1, "the owner's beats taken: %d bad inputs",
+        hn_model_bad_inputs());
+  CHECK(finish() == 0, "errors");
+
+  /* flush: a beat from an agent that was not recalled, then the owner's
+     RECALL_DATA and its beats */
+  setup(16, 64);
+  gets_on_i(3, 5, 3, 0x142);
+  hn_model_maint(cyc, 0, 0x142, 0x142);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x8, 1, 0, 0, 10, LN(0x142));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 11, HOME, 0, 10, 1, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1 && hn_model_bad_input_src() == 11,
+        "WB_DATA of another agent for a flush: %d bad inputs, last from %d",
+        hn_model_bad_inputs(), hn_model_bad_input_src());
+  rsp_in(HN_RSP_RECALL_DATA, 3, 10);
+  wb_data(3, 10);
+  CHECK(hn_model_bad_inputs() == 1, "the owner's beats taken: %d bad inputs",
+        hn_model_bad_inputs());
+  mem_write(10, 0x142, ALL_STRB, ALL_STRB);
+  hn_model_maint_done(cyc);
+  CHECK(hn_model_open() == 0, "flush done");
+  CHECK(hn_model_dir_state(LN(0x142)) == HN_DIR_I, "state after the flush");
+  CHECK(finish() == 0, "errors");
+}
+
 /* Thousands of lines through I, P and back to I with trackers reused, to
  * exercise the freeing of finished requests */
 static void test_long_run(void) {
@@ -2178,6 +2240,7 @@ int main(void) {
   test_poison();
   test_poisoned_atomic_dirty();
   test_stray_operand();
+  test_stray_wb_data();
   test_long_run();
   test_stash_on_i_full();
   test_stash_on_i_partial();
