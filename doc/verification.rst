@@ -215,6 +215,15 @@ Tests
        agent ahead of a waiting atomic's own. Each stray beat is one
        PROTOCOL error naming its sender in ERR_INFO, and the atomic is
        served with its own operand
+   * - test_wb_data_wrong_source
+     - WB_DATA from an agent whose data the tracker does not wait for:
+       both beats for the tracker of a GETX while the owner in M still
+       holds its FWD_GETX, one beat ahead of the owner's own after the
+       DBID of its PUTX, and one while the owner holds the RECALL of a
+       flush. Each stray beat is one PROTOCOL error naming its sender in
+       ERR_INFO, the requester gets the owner's line, memory gets the
+       owner's data, and the stray value reaches no agent and no memory
+       line
    * - test_reset_outputs
      - every valid, ready and credit output low at power-up and in every
        cycle of three resets driven at a random cycle of traffic, the
@@ -1674,6 +1683,12 @@ expects none, and memory then differs from the line's last value. An
 atomic acts on the owner's data and logs no error. With both beats after the reply, every case but the atomic
 passes. The atomic's memory read goes out, but the result and the line
 written back come from the owner's dropped beats, and no error is logged.
+
+test_wb_data_wrong_source fails in the full build and is listed there. The
+two beats for the forwarded GETX are dropped and logged as specified. For
+the PUTX and the flush the home takes the other agent's beat as that half
+of the line and logs nothing, so memory holds the stray beat. The owner's
+own beat for that half is then neither used nor logged.
 
 Directed tests from the model findings
 --------------------------------------

@@ -28,6 +28,7 @@ package hn_tb_pkg;
   `include "test_coarse.svh"
   `include "test_atomic_dirty.svh"
   `include "test_stray_operand.svh"
+  `include "test_wb_data_wrong_source.svh"
   `include "test_reset_outputs.svh"
   `include "test_intake.svh"
   `include "hn_tests.svh"

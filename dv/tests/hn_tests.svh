@@ -18,6 +18,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_coarse t_coarse;
   hn_test_atomic_dirty t_atomic_dirty;
   hn_test_stray_operand t_stray_operand;
+  hn_test_wb_data_wrong_source t_wb_data_wrong_source;
   hn_test_reset_outputs t_reset_outputs;
   hn_test_intake t_intake;
   hn_test_read_bw_class t_read_bw_class;
@@ -55,6 +56,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_atomic_dirty.knows(name)) return t_atomic_dirty;
   t_stray_operand = new(c, e, v, name, s);
   if (t_stray_operand.knows(name)) return t_stray_operand;
+  t_wb_data_wrong_source = new(c, e, v, name, s);
+  if (t_wb_data_wrong_source.knows(name)) return t_wb_data_wrong_source;
   t_reset_outputs = new(c, e, v, name, s);
   if (t_reset_outputs.knows(name)) return t_reset_outputs;
   t_intake = new(c, e, v, name, s);

@@ -17,17 +17,25 @@ class hn_test_stray_operand extends hn_test_errors;
     return name inside {"stray_operand"};
   endfunction
 
-  // An OPERAND beat from agent a naming tracker trk, with no request of a's
+  // A DATA in beat from agent a naming tracker trk, with no request of a's
   // behind it
-  function void send_operand(int a, int trk, logic [63:0] value);
+  function void send_stray(int a, dat_op_e op, int trk, bit beat, beat_t data);
     dat_msg_t m;
     m = '0;
-    m.op = DAT_OPERAND;
+    m.op = op;
     m.src = agent_t'(a);
     m.trk = trk_t'(trk);
-    m.data[63:0] = value;
+    m.beat = beat;
+    m.data = data;
     env.ag[a].dat_q.push_back(m);
     env.ag[a].dat_q_t.push_back(env.now);
+  endfunction
+
+  function void send_operand(int a, int trk, logic [63:0] value);
+    beat_t b;
+    b = '0;
+    b[63:0] = value;
+    send_stray(a, DAT_OPERAND, trk, 1'b0, b);
   endfunction
 
   task wait_sent(int a, string what);
@@ -45,18 +53,18 @@ class hn_test_stray_operand extends hn_test_errors;
     bad_base = hn_model_bad_inputs();
   endtask
 
-  // One PROTOCOL error that names the agent the model found breaking the
-  // rules, and nothing else logged
-  task expect_stray_logged(int sender, string what);
+  // One PROTOCOL error for each stray beat, naming the agent the model
+  // found breaking the rules, and nothing else logged
+  task expect_stray_logged(int sender, string what, int beats = 1);
     logic [31:0] info;
     int model_src;
-    expect_that(hn_model_bad_inputs() - bad_base == 1, $sformatf(
-                "%s: the model saw %0d rule breaks, want 1", what,
-                hn_model_bad_inputs() - bad_base));
+    expect_that(hn_model_bad_inputs() - bad_base == beats, $sformatf(
+                "%s: the model saw %0d rule breaks, want %0d", what,
+                hn_model_bad_inputs() - bad_base, beats));
     model_src = hn_model_bad_input_src();
     expect_that(model_src == sender, $sformatf(
                 "%s: the model names agent %0d, the beat came from %0d", what, model_src, sender));
-    expect_count(ERR_PROTOCOL, 1, 1, what);
+    expect_count(ERR_PROTOCOL, beats, beats, what);
     for (int t = 0; t < ERR_TYPES; t++) begin
       if (t != int'(ERR_PROTOCOL)) expect_count(t, 0, 0, what);
     end
