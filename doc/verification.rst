@@ -1684,7 +1684,7 @@ atomic acts on the owner's data and logs no error. With both beats after the rep
 passes. The atomic's memory read goes out, but the result and the line
 written back come from the owner's dropped beats, and no error is logged.
 
-test_wb_data_wrong_source fails in the full build and is listed there. The
+test_wb_data_wrong_source fails in all three builds and is listed there. The
 two beats for the forwarded GETX are dropped and logged as specified. For
 the PUTX and the flush the home takes the other agent's beat as that half
 of the line and logs nothing, so memory holds the stray beat. The owner's

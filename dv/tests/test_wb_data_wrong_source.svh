@@ -183,7 +183,7 @@ class hn_test_wb_data_wrong_source extends hn_test_stray_operand;
     hn_model_set_option(HN_OPT_BAD_INPUT, 1);
     forwarded_getx(ag(3), ag(5), pick(7, 2), 3000, "WB_DATA for a forwarded GETX");
     putx_beat(ag(3), ag(9), 3001, 1'b0, "WB_DATA from another agent for a PUTX");
-    flush_recall(ag(3), cfg.agents > 16 ? 45 : pick(10, 2), 3002, 1'b1,
+    flush_recall(ag(3), cfg.agents > 16 ? 45 : pick(10, 1), 3002, 1'b1,
                  "WB_DATA from another agent for a flush's RECALL");
     expect_no_stray("after every case");
     finish_test();
