@@ -11,6 +11,8 @@ class hn_test_grant_source extends hn_test_intake;
 
   localparam int SOURCE_PER_KIND = 12;
   localparam int SOURCE_ATOMICS = 6;
+  localparam int SOURCE_TOTAL = 192;
+  localparam int SOURCE_ATOMIC_TOTAL = 96;
   localparam int SOURCE_MEM_MIN = 200;
   localparam int SOURCE_MEM_MAX = 400;
   localparam int SOURCE_BASE = 12000;
@@ -20,6 +22,16 @@ class hn_test_grant_source extends hn_test_intake;
   // Cycles the grant stays held once the false request has its answer
   localparam int HOLD_AFTER_ANSWER = 32;
   localparam longint HOLD_FOREVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Open requests of one kind per agent, most at the most. A large build
+  // shares total among its agents, because the atomics wait in turn for
+  // eight operand entries and would otherwise outlast the agents' watchdog.
+  function int per_agent(int total, int most);
+    int n;
+    n = total / (cfg.agents - 1);
+    if (n < 1) return 1;
+    return n > most ? most : n;
+  endfunction
 
   // The home has decided the request: retried, or served far enough that
   // it shows at the agent
@@ -47,6 +59,7 @@ class hn_test_grant_source extends hn_test_intake;
     int bad_base;
     int retries0;
     int n_held;
+    int per_kind;
     hn_op false_op;
     rsp_msg_t held;
     hn_op resent_ops[$];
@@ -80,7 +93,6 @@ class hn_test_grant_source extends hn_test_intake;
     end
     what = $sformatf("%s from agent %0d marked granted while agent %0d holds its %s grant",
                      request, source_a, source_b, grant);
-    $display("agent A is %0d, agent B is %0d", source_a, source_b);
 
     clear_log();
     mark_counts();
@@ -90,16 +102,20 @@ class hn_test_grant_source extends hn_test_intake;
     env.ag[source_b].hold_rsp_until = HOLD_FOREVER;
 
     // saturating traffic, without agent A
-    cfg.max_outstanding = atomic ? SOURCE_ATOMICS : 2 * SOURCE_PER_KIND;
+    if (atomic) per_kind = per_agent(SOURCE_ATOMIC_TOTAL, SOURCE_ATOMICS);
+    else per_kind = per_agent(SOURCE_TOTAL, SOURCE_PER_KIND);
+    cfg.max_outstanding = atomic ? per_kind : 2 * per_kind;
     traffic_on = 1;
     fork
       if (atomic)
-        agent_traffic(r, 0, source_a - 1, '{AOP_ATOMIC}, 1, SOURCE_ATOMICS, SOURCE_BASE, own_n,
-                      0, 0, 0);
+        agent_traffic(r, 0, source_a - 1, '{AOP_ATOMIC}, 1, per_kind, SOURCE_BASE, own_n, 0, 0,
+                      0);
       else
-        agent_traffic(r, 0, source_a - 1, '{AOP_LOAD, AOP_STORE}, 1, SOURCE_PER_KIND,
-                      SOURCE_BASE, own_n, 0, 0, 0);
+        agent_traffic(r, 0, source_a - 1, '{AOP_LOAD, AOP_STORE}, 1, per_kind, SOURCE_BASE,
+                      own_n, 0, 0, 0);
     join_none
+    $display("agent A is %0d, agent B is %0d, %0d requests of each kind open per agent",
+             source_a, source_b, per_kind);
 
     // B's first grant opens the window
     t0 = env.now;
