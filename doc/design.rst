@@ -489,16 +489,17 @@ reservations that frees either gives the class one grant opportunity in
 the next cycle or goes to a due I/O or RAS request, because a new request
 and an I/O or RAS request that is not due need room for two in a cycle with
 a grant. An internal request only becomes due after K = INT_PASS_GRANTS =
-4 grants, and its count starts again with the source's next request, so
-while N grants are made each of the two internal sources takes at most
-⌊N / K⌋ + 1 trackers ahead of them. At most N + 2 × (⌊N / K⌋ + 1) trackers
-therefore free before the source's grant. At least TRACKERS - R such
+4 × AGENTS grants, as many as there can be wait-queue entries ahead of a
+source, and its count starts again with the source's next request. While N
+grants are made each of the two internal sources therefore takes at most
+⌊N / K⌋ + 1 trackers ahead of them, and at most N + 2 × (⌊N / K⌋ + 1)
+trackers free before the source's grant. At least TRACKERS - R such
 trackers free in any H cycles, so a retried source waits at most AGE_LIMIT
 + ⌈(N + 2 × ⌊N / K⌋ + 2) / (TRACKERS - R)⌉ × H + 1 cycles for its grant,
 with N the opportunities of the table. At 64 agents with the reset values
-and no atomics that is AGE_LIMIT + 5 × H + 1, for example 1,007 cycles
-with H = 150, and with atomics waiting AGE_LIMIT + 7 × H + 1. At 16 agents
-it is AGE_LIMIT + 2 × H + 1 with or without atomics.
+and no atomics that is AGE_LIMIT + 4 × H + 1, for example 857 cycles with
+H = 150, and with atomics waiting AGE_LIMIT + 5 × H + 1. At 16 agents it
+is AGE_LIMIT + H + 1 without atomics and AGE_LIMIT + 2 × H + 1 with them.
 
 I/O and RAS requests are never retried and sit in no wait queue, so the
 intake counts for each of them the grants made while its request waits.
@@ -513,8 +514,9 @@ request therefore waits for at most K grants, one allocation of a due RAS
 request and its own, that is K + 2 freed trackers outside the reservations.
 A RAS request can also see an I/O request go first twice, once due when
 the RAS request arrives and once more after the K grants, so it waits for
-at most K + 3. Both fit in TRACKERS - R at every build size, so either
-waits at most H + 1 cycles. When no source waits for a grant, neither is
+at most K + 3. Either therefore waits at most ⌈(4 × AGENTS + 3) / (TRACKERS
+- R)⌉ × H + 1 cycles, which is 2 × H + 1 in the reduced and the full build
+and 5 × H + 1 at 64 agents with the reset values. When no source waits for a grant, neither is
 held back by grants, and both take their turns in the round robin with the
 heads.
 

@@ -1062,6 +1062,7 @@ module fv_req_in
   // A waiting I/O or RAS request below its cap is passed by at most
   // INT_PASS_GRANTS grants that take shared room. A class 1 or 2 grant that
   // its own reservation covers does not count.
+  localparam int unsigned INT_PASS_GRANTS = INT_PASS_PER_AGENT * AGENTS;
   localparam int unsigned PASS_W = $clog2(INT_PASS_GRANTS + 1);
 
   logic grant_shared;

@@ -288,8 +288,9 @@ package pvh_pkg;
   localparam int unsigned IO_TRK_CAP = 16;
   localparam int unsigned RAS_TRK_CAP = 2;
   localparam int unsigned AMO_CAP = 8;
-  // Grants that may pass a waiting I/O or RAS request before it goes first
-  localparam int unsigned INT_PASS_GRANTS = 4;
+  // Grants that may pass a waiting I/O or RAS request before it goes
+  // first, per agent, as many as wait-queue entries can be ahead of a source
+  localparam int unsigned INT_PASS_PER_AGENT = 4;
 
   // Allocation request from pvh_req_in to pvh_tt
   typedef struct packed {

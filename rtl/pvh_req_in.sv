@@ -529,6 +529,7 @@ module pvh_req_in
 
   // Grants that pass a waiting I/O or RAS request, counted until it is
   // taken or drops its valid
+  localparam int unsigned INT_PASS_GRANTS = INT_PASS_PER_AGENT * AGENTS;
   localparam int unsigned PASS_W = $clog2(INT_PASS_GRANTS + 1);
 
   logic [PASS_W-1:0] io_pass_r;

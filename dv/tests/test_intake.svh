@@ -186,8 +186,9 @@ class hn_test_intake extends hn_test_errors;
     return n;
   endfunction
 
-  // An I/O or RAS request waits at most H + 1 cycles for its tracker at a
-  // saturated intake, H being the longest a tracker stays claimed. We take
+  // An I/O or RAS request waits at most ceil((4 x AGENTS + 3) / (TRACKERS
+  // - R)) x H + 1 cycles for its tracker at a saturated intake, H being the
+  // longest a tracker stays claimed and R the reservations. We take
   // H as the longest hold seen at the ports, and allow each operation one
   // such wait and one hold of its own. An I/O transfer also waits for every
   // transfer accepted before it that is still open, each in its turn.
@@ -214,7 +215,13 @@ class hn_test_intake extends hn_test_errors;
     starve_phase(r, 1, ln(3001));
 
     hold = env.max_hold;
-    wait_bound = hold + 1;
+    begin
+      int freed;
+      int per_turn;
+      freed = 4 * cfg.agents + 3;
+      per_turn = cfg.trackers - (RESV_WB_DEFAULT + RESV_C1_DEFAULT + RESV_C2_DEFAULT);
+      wait_bound = longint'((freed + per_turn - 1) / per_turn) * hold + 1;
+    end
     maint_bound = wait_bound + hold + APB_SLACK;
     $display("METRIC io_ras_wait_longest_hold=%0d", hold);
     $display("METRIC io_ras_wait_maint_bound=%0d", maint_bound);

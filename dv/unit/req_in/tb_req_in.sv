@@ -16,7 +16,7 @@ module tb_req_in;
   localparam int GRANT_PASS_BOUND = 4 * int'(AGENTS) - 1;
   // A waiting I/O or RAS request below its cap is passed by at most this
   // many grants that take shared room, then goes ahead of them
-  localparam int INT_PASS_BOUND = int'(INT_PASS_GRANTS);
+  localparam int INT_PASS_BOUND = int'(INT_PASS_PER_AGENT * AGENTS);
 
   // -----------------------------------------------------------------------
   // Design
