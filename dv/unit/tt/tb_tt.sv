@@ -73,6 +73,7 @@ module tb_tt;
   logic stash_dropped;
   logic [TRACKERS-1:0] dat_expect;
   logic beat_drop;
+  logic [TRACKERS-1:0] opnd_expect;
   logic amo_go_valid;
   amo_go_t amo_go;
   logic io_done_valid;
@@ -129,6 +130,7 @@ module tb_tt;
     .i_evt_stash_cancel(evt_stash_cancel),
     .o_dat_expect    (dat_expect),
     .o_beat_drop     (beat_drop),
+    .o_opnd_expect   (opnd_expect),
     .o_amo_go_valid  (amo_go_valid),
     .o_amo_go        (amo_go),
     .o_io_done_valid (io_done_valid),
@@ -1501,6 +1503,11 @@ module tb_tt;
       // Data accepted exactly in the phases that can send it
       if (dat_expect[k] != takes_data(k)) begin
         fail($sformatf("DATA in expectation of tracker %0d", k));
+      end
+      // An atomic takes its operand from its requester until the operand event
+      if (opnd_expect[k] != (m[k].live && m[k].need.operand && !m[k].opnd &&
+                             dat_beat_src == agent_t'(m[k].src))) begin
+        fail($sformatf("OPERAND expectation of tracker %0d from agent %0d", k, dat_beat_src));
       end
     end
 
