@@ -611,6 +611,20 @@ like any other. An atomic's slot also waits for a line, but only an I/O
 read's slot takes WB_DATA for it, so an atomic refuses owner beats after a
 clean RECALL_ACK and reads its line from memory.
 
+The port check follows the beat's source as well as its tracker. A tracker
+takes WB_DATA from an agent whose owner or recall reply is still due, from
+the agent whose reply carried data (the owner field), from the agent that
+answered an I/O read's forward while the slot waits for the line, and from
+the requester of a PUTX until its slot is full. In a recovery, or a flush of
+an entry with a coarse or uncorrectable sharer set, every agent that still
+owes its RECALL reply is in the pending set, so any of them may hold the
+line dirty. pvh_tt decodes the beat's source once, and each tracker masks
+its pending set with it and compares its owner field and requester, so no
+state is added per agent. pvh_data selects the tracker's bit and registers
+the result as before. A beat in the cycle of a clean reply that leaves
+other replies due has passed the check and is kept, but the agent's second
+beat is refused, because the agent then owes the tracker nothing.
+
 A stashing write keeps its hint with the other request fields and puts it
 into every pass. Its final pass adds the stash need. The tracker then takes
 STASH_KEPT or STASH_DROPPED only from the target that the hint names and

@@ -74,8 +74,8 @@ module pvh_tt
     input logic   [TRACKERS-1:0] i_evt_dat_beat,
     input agent_t                i_dat_beat_src,
 
-    // Trackers that accept DATA in beats, and the beat taken in the cycle
-    // before dropped after all
+    // Trackers that accept DATA in beats from the beat's source, and the
+    // beat taken in the cycle before dropped after all
     output logic [TRACKERS-1:0] o_dat_expect,
     output logic                o_beat_drop,
 
@@ -616,18 +616,34 @@ module pvh_tt
   end
 
   // ---------------------------------------------------------------------
-  // DATA in accepted while owner or recall replies are due, after a reply
-  // that carried data, while an I/O read's slot waits for its line, and for
-  // the write-back of a PUTX. An atomic's slot also waits for a line, but
-  // after a clean RECALL_ACK that line comes from memory, so owner beats
-  // are refused then.
+  // DATA in accepted from the agents that may hold the line dirty: one that
+  // still owes an owner or recall reply, the one whose reply carried data,
+  // the one that answered an I/O read's forward, and the requester of a
+  // PUTX. An atomic's slot also waits for a line, but after a clean
+  // RECALL_ACK that line comes from memory, so owner beats are refused then.
+  // The beat's source is decoded once and each tracker only masks.
   // ---------------------------------------------------------------------
+  agent_vec_t beat_src_bit;
+
+  assign beat_src_bit = agent_vec_t'(1) << i_dat_beat_src;
+
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      o_dat_expect[t] = ctl_r[t].valid &&
-          ((ctl_r[t].rphase && (ctl_r[t].rkind != RK_INV)) || ctl_r[t].rdata ||
-           ((info[t].op == OP_IO_READ) && ctl_r[t].need.data && !ctl_r[t].full) ||
-           ((info[t].op == OP_PUTX) && ctl_r[t].need.mem_wr && !ctl_r[t].full));
+      logic owes_reply;
+      logic sent_data;
+      logic io_answer;
+      logic putx_data;
+      owes_reply = ctl_r[t].rphase && (ctl_r[t].rkind != RK_INV) &&
+          ((ctl_r[t].pending & beat_src_bit) != '0);
+      sent_data = ctl_r[t].rdata && (ctl_r[t].owner == i_dat_beat_src);
+      // The reply stays RETRY from the start of the phase until an owner
+      // answers, and a look-up after a recovery leaves the kind at RECALL
+      io_answer = (info[t].op == OP_IO_READ) && ctl_r[t].need.data && !ctl_r[t].full &&
+          (ctl_r[t].rkind == RK_OWNER) && (ctl_r[t].reply != RSP_RETRY) &&
+          (ctl_r[t].owner == i_dat_beat_src);
+      putx_data = (info[t].op == OP_PUTX) && ctl_r[t].need.mem_wr && !ctl_r[t].full &&
+          (info[t].src == i_dat_beat_src);
+      o_dat_expect[t] = ctl_r[t].valid && (owes_reply || sent_data || io_answer || putx_data);
     end
   end
 

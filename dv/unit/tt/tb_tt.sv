@@ -211,6 +211,8 @@ module tb_tt;
     bit          rdata;
     agent_t      owner;
     logic [3:0]  reply;
+    bit          io_answered;    // an I/O read's forward answered in this reply phase
+    agent_t      io_from;        // and the agent that answered it
     stash_hint_t hint;
     bit          stash_reply;    // STASH_KEPT, STASH_DROPPED or a cancel taken
     bit          stash_drop;     // the RESOLVE after a drop is owed
@@ -481,12 +483,20 @@ module tb_tt;
     beat_with_reply = -1;
   endfunction
 
-  // Trackers that take WB_DATA: owner or recall replies due, a reply with
-  // data in, an I/O read's slot waiting for its line, a PUTX's write-back
-  function automatic bit takes_data(int k);
-    return m[k].live && ((m[k].rphase && m[k].rkind != RK_INV) || m[k].rdata ||
-        (m[k].op == OP_IO_READ && m[k].need.data && !m[k].full) ||
-        (m[k].op == OP_PUTX && m[k].need.mem_wr && !m[k].full));
+  // Trackers that take WB_DATA from agent src: src still owes an owner or
+  // recall reply, src's reply carried data, src answered the forward of an
+  // I/O read whose slot waits for its line, or src wrote back a PUTX
+  function automatic bit takes_data(int k, int src);
+    return m[k].live && ((m[k].rphase && m[k].rkind != RK_INV && m[k].pending[src]) ||
+        (m[k].rdata && int'(m[k].owner) == src) ||
+        (m[k].op == OP_IO_READ && m[k].need.data && !m[k].full && m[k].io_answered &&
+         int'(m[k].io_from) == src) ||
+        (m[k].op == OP_PUTX && m[k].need.mem_wr && !m[k].full && int'(m[k].src) == src));
+  endfunction
+
+  function automatic bit takes_any_data(int k);
+    for (int a = 0; a < AGENTS; a++) if (takes_data(k, a)) return 1;
+    return 0;
   endfunction
 
   // -----------------------------------------------------------------------
@@ -612,6 +622,26 @@ module tb_tt;
     beat_q.push_back('{at: first, trk: trk, src: src, last: 0, with_rsp: with_rsp});
     beat_q.push_back('{at: second, trk: trk, src: src, last: 1, with_rsp: 0});
     w_beats[trk][src] = 1;
+  endfunction
+
+  // A planned beat on DATA in, with the events the top raises for it
+  bit beat_on;
+  bit stray_on;
+  int n_stray_not_owed = 0;  // stray beats beside a reply phase that the agent owes nothing
+  int n_stray_not_owner = 0;  // and beside a data reply's beats from another agent
+  int n_beat_refused = 0;  // planned beats whose agent owes the tracker no data by then
+
+  function automatic void drive_beat(int i);
+    int k;
+    k = beat_q[i].trk;
+    beat_on = 1;
+    dat_beat_src = agent_t'(beat_q[i].src);
+    if (takes_data(k, beat_q[i].src)) begin
+      evt_dat_beat[k] = 1;
+      evt_dat_in[k] = beat_q[i].last;
+    end else begin
+      n_beat_refused++;
+    end
   endfunction
 
   function automatic void drop_beats(int trk);
@@ -1069,7 +1099,9 @@ module tb_tt;
       end
     end
 
-    // One WB_DATA beat, the oldest due
+    // One WB_DATA beat, the oldest due. The top raises the tracker's events
+    // only for a beat that the tracker takes from its agent.
+    beat_on = 0;
     begin
       int oldest;
       oldest = -1;
@@ -1079,9 +1111,7 @@ module tb_tt;
           oldest = i;
       end
       if (oldest >= 0) begin
-        evt_dat_beat[beat_q[oldest].trk] = 1;
-        evt_dat_in[beat_q[oldest].trk] = beat_q[oldest].last;
-        dat_beat_src = agent_t'(beat_q[oldest].src);
+        drive_beat(oldest);
         beat_q.delete(oldest);
       end
     end
@@ -1107,7 +1137,7 @@ module tb_tt;
         // it, and one meant to come with it waits for a cycle with DATA in
         // free
         if (rsp_q[i].with_beat) begin
-          if (evt_dat_beat != '0) continue;
+          if (beat_on) continue;
         end else if (rsp_q[i].msg.op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} &&
                      first_beat_pending(int'(rsp_q[i].msg.trk), int'(rsp_q[i].msg.src))) begin
           continue;
@@ -1121,9 +1151,7 @@ module tb_tt;
           int h;
           h = held_beat(int'(rsp_in.trk), int'(rsp_in.src));
           if (h >= 0) begin
-            evt_dat_beat[beat_q[h].trk] = 1;
-            evt_dat_in[beat_q[h].trk] = beat_q[h].last;
-            dat_beat_src = agent_t'(beat_q[h].src);
+            drive_beat(h);
             beat_q.delete(h);
           end
         end
@@ -1230,6 +1258,13 @@ module tb_tt;
       end
     end
 
+    // A stray WB_DATA beat from any agent, which raises no tracker event
+    stray_on = 0;
+    if (!beat_on && $urandom_range(99) < 20) begin
+      stray_on = 1;
+      dat_beat_src = agent_t'($urandom_range(AGENTS - 1));
+    end
+
     // New operation on a line of the small set, now and then on the line
     // of the pick before
     if (gen_on && alloc_avail && $urandom_range(99) < alloc_pct) begin
@@ -1286,7 +1321,7 @@ module tb_tt;
     // the reply, so it is dropped when the tracker takes no data now
     begin
       bit want;
-      want = (beat_with_reply >= 0) && !takes_data(beat_with_reply);
+      want = (beat_with_reply >= 0) && !takes_any_data(beat_with_reply);
       if (beat_drop != want) begin
         fail($sformatf("beat drop %0d, expected %0d (tracker %0d)", beat_drop, want,
                        beat_with_reply));
@@ -1500,14 +1535,19 @@ module tb_tt;
         fail($sformatf("tracker %0d can start its atomic but does not", k));
         m[k].amo_for = 0;
       end
-      // Data accepted exactly in the phases that can send it
-      if (dat_expect[k] != takes_data(k)) begin
-        fail($sformatf("DATA in expectation of tracker %0d", k));
+      // Data accepted exactly from the agents that can send it
+      if (dat_expect[k] != takes_data(k, int'(dat_beat_src))) begin
+        fail($sformatf("DATA in expectation of tracker %0d from agent %0d: %0d", k,
+                       dat_beat_src, dat_expect[k]));
       end
       // An atomic takes its operand from its requester until the operand event
       if (opnd_expect[k] != (m[k].live && m[k].need.operand && !m[k].opnd &&
                              dat_beat_src == agent_t'(m[k].src))) begin
         fail($sformatf("OPERAND expectation of tracker %0d from agent %0d", k, dat_beat_src));
+      end
+      if (stray_on && m[k].live) begin
+        if (m[k].rphase && m[k].rkind != RK_INV && !m[k].pending[dat_beat_src]) n_stray_not_owed++;
+        if (m[k].rdata && m[k].owner != dat_beat_src) n_stray_not_owner++;
       end
     end
 
@@ -1644,6 +1684,10 @@ module tb_tt;
           if (op != RSP_INV_ACK && (data || !m[k].rdata)) begin
             m[k].owner = rsp_in.src;
             m[k].reply = op;
+          end
+          if (m[k].op == OP_IO_READ && m[k].rkind == RK_OWNER) begin
+            m[k].io_answered = 1;
+            m[k].io_from = rsp_in.src;
           end
           m[k].rdata |= data;
           // Beats of a data reply that were not sent ahead land soon after
@@ -1799,6 +1843,7 @@ module tb_tt;
           m[k].owner = '0;
           m[k].reply = RSP_RETRY;
           m[k].rdata = 0;
+          m[k].io_answered = 0;
           m[k].beat_from = '0;
           m[k].recover = act.recover;
           m[k].rkind = (act.recover || act.fwd_op == FWD_RECALL) ? RK_RECALL :
@@ -1853,6 +1898,7 @@ module tb_tt;
         // The slot is emptied, so the look-up waits for a line of its own
         m[k].full = 0;
         m[k].rdata = 0;
+        m[k].io_answered = 0;
         m[k].datin = 0;
         w_full[k] = 0;
         n_relook++;
@@ -2046,6 +2092,7 @@ module tb_tt;
         n_timeout_multi == 0 || n_late_owner_one == 0 || n_late_owner_both == 0 ||
         n_late_recall_one == 0 || n_late_recall_both == 0 || n_io_data_clean == 0 ||
         n_beat_drop_owner == 0 || n_beat_drop_recall == 0 || n_beat_with_kept == 0 ||
+        n_stray_not_owed == 0 || n_stray_not_owner == 0 ||
         n_direct == 0 || n_back_to_back == 0 || n_bad_alone == 0 || n_stash_final == 0 ||
         n_stash_kept == 0 || n_stash_dropped == 0 || n_stash_cancel == 0 ||
         n_stash_wrong_agent == 0 || n_stash_not_waiting == 0 || n_stash_wrong_trk == 0 ||
@@ -2073,6 +2120,9 @@ module tb_tt;
     $display("I/O read replies with data ahead %0d", n_io_data_clean);
     $display("beats beside a clean reply: dropped owner %0d recall %0d, kept %0d",
              n_beat_drop_owner, n_beat_drop_recall, n_beat_with_kept);
+    $display("stray beats from an agent owing no reply %0d, beside another agent's data %0d",
+             n_stray_not_owed, n_stray_not_owner);
+    $display("planned beats refused because their agent owed no data by then %0d", n_beat_refused);
     $display("stashes %0d: kept %0d dropped %0d cancelled %0d, phase 14 records %0d",
              n_stash_final, n_stash_kept, n_stash_dropped, n_stash_cancel, n_phase14);
     $display(
