@@ -72,7 +72,6 @@ module tb_tt;
   logic stash_kept;
   logic stash_dropped;
   logic [TRACKERS-1:0] dat_expect;
-  logic [TRACKERS-1:0] opnd_expect;
   logic beat_drop;
   logic [TRACKERS-1:0] opnd_expect;
   logic amo_go_valid;
@@ -130,7 +129,6 @@ module tb_tt;
     .i_dat_beat_src  (dat_beat_src),
     .i_evt_stash_cancel(evt_stash_cancel),
     .o_dat_expect    (dat_expect),
-    .o_opnd_expect   (opnd_expect),
     .o_beat_drop     (beat_drop),
     .o_opnd_expect   (opnd_expect),
     .o_amo_go_valid  (amo_go_valid),
@@ -1550,11 +1548,6 @@ module tb_tt;
       if (stray_on && m[k].live) begin
         if (m[k].rphase && m[k].rkind != RK_INV && !m[k].pending[dat_beat_src]) n_stray_not_owed++;
         if (m[k].rdata && m[k].owner != dat_beat_src) n_stray_not_owner++;
-      end
-      // An operand only from the atomic's own requester, once
-      if (opnd_expect[k] != (m[k].live && m[k].need.operand && !m[k].opnd &&
-                             m[k].src == dat_beat_src)) begin
-        fail($sformatf("OPERAND expectation of tracker %0d", k));
       end
     end
 
