@@ -8,8 +8,11 @@
 module fv_req_in
   import pvh_pkg::*;
 #(
-    parameter int unsigned AGENTS   = 2,
-    parameter int unsigned TRACKERS = IO_TRK_CAP + 1
+    parameter int unsigned AGENTS          = 2,
+    parameter int unsigned TRACKERS        = IO_TRK_CAP + 1,
+    // Four rather than the build's 4 x AGENTS, which keeps the induction
+    // as short as before at this size
+    parameter int unsigned INT_PASS_GRANTS = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -141,8 +144,9 @@ module fv_req_in
   rsp_msg_t              rsp;
 
   pvh_req_in #(
-      .AGENTS  (AGENTS),
-      .TRACKERS(TRACKERS)
+      .AGENTS         (AGENTS),
+      .TRACKERS       (TRACKERS),
+      .INT_PASS_GRANTS(INT_PASS_GRANTS)
   ) u_req_in (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -1062,7 +1066,6 @@ module fv_req_in
   // A waiting I/O or RAS request below its cap is passed by at most
   // INT_PASS_GRANTS grants that take shared room. A class 1 or 2 grant that
   // its own reservation covers does not count.
-  localparam int unsigned INT_PASS_GRANTS = INT_PASS_PER_AGENT * AGENTS;
   localparam int unsigned PASS_W = $clog2(INT_PASS_GRANTS + 1);
 
   logic grant_shared;

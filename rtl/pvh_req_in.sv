@@ -13,8 +13,10 @@
 module pvh_req_in
   import pvh_pkg::*;
 #(
-    parameter int unsigned AGENTS   = FULL_AGENTS,
-    parameter int unsigned TRACKERS = FULL_TRACKERS
+    parameter int unsigned AGENTS          = FULL_AGENTS,
+    parameter int unsigned TRACKERS        = FULL_TRACKERS,
+    // Grants that may pass a waiting I/O or RAS request
+    parameter int unsigned INT_PASS_GRANTS = INT_PASS_PER_AGENT * AGENTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -529,7 +531,6 @@ module pvh_req_in
 
   // Grants that pass a waiting I/O or RAS request, counted until it is
   // taken or drops its valid
-  localparam int unsigned INT_PASS_GRANTS = INT_PASS_PER_AGENT * AGENTS;
   localparam int unsigned PASS_W = $clog2(INT_PASS_GRANTS + 1);
 
   logic [PASS_W-1:0] io_pass_r;
