@@ -534,9 +534,11 @@ may pass neither the entries that were waiting when the source was pushed
 nor 4 x AGENTS - 1. In the runs of this tree the largest count was 9 at 4
 agents, 37 at 16 and 141 at 64. For the I/O port and RAS it counts, from
 the grants the unit makes, those that take shared room while a request
-waits below its cap, and more than INT_PASS_GRANTS fails the run. The
-count reached 4 in every run, and each run allocated between 95 and 491
-I/O requests and between 66 and 253 RAS requests while due.
+waits below its cap, and more than INT_PASS_GRANTS (4 × AGENTS) fails the
+run. The count reached that bound in every run. The 4-agent runs allocated
+28 to 54 I/O and 33 to 70 RAS requests while due, and only they must reach
+both. At 16 agents the runs allocated 0 to 5 I/O and 11 to 18 RAS requests
+while due, and the first 64-agent run none and one.
 
 Line writes
 -----------
@@ -978,7 +980,8 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - cover, depth 13
      - pass, 8 s
    * - req_in
-     - pvh_req_in, 2 agents, 17 trackers
+     - pvh_req_in, 2 agents, 17 trackers, INT_PASS_GRANTS 4 (the builds
+       take 4 × AGENTS)
      - credits, one decision per request in order, granted resends never
        retried, grants only where owed, reservations; at most AMO_CAP
        atomics in flight (holding a tracker or granted) and at most
