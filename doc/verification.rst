@@ -1697,22 +1697,21 @@ no owner beats after a clean RECALL_ACK. test_recall_ack_before_data,
 added then, failed on the atomic with that slot rule as it was, and passes
 now.
 
-test_beat_before_clean_reply passes at both sizes. test_beat_with_clean_reply
-and test_beat_after_clean_reply fail at both sizes and are listed there.
-With the first beat in the reply's cycle, ACCEPTS, EJECT and the RECALL_ACK
-of a flush or a full-line I/O write get one PROTOCOL error where two are
-expected, as in test_clean_with_first_beat. A partial I/O write to the
-upper beat sends beat 0 to memory with every strobe set where the model
-expects none, and memory then differs from the line's last value. An
-atomic acts on the owner's data and logs no error. With both beats after the reply, every case but the atomic
-passes. The atomic's memory read goes out, but the result and the line
-written back come from the owner's dropped beats, and no error is logged.
+test_beat_before_clean_reply, test_beat_with_clean_reply and
+test_beat_after_clean_reply first failed at both sizes. With the first beat
+in the reply's cycle, ACCEPTS, EJECT and the RECALL_ACK of a flush or a
+full-line I/O write got one PROTOCOL error where two are expected, a
+partial I/O write to the upper beat sent beat 0 to memory with every strobe
+set, and an atomic acted on the owner's data with no error. The beat beside
+the reply is now logged and dropped, and all three pass.
 
-test_wb_data_wrong_source fails in all three builds and is listed there. The
-two beats for the forwarded GETX are dropped and logged as specified. For
-the PUTX and the flush the home takes the other agent's beat as that half
-of the line and logs nothing, so memory holds the stray beat. The owner's
-own beat for that half is then neither used nor logged.
+test_atomic_poison_dirty, test_stray_operand, test_wb_data_wrong_source,
+test_reset_outputs, test_io_ras_wait, test_granted_without_grant and
+test_reserve_in_traffic first failed on the design or on its checkers, and
+pass now. test_read_bw_one_class_cold misses the read-bandwidth target
+(0.831), and test_granted_other_source and test_granted_other_source_atomic
+fail in all three builds, because the intake takes a resend marked granted
+against any open grant of its class. These are listed there.
 
 Directed tests from the model findings
 --------------------------------------
