@@ -185,7 +185,10 @@ Software brings the home up in this order: write DIR_BASE, DIR_BLOCKS,
 SLICE, HASH0 to HASH2 and, if wanted, RESERVE, AGE_LIMIT, TIMEOUT and
 SCRUB_RATE. Write CTRL.SWEEP, wait for STATUS.SWEEP_DONE, then set
 CTRL.ENABLE (with CTRL.SCRUB if wanted). Changing DIR_BASE, DIR_BLOCKS,
-SLICE or the HASH masks while enabled is not allowed. ENABLE may be cleared
+SLICE or the HASH masks while enabled is not allowed. RESERVE may be written
+while enabled. A claim in the cycle after the write may still follow the old
+value, and from then on a raised reservation is met as trackers free and no
+new claim breaks it. ENABLE may be cleared
 only while no transaction is in flight. The agents then keep their credits,
 and setting ENABLE again grants none.
 
