@@ -94,7 +94,7 @@
 #define PVH_ERR_FIRST_VALID     (1u << 8)
 #define PVH_ERR_FIRST_OVERFLOW  (1u << 9)
 
-/* ERR_ADDR_LO/HI hold the line address PA[47:6] */
+/* ERR_ADDR_LO/HI hold a line address (PA[47:6]) or an AXI address over 64 */
 #define PVH_ERR_ADDR_HI_MASK 0x3FFu
 #define PVH_ERR_INFO_MASK    0xFFFFu
 
