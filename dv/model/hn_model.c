@@ -1040,6 +1040,7 @@ int hn_rebind(txn_t *y, txn_t *x) {
   int any_data = y->any_data;
   int wb_got = y->wb_got;
   amask_t wb_src = y->wb_src;
+  amask_t clean_src = y->clean_src;
   int poison = y->poison;
   plan_t px;
 
@@ -1073,6 +1074,7 @@ int hn_rebind(txn_t *y, txn_t *x) {
   y->wb_need = 0;
   y->wb_got = 0;
   y->wb_src = 0;
+  y->clean_src = 0;
   y->operand_need = 0;
   y->data_need = 0;
   y->io_left = 0;
@@ -1090,6 +1092,7 @@ int hn_rebind(txn_t *y, txn_t *x) {
   x->any_data = any_data;
   x->wb_got = wb_got;
   x->wb_src = wb_src;
+  x->clean_src = clean_src;
   x->poison = poison;
   if (any_data) x->wb_need = 1;
   if (trk >= 0) hn_note_trk(x, trk);
@@ -1662,10 +1665,12 @@ static void resolve_owner(txn_t *x, int op, int o) {
       st = (dstate_t){HN_DIR_S, 0, hn_sharer_bit(o) | hn_sharer_bit(r), 0};
     else
       st = (dstate_t){HN_DIR_S, 0, hn_sharer_bit(r), 0};
-    if (data)
+    if (data) {
       x->wb_need = 1;
-    else
+    } else {
       x->wb_ok = 0;
+      x->clean_src |= AGENT_BIT(o);
+    }
   }
   if (data) {
     x->wr_left = 1;
@@ -1758,6 +1763,8 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
       if (op == HN_RSP_RECALL_DATA) {
         x->any_data = 1;
         x->wb_need = 1;
+      } else {
+        x->clean_src |= bit;
       }
       if (!x->reply_from) {
         hn_resolve_recall(x);
@@ -1783,9 +1790,12 @@ void hn_model_rsp_in(long long cycle, int op, int src, int dst, int txn,
 /* DATA in */
 
 /* Write-back data comes from the evicting owner, or from the agents that
-   the tracker's forward or RECALL went to */
+   the tracker's forward or RECALL went to and whose reply is not yet in or
+   carried data. The testbench gives a cycle's RSP in before its DATA in, so
+   a beat in the cycle of a clean reply already finds the agent left out. */
 static amask_t wb_sources(const txn_t *x) {
-  return x->kind == OP_PUTX ? AGENT_BIT(x->src) : x->fwd_targets;
+  if (x->kind == OP_PUTX) return AGENT_BIT(x->src);
+  return x->fwd_targets & ~x->clean_src;
 }
 
 void hn_model_dat_in(long long cycle, int op, int src, int dst, int txn,

@@ -194,6 +194,7 @@ struct txn {
   int wb_need;
   int wb_got;
   amask_t wb_src;     /* agents whose WB_DATA was taken */
+  amask_t clean_src;  /* agents whose reply was taken as clean */
   int operand_need;
   int operand_got;
   int operand_poison;

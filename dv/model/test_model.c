@@ -1009,6 +1009,113 @@ static void test_recall_ack_after_data(void) {
   CHECK(finish() == 0, "errors");
 }
 
+/* A recovery's RECALL to every agent: agent 1, which held the line in M,
+   sends RECALL_ACK with its first beat while the others still owe their
+   acks. Both beats are dropped and memory's copy is served. With the beat
+   a cycle ahead of the ack, the ack is taken as RECALL_DATA. */
+static void recovery_ack_with_beat(int flush, int ahead) {
+  const char *name = flush ? "flush" : "GETS";
+  long long n = flush ? 0x16a : 0x168;
+  int bad = ahead ? 1 : 2;
+
+  setup(4, 16);
+  hn_model_set_option(HN_OPT_RECOVERY, 1);
+  gets_on_i(1, 5, 3, n);
+  if (flush) {
+    hn_model_maint(cyc, 0, n, n);
+    tick(1);
+  } else {
+    req(HN_REQ_GETS, 2, 6, LN(n));
+  }
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0xf, 1, 0, 0, 14, LN(n));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  if (ahead) {
+    hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 14, 0, 0);
+    tick(1);
+  }
+  hn_model_rsp_in(cyc, HN_RSP_RECALL_ACK, 1, HOME, 0, 14);
+  if (!ahead) hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 14, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 1, HOME, 0, 14, 1, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == bad && hn_model_bad_input_src() == 1,
+        "%s, RECALL_ACK %s the first beat: %d bad inputs, last from %d", name,
+        ahead ? "after" : "with", hn_model_bad_inputs(),
+        hn_model_bad_input_src());
+  tick(20);
+  rsp_in(HN_RSP_RECALL_ACK, 2, 14);
+  rsp_in(HN_RSP_RECALL_ACK, 3, 14);
+  rsp_in(HN_RSP_RECALL_ACK, 0, 14);
+  if (ahead) mem_write(14, n, ALL_STRB, ALL_STRB);
+  if (flush) {
+    hn_model_maint_done(cyc);
+    CHECK(hn_model_dir_state(LN(n)) == HN_DIR_I, "%s: state", name);
+  } else {
+    gets_on_i_bound(2, 6, 14, n);
+    CHECK(hn_model_dir_owner(LN(n)) == 2, "%s: owner", name);
+  }
+  CHECK(hn_model_open() == 0, "%s, RECALL_ACK %s the first beat: done", name,
+        ahead ? "after" : "with");
+  CHECK(hn_model_bad_inputs() == bad, "%s: %d bad inputs in all", name,
+        hn_model_bad_inputs());
+  CHECK(finish() == 0, "errors");
+}
+
+static void test_recovery_ack_with_beat(void) {
+  recovery_ack_with_beat(0, 0);
+  recovery_ack_with_beat(1, 0);
+  recovery_ack_with_beat(0, 1);
+  recovery_ack_with_beat(1, 1);
+
+  /* a clean ack from one agent leaves the owner's RECALL_DATA and its
+     beats to be taken */
+  setup(4, 16);
+  hn_model_set_option(HN_OPT_RECOVERY, 1);
+  gets_on_i(3, 5, 3, 0x16c);
+  req(HN_REQ_GETS, 2, 6, LN(0x16c));
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0xf, 1, 0, 0, 14, LN(0x16c));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_ACK, 0, 14);
+  hn_model_rsp_in(cyc, HN_RSP_RECALL_DATA, 3, HOME, 0, 14);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 3, HOME, 0, 14, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 3, HOME, 0, 14, 1, 0);
+  tick(1);
+  rsp_in(HN_RSP_RECALL_ACK, 1, 14);
+  rsp_in(HN_RSP_RECALL_ACK, 2, 14);
+  mem_write(14, 0x16c, ALL_STRB, ALL_STRB);
+  gets_on_i_bound(2, 6, 14, 0x16c);
+  CHECK(hn_model_bad_inputs() == 0, "RECALL_DATA after another's ack: %d bad "
+        "inputs", hn_model_bad_inputs());
+  CHECK(finish() == 0, "errors");
+
+  /* a beat from an agent whose clean ack is in, while the owner's data is
+     still due, is not taken for the owner's */
+  setup(4, 16);
+  hn_model_set_option(HN_OPT_RECOVERY, 1);
+  gets_on_i(3, 5, 3, 0x16e);
+  req(HN_REQ_GETS, 2, 6, LN(0x16e));
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0xf, 1, 0, 0, 14, LN(0x16e));
+  tick(2);
+  hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+  rsp_in(HN_RSP_RECALL_ACK, 0, 14);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 0, HOME, 0, 14, 0, 0);
+  tick(1);
+  CHECK(hn_model_bad_inputs() == 1 && hn_model_bad_input_src() == 0,
+        "beat after a clean ack: %d bad inputs, last from %d",
+        hn_model_bad_inputs(), hn_model_bad_input_src());
+  rsp_in(HN_RSP_RECALL_DATA, 3, 14);
+  wb_data(3, 14);
+  rsp_in(HN_RSP_RECALL_ACK, 1, 14);
+  rsp_in(HN_RSP_RECALL_ACK, 2, 14);
+  mem_write(14, 0x16e, ALL_STRB, ALL_STRB);
+  gets_on_i_bound(2, 6, 14, 0x16e);
+  CHECK(hn_model_bad_inputs() == 1, "the owner's beats taken: %d bad inputs",
+        hn_model_bad_inputs());
+  CHECK(finish() == 0, "errors");
+}
+
 static void test_tracker_mismatch(void) {
   setup(4, 16);
   req(HN_REQ_GETS, 1, 5, LN(0x120));
@@ -2259,6 +2366,7 @@ int main(void) {
   test_clean_reply_after_data();
   test_clean_reply_between_beats();
   test_recall_ack_after_data();
+  test_recovery_ack_with_beat();
   test_tracker_mismatch();
   test_never_answered();
   test_wb_ack_trails_getx();
