@@ -151,6 +151,16 @@ Tests
        I/O partial write: both beats are dropped with one PROTOCOL error
        each, memory keeps its line for the flush, the atomic acts on it and
        the write merges with it
+   * - test_recall_ack_with_beat, test_flush_ack_with_beat
+     - agent 1 holds a line in M when its directory block comes back from
+       memory with two bits of the line's entry flipped. A GETS of agent 2,
+       or a flush of the line, starts a recovery that recalls every agent.
+       Agent 1 sends RECALL_ACK with its first WB_DATA beat and the second
+       beat a cycle later, and every other agent acks 300 cycles later.
+       The reply is clean and the tracker no longer waits for agent 1's
+       data, so both beats are dropped with one PROTOCOL error each, counted
+       behind the UNCORR record in ERR_LOST. Memory and the GETS's DATA_E
+       keep memory's line, and the model's entry shows the outcome
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data

@@ -7,7 +7,8 @@ class hn_test_replies extends hn_test_errors;
   function bit knows(string name);
     return name inside {"clean_between_beats", "recall_ack_after_data", "clean_with_first_beat",
                         "beat_before_clean_reply", "beat_with_clean_reply",
-                        "beat_after_clean_reply", "recall_ack_before_data"};
+                        "beat_after_clean_reply", "recall_ack_before_data", "recall_ack_with_beat",
+                        "flush_ack_with_beat"};
   endfunction
 
   int bad_base;
@@ -431,18 +432,26 @@ class hn_test_replies extends hn_test_errors;
   // Ready the owner's next answer in M and quiet the other agents. A first
   // beat ahead of the reply makes it the data-carrying one, anything later
   // leaves it clean.
-  function void time_owner(int lag, int gap, ref int saved[AGENTS_MAX]);
-    env.ag[ag(0)].timed_clean_reply = 1;
-    env.ag[ag(0)].timed_beat_lag = lag;
-    env.ag[ag(0)].timed_beat_gap = gap;
+  function void time_agent(int owner, int lag, int gap, ref int saved[AGENTS_MAX]);
+    env.ag[owner].timed_clean_reply = 1;
+    env.ag[owner].timed_beat_lag = lag;
+    env.ag[owner].timed_beat_gap = gap;
     foreach (saved[a]) saved[a] = cfg.out_delay[a];
-    for (int a = 0; a < cfg.agents; a++) if (a != ag(0)) cfg.out_delay[a] = QUIET_DELAY;
+    for (int a = 0; a < cfg.agents; a++) if (a != owner) cfg.out_delay[a] = QUIET_DELAY;
+  endfunction
+
+  function void untime_agent(int owner, int saved[AGENTS_MAX], string what);
+    foreach (saved[a]) cfg.out_delay[a] = saved[a];
+    expect_that(!env.ag[owner].timed_clean_reply, $sformatf(
+                "%s: agent %0d sent its timed reply", what, owner));
+  endfunction
+
+  function void time_owner(int lag, int gap, ref int saved[AGENTS_MAX]);
+    time_agent(ag(0), lag, gap, saved);
   endfunction
 
   function void untime_owner(int saved[AGENTS_MAX], string what);
-    foreach (saved[a]) cfg.out_delay[a] = saved[a];
-    expect_that(!env.ag[ag(0)].timed_clean_reply, $sformatf(
-                "%s: the owner sent its timed reply", what));
+    untime_agent(ag(0), saved, what);
   endfunction
 
   // FWD_GETS answered with ACCEPTS (the owner held M) or EJECT (its PUTX
@@ -710,6 +719,167 @@ class hn_test_replies extends hn_test_errors;
     finish_test();
   endtask
 
+  // ---------------------------------------------------------------------
+  // A recovery's RECALL_ACK with the first beat while others still owe
+  // their acks
+  // ---------------------------------------------------------------------
+  // Every other agent's RECALL_ACK for the tracker of agent a's RECALL_ACK
+  // was taken after a's last WB_DATA beat, so a's reply was not the last
+  // one due
+  function void expect_others_after(int a, string what);
+    trk_t trk;
+    bit found;
+    longint last_beat;
+    int acks;
+    int early;
+    longint first_ack;
+    longint last_ack;
+    found = 0;
+    last_beat = -1;
+    acks = 0;
+    early = 0;
+    first_ack = -1;
+    last_ack = -1;
+    foreach (env.rsp_in_log[i]) begin
+      if (int'(env.rsp_in_log[i].src) == a && env.rsp_in_log[i].op == RSP_RECALL_ACK &&
+          !found) begin
+        trk   = env.rsp_in_log[i].trk;
+        found = 1;
+      end
+    end
+    foreach (env.dat_in_log[i]) begin
+      if (found && int'(env.dat_in_log[i].src) == a && env.dat_in_log[i].op == DAT_WB_DATA &&
+          env.dat_in_log[i].trk == trk && env.dat_in_log_t[i] > last_beat)
+        last_beat = env.dat_in_log_t[i];
+    end
+    foreach (env.rsp_in_log[i]) begin
+      if (found && int'(env.rsp_in_log[i].src) != a && env.rsp_in_log[i].op == RSP_RECALL_ACK &&
+          env.rsp_in_log[i].trk == trk) begin
+        acks++;
+        if (env.rsp_in_log_t[i] <= last_beat) early++;
+        if (first_ack < 0 || env.rsp_in_log_t[i] < first_ack) first_ack = env.rsp_in_log_t[i];
+        if (env.rsp_in_log_t[i] > last_ack) last_ack = env.rsp_in_log_t[i];
+      end
+    end
+    $display("agent %0d's last beat for tracker %0d in cycle %0d, %0d other RECALL_ACKs %s",
+             a, trk, last_beat, acks, $sformatf("in cycles %0d to %0d", first_ack, last_ack));
+    expect_that(found && acks == cfg.agents - 1 && early == 0, $sformatf(
+                "%s: %0d other RECALL_ACKs for the tracker, %0d by cycle %0d, want %0d all later",
+                what,
+                acks,
+                early,
+                last_beat,
+                cfg.agents - 1
+                ));
+  endfunction
+
+  // Agent ag(1) holds line x in M when x's directory block comes back from
+  // memory with two bits of x's entry flipped. A GETS of ag(2), or a flush,
+  // finds the entry uncorrectable and every agent gets a RECALL. ag(1)
+  // answers RECALL_ACK with its first beat and sends the second a cycle
+  // later, and the others answer QUIET_DELAY cycles later. The reply is
+  // clean and the tracker waits for no data from ag(1), so each beat is
+  // one PROTOCOL error and ag(1)'s dirty data is lost.
+  task recovery_ack_with_beat(bit flush, longint blk);
+    hn_op op;
+    hn_rng r;
+    line_addr_t x;
+    line_data_t old;
+    int saved[AGENTS_MAX];
+    int b0;
+    int b1;
+    bit ok;
+    logic [31:0] lost;
+    string what;
+    what = "GETS of a line with an uncorrectable entry, RECALL_ACK with the first beat";
+    if (flush) what = "flush of a line with an uncorrectable entry, RECALL_ACK with the first beat";
+    r = new(seed * 67 + 31 + (flush ? 1 : 0));
+    x = bl(blk, 5);
+    store(ag(1), x, op);
+    evict_block(blk, ag(3), ok);
+    if (!ok) return;
+    old = env.mem.read_line(line_byte_addr(x));
+    mark_all();
+    apb_write(REG_ERR_LOST, '0);
+    start_log();
+    b0 = int'(r.below(ENTRY_CW_W));
+    b1 = (b0 + 1 + int'(r.below(ENTRY_CW_W - 1))) % ENTRY_CW_W;
+    env.flip_bits(beat_addr(entry_addr(x)), entry_mask(x, b0, b1));
+    time_agent(ag(1), 0, 1, saved);
+
+    // ag(1)'s dirty data is dropped, so memory's copy is the line's value
+    env.chk.put(line_index(x), old);
+    if (flush) begin
+      maint(0, x, x, 0, what);
+    end else begin
+      load(ag(2), x, op);
+      expect_op(op, "DATA_E", CS_E, $sformatf("%s: GETS served after the recovery", what));
+    end
+    untime_agent(ag(1), saved, what);
+    wait_idle();
+    expect_others_after(ag(1), what);
+    expect_beat_cycles(ag(1), RSP_RECALL_ACK, 0, 1, what);
+    expect_in_memory(x, old, what);
+    expect_state(ag(1), x, CS_I, $sformatf("%s: the recovery recalled the owner", what));
+
+    // The uncorrectable entry is the first record, and the two dropped
+    // beats are counted behind it
+    expect_count(ERR_PROTOCOL, BEATS, BEATS, what);
+    expect_count(ERR_UNCORR, 1, 1, what);
+    for (int t = 0; t < ERR_TYPES; t++) begin
+      if (t != int'(ERR_PROTOCOL) && t != int'(ERR_UNCORR)) expect_count(t, 0, 0, what);
+    end
+    expect_first(ERR_UNCORR, x, 1, what);
+    apb_read(REG_ERR_LOST, lost);
+    expect_that(lost == 32'(BEATS), $sformatf(
+                "%s: ERR_LOST %0d, want %0d", what, lost, BEATS));
+    expect_that(hn_model_bad_inputs() - bad_base == BEATS &&
+                hn_model_bad_input_src() == ag(1), $sformatf(
+                "%s: the model saw %0d rule breaks, the last from agent %0d, want %0d from %0d",
+                what,
+                hn_model_bad_inputs() - bad_base,
+                hn_model_bad_input_src(),
+                BEATS,
+                ag(1)
+                ));
+
+    if (flush) begin
+      expect_uncached(x, what);
+      expect_model_entry(x, int'(DIR_I), '0, what);
+      load(ag(2), x, op);
+      expect_op(op, "DATA_E", CS_E, $sformatf("%s: GETS after it", what));
+    end else begin
+      expect_that(hn_model_dir_state(longint'(x)) == int'(DIR_P) &&
+                  hn_model_dir_owner(longint'(x)) == ag(2), $sformatf(
+                  "%s: model entry state %0d owner %0d, want P(%0d)",
+                  what,
+                  hn_model_dir_state(longint'(x)),
+                  hn_model_dir_owner(longint'(x)),
+                  ag(2)
+                  ));
+      load(ag(0), x, op);
+      expect_op(op, "OWNER", CS_S, $sformatf("%s: GETS of another agent after it", what));
+    end
+  endtask
+
+  task test_recall_ack_with_beat();
+    cfg.place_carveout(4096);
+    bring_up();
+    hn_model_set_option(HN_OPT_RECOVERY, 1);
+    hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+    recovery_ack_with_beat(0, 80);
+    finish_test();
+  endtask
+
+  task test_flush_ack_with_beat();
+    cfg.place_carveout(4096);
+    bring_up();
+    hn_model_set_option(HN_OPT_RECOVERY, 1);
+    hn_model_set_option(HN_OPT_BAD_INPUT, 1);
+    recovery_ack_with_beat(1, 81);
+    finish_test();
+  endtask
+
   task run_named(string name);
     case (name)
       "clean_between_beats": test_clean_between_beats();
@@ -719,6 +889,8 @@ class hn_test_replies extends hn_test_errors;
       "beat_with_clean_reply": test_beat_with_clean_reply();
       "beat_after_clean_reply": test_beat_after_clean_reply();
       "recall_ack_before_data": test_recall_ack_before_data();
+      "recall_ack_with_beat": test_recall_ack_with_beat();
+      "flush_ack_with_beat": test_flush_ack_with_beat();
       default: ;
     endcase
   endtask
