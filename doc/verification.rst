@@ -276,6 +276,12 @@ Tests
        request is handled as new, served or retried, and logged as one
        PROTOCOL error with A in ERR_INFO[11:6], which is also the model's one
        rule break. B's resends are never retried and nothing names B
+   * - test_granted_other_source_slow_memory
+     - the class-0 form with memory answering every access in 1,500
+       cycles, class-0 GETS only, B agent 4 and A agent 11 (0 and 3 in the
+       reduced build), and B's resends at least 300 cycles after its
+       grant. While other sources wait for grants, a freed tracker goes
+       to a grant before any new request, so A's request must get RETRY
    * - test_reserve_in_traffic
      - reduced build: RESERVE raised from 0 to 0x0000_0102 while class 0
        fills every tracker. Once the requests open at the write are done,

@@ -50,7 +50,7 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   beat_before_clean_reply:1 beat_with_clean_reply:1 beat_after_clean_reply:1 \
   atomic_poison_dirty:1 stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 \
   read_bw_one_class_warm:1 read_bw_one_class_cold:1 granted_without_grant:1 \
-  granted_other_source:1 granted_other_source_atomic:1 \
+  granted_other_source:1 granted_other_source_atomic:1 granted_other_source_slow_memory:1 \
   recall_ack_with_beat:1 flush_ack_with_beat:1
 # test:seed, reduced build
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
@@ -61,7 +61,7 @@ DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conf
   random_stash:1 stash_bench:1 beat_before_clean_reply:1 beat_with_clean_reply:1 \
   beat_after_clean_reply:1 stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 \
   io_ras_wait:1 granted_without_grant:1 reserve_in_traffic:1 granted_other_source:1 \
-  granted_other_source_atomic:1 recall_ack_with_beat:1 \
+  granted_other_source_atomic:1 granted_other_source_slow_memory:1 recall_ack_with_beat:1 \
   flush_ack_with_beat:1
 # test:seed, 64-agent build
 DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic_sharer:1 \
@@ -69,7 +69,7 @@ DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic
   coarse_stash_63:1 coarse_saturation:1 coarse_inv_after_eject:1 coarse_upgrade_regained_group:1 \
   coarse_random:2 coarse_random:3 random_amo_io:1 reset_mid:1 ecc_double:1 timeout:1 \
   stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 granted_without_grant:1 granted_other_source:1 \
-  granted_other_source_atomic:1 recall_ack_with_beat:1 \
+  granted_other_source_atomic:1 granted_other_source_slow_memory:1 recall_ack_with_beat:1 \
   flush_ack_with_beat:1
 
 dv_name = $(firstword $(subst :, ,$(1)))-s$(lastword $(subst :, ,$(1)))

@@ -6,7 +6,8 @@ class hn_test_grant_source extends hn_test_intake;
   endfunction
 
   function bit knows(string name);
-    return name inside {"granted_other_source", "granted_other_source_atomic"};
+    return name inside {"granted_other_source", "granted_other_source_atomic",
+                        "granted_other_source_slow_memory"};
   endfunction
 
   localparam int SOURCE_PER_KIND = 12;
@@ -22,6 +23,14 @@ class hn_test_grant_source extends hn_test_intake;
   // Cycles the grant stays held once the false request has its answer
   localparam int HOLD_AFTER_ANSWER = 32;
   localparam longint HOLD_FOREVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Slow memory: every read and write answered this late, loads of class 0
+  // only, A and B fixed, and B's resends no earlier than SLOW_HOLD cycles
+  // after its first grant
+  localparam int SLOW_MEM = 1500;
+  localparam int SLOW_A = 11;
+  localparam int SLOW_B = 4;
+  localparam int SLOW_HOLD = 300;
 
   // Open requests of one kind per agent, most at the most. A large build
   // shares total among its agents, because the atomics wait in turn for
@@ -47,11 +56,23 @@ class hn_test_grant_source extends hn_test_intake;
     return atomic ? m.amo == 1'b1 : (m.amo == 1'b0 && m.qos == '0);
   endfunction
 
-  // Agents 0 to A - 1 saturate class 0, or the operand store, and agent B
+  // Requests of agents other than a and b that wait for a grant
+  function int others_waiting(int a, int b);
+    int n;
+    n = 0;
+    for (int k = 0; k < cfg.agents; k++) begin
+      if (k == a || k == b) continue;
+      foreach (env.ag[k].busy[l]) if (env.ag[k].busy[l].waiting_grant) n++;
+    end
+    return n;
+  endfunction
+
+  // Agents other than A saturate class 0, or the operand store, and agent B
   // among them keeps its CRD_GRANTs back. Once B holds one of the kind that
   // was retried, A sends a request of that kind marked granted, and B's
-  // resends go only after the home has answered A.
-  task test_granted_other_source(bit atomic);
+  // resends go only after the home has answered A. With slow, memory takes
+  // SLOW_MEM cycles and the traffic is class-0 GETS only.
+  task test_granted_other_source(bit atomic, bit slow = 0);
     hn_rng r;
     int source_a;
     int source_b;
@@ -60,6 +81,7 @@ class hn_test_grant_source extends hn_test_intake;
     int retries0;
     int n_held;
     int per_kind;
+    int waiting;
     hn_op false_op;
     rsp_msg_t held;
     hn_op resent_ops[$];
@@ -67,6 +89,7 @@ class hn_test_grant_source extends hn_test_intake;
     logic [31:0] info;
     longint t0;
     longint t_release;
+    longint t_grant;
     string what;
     string request;
     string grant;
@@ -76,12 +99,17 @@ class hn_test_grant_source extends hn_test_intake;
     r = new(seed * 73 + 59 + (atomic ? 1 : 0));
     bring_up();
     hn_model_set_option(HN_OPT_BAD_INPUT, 1);
-    env.mem.rd_lat_min = SOURCE_MEM_MIN;
-    env.mem.rd_lat_max = SOURCE_MEM_MAX;
-    env.mem.b_lat_min = SOURCE_MEM_MIN;
-    env.mem.b_lat_max = SOURCE_MEM_MAX;
-    source_a = cfg.agents - 1;
-    source_b = int'(r.below(source_a));
+    env.mem.rd_lat_min = slow ? SLOW_MEM : SOURCE_MEM_MIN;
+    env.mem.rd_lat_max = slow ? SLOW_MEM : SOURCE_MEM_MAX;
+    env.mem.b_lat_min = slow ? SLOW_MEM : SOURCE_MEM_MIN;
+    env.mem.b_lat_max = slow ? SLOW_MEM : SOURCE_MEM_MAX;
+    if (slow) begin
+      source_a = SLOW_A % cfg.agents;
+      source_b = SLOW_B % cfg.agents;
+    end else begin
+      source_a = cfg.agents - 1;
+      source_b = int'(r.below(source_a));
+    end
     own_n = own_lines(SOURCE_BASE, SOURCE_LINES);
     kind = atomic ? AOP_ATOMIC : AOP_LOAD;
     if (atomic) begin
@@ -104,14 +132,19 @@ class hn_test_grant_source extends hn_test_intake;
     // saturating traffic, without agent A
     if (atomic) per_kind = per_agent(SOURCE_ATOMIC_TOTAL, SOURCE_ATOMICS);
     else per_kind = per_agent(SOURCE_TOTAL, SOURCE_PER_KIND);
-    cfg.max_outstanding = atomic ? per_kind : 2 * per_kind;
+    cfg.max_outstanding = atomic || slow ? per_kind : 2 * per_kind;
     traffic_on = 1;
     fork
       if (atomic)
         agent_traffic(r, 0, source_a - 1, '{AOP_ATOMIC}, 1, per_kind, SOURCE_BASE, own_n, 0, 0,
                       0);
+      else if (slow)
+        agent_traffic(r, 0, source_a - 1, '{AOP_LOAD}, 1, per_kind, SOURCE_BASE, own_n, 0, 0, 0);
       else
         agent_traffic(r, 0, source_a - 1, '{AOP_LOAD, AOP_STORE}, 1, per_kind, SOURCE_BASE,
+                      own_n, 0, 0, 0);
+      if (source_a < cfg.agents - 1)
+        agent_traffic(r, source_a + 1, cfg.agents - 1, '{AOP_LOAD}, 1, per_kind, SOURCE_BASE,
                       own_n, 0, 0, 0);
     join_none
     $display("agent A is %0d, agent B is %0d, %0d requests of each kind open per agent",
@@ -127,6 +160,7 @@ class hn_test_grant_source extends hn_test_intake;
       end_test(0);
     end
     held = env.ag[source_b].held_rsp[0];
+    t_grant = env.now;
     $display("agent %0d holds CRD_GRANT class %0d amo %0d from cycle %0d, %0d retries so far",
              source_b, held.qos, held.amo, env.now, env.total_retries() - retries0);
     expect_that(held_fits(held, atomic), $sformatf(
@@ -145,8 +179,22 @@ class hn_test_grant_source extends hn_test_intake;
                                               ANSWER_BOUND));
     if (false_op.retries > 0) outcome = "retried";
     else outcome = "served";
-    $display("%s: %s in cycle %0d", what, outcome, env.now);
+    waiting = others_waiting(source_a, source_b);
+    $display("%s: %s in cycle %0d, %0d requests of other agents wait for a grant", what, outcome,
+             env.now, waiting);
+
+    // Every class-0 tracker is held by a read that long, and a tracker that
+    // frees goes to a waiting source's grant before any new request, so
+    // A's request can only be retried
+    if (slow) begin
+      expect_that(waiting > 0, $sformatf(
+                  "%s: other agents' requests wait for a grant, so the class is saturated", what));
+      expect_that(false_op.retries > 0, $sformatf(
+                  "%s: %s, want RETRY as a new request while other sources wait for grants", what,
+                  outcome));
+    end
     repeat (HOLD_AFTER_ANSWER) @(negedge vif.clk);
+    if (slow) while (env.now - t_grant < SLOW_HOLD) @(negedge vif.clk);
 
     // B resends with every grant it held
     n_held = env.ag[source_b].held_rsp.size();
@@ -216,6 +264,7 @@ class hn_test_grant_source extends hn_test_intake;
     case (name)
       "granted_other_source": test_granted_other_source(0);
       "granted_other_source_atomic": test_granted_other_source(1);
+      "granted_other_source_slow_memory": test_granted_other_source(0, 1);
       default: ;
     endcase
   endtask
