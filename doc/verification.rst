@@ -251,6 +251,11 @@ Tests
        reads of 16 agents meet the 60 trackers that class 0 may take. Both
        beats of a line come back to back and a granted resend goes ahead of
        the agent's new requests
+   * - test_read_bw_walk
+     - the same class-0 reads over blocks 0 to 899, warmed through their
+       line 0, taken one block after another. Agent a reads line
+       (a + B) mod 16 of block B and skips the block where that is line 0,
+       so 15 agents read the lines of one block at about the same time
    * - test_granted_without_grant
      - ten GETS and GETX marked granted with no grant outstanding, one at a
        time: each served from I and logged as one PROTOCOL error naming the

@@ -473,8 +473,11 @@ class hn_test_read_bw_class extends hn_test_perf;
   endfunction
 
   function bit knows(string name);
-    return name inside {"read_bw_one_class_warm", "read_bw_one_class_cold"};
+    return name inside {"read_bw_one_class_warm", "read_bw_one_class_cold", "read_bw_walk"};
   endfunction
+
+  localparam int WALK_BLOCKS = 900;
+  localparam int LINES_PER_BLOCK = 16;
 
   // Both beats of a line back to back, and every agent resends ahead of
   // its new requests
@@ -495,10 +498,38 @@ class hn_test_read_bw_class extends hn_test_perf;
     finish_test();
   endtask
 
+  // The warm blocks read one after another, each by all agents at once.
+  // Agent a reads line (a + B) mod 16 of block B, and the agent whose line
+  // would be line 0 (read by the warm-up) skips the block.
+  task test_read_bw_walk();
+    cfg.place_carveout(1024);
+    bring_up();
+    perf_memory();
+    cfg.max_outstanding = 4;
+    cfg.cache_cap = 0;
+    read_bw_warm_blocks(WALK_BLOCKS);
+    env.mem.interleave = 0;
+    foreach (env.ag[a]) env.ag[a].resend_first = 1;
+    for (int b = 0; b < WALK_BLOCKS; b++) begin
+      for (int a = 0; a < cfg.agents; a++) begin
+        hn_op op;
+        int line;
+        line = (a + b) % LINES_PER_BLOCK;
+        if (line == 0) continue;
+        op = mk(AOP_LOAD, a, ln(longint'(b) * LINES_PER_BLOCK + line));
+        op.qos = 0;
+        env.push(op);
+      end
+    end
+    read_bw_measure("read_bw_walk");
+    finish_test();
+  endtask
+
   task run_named(string name);
     case (name)
       "read_bw_one_class_warm": test_read_bw_one_class(0);
       "read_bw_one_class_cold": test_read_bw_one_class(1);
+      "read_bw_walk": test_read_bw_walk();
       default: ;
     endcase
   endtask

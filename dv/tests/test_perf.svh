@@ -81,12 +81,25 @@ class hn_test_perf extends hn_test_base;
     finish_test();
   endtask
 
+  // Line 0 of blocks 0 to blocks - 1, spread over the agents, so that the
+  // directory cache holds those blocks
+  task read_bw_warm_blocks(int blocks);
+    hn_op ops[$];
+    for (int b = 0; b < blocks; b++) begin
+      hn_op op;
+      op = mk(AOP_LOAD, b % cfg.agents, ln(longint'(b) * 16));
+      env.push(op);
+      ops.push_back(op);
+    end
+    wait_all(ops, 500000);
+    wait_idle();
+  endtask
+
   // Read misses to lines in I, at most 4 requests per agent. Warm: the
   // directory blocks are cached first. Cold: every access is to a block the
   // directory cache has never held. Returns the lines in the order they are
   // to be read.
   task read_bw_setup(bit cold, hn_rng r, ref int next[$]);
-    hn_op ops[$];
     int blocks;
     int usable_blocks;
     blocks = cold ? 16384 : 1024;
@@ -98,16 +111,7 @@ class hn_test_perf extends hn_test_base;
     cfg.cache_cap = 0;
 
     if (!cold) begin
-      // one line of every block, spread over the agents
-      for (int b = 0; b < usable_blocks; b++) begin
-        hn_op op;
-        op = mk(AOP_LOAD, b % cfg.agents, ln(longint'(b) * 16));
-        env.push(op);
-        ops.push_back(op);
-      end
-      wait_all(ops, 500000);
-      wait_idle();
-      ops.delete();
+      read_bw_warm_blocks(usable_blocks);
       for (int j = 1; j < 16; j++)
       for (int b = 0; b < usable_blocks; b++) next.push_back(b * 16 + j);
     end else begin
@@ -134,6 +138,7 @@ class hn_test_perf extends hn_test_base;
              real'(env.meas_r_data_beats) / real'(env.meas_cycles));
     $display("METRIC %s_req_per_cycle=%0.3f", name,
              real'(env.meas_req_hs - env.meas_retries) / real'(env.meas_cycles));
+    $display("METRIC %s_retries=%0d", name, env.meas_retries);
     $display("METRIC %s_d1_hold=%0.3f", name, real'(env.meas_d1_hold) / real'(env.meas_cycles));
     $display("METRIC %s_d1_hold_write=%0.3f", name,
              real'(env.meas_d1_hold_write) / real'(env.meas_cycles));
