@@ -50,7 +50,8 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   beat_before_clean_reply:1 beat_with_clean_reply:1 beat_after_clean_reply:1 \
   atomic_poison_dirty:1 stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 \
   read_bw_one_class_warm:1 read_bw_one_class_cold:1 read_bw_one_class_cold:2 \
-  read_bw_one_class_cold:3 read_bw_walk:1 read_bw_walk:2 read_bw_walk:3 granted_without_grant:1 \
+  read_bw_one_class_cold:3 read_bw_walk:1 read_bw_walk:2 read_bw_walk:3 read_bw_walk:4 \
+  read_bw_walk:5 read_bw_walk:6 granted_without_grant:1 \
   granted_other_source:1 granted_other_source_atomic:1
 # test:seed, reduced build
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
