@@ -601,17 +601,26 @@ about 300 ps, so a clean reply in the cycle of the first beat is taken as
 clean and the beat counts as one after it.
 
 Such a beat has already passed the port check, which reads the tracker
-state before the reply. pvh_tt_done therefore registers two things in the
-reply's cycle: whether the reply left its tracker taking no data (the last
-reply due, no reply of the phase with data, no I/O read or write-back slot
-waiting for its line), and whether a WB_DATA beat for the reply's tracker
-came in the same cycle. pvh_data holds every accepted beat in its DATA in
-port register for a cycle before the bank queues, and the AND of the two
-registers drops the beat there and counts it as a PROTOCOL error. The
-second beat finds the tracker taking no data and is refused at the port
-like any other. An atomic's slot also waits for a line, but only an I/O
-read's slot takes WB_DATA for it, so an atomic refuses owner beats after a
-clean RECALL_ACK and reads its line from memory.
+state before the reply, when the agent still owed it. pvh_tt_done therefore
+registers two things in the reply's cycle. The first is whether the reply,
+taken as clean, leaves its agent owing the tracker no data, which holds for
+every such reply but the answer to an I/O read's forward while the slot
+waits for its line. The second is whether a WB_DATA beat for the reply's
+tracker came from the reply's agent in the same cycle and was taken only
+because that agent owed a reply, and not because it is the requester of a
+PUTX whose slot still waits or the agent of an earlier data reply. pvh_data
+holds every accepted beat in its DATA in port register for a cycle before
+the bank queues, and the AND of the two registers drops the beat there and
+counts it as a PROTOCOL error. The second beat finds that the agent owes
+nothing and is refused at the port like any other. The agent's two beats
+therefore give two PROTOCOL errors whether or not other agents still owe
+their replies. For example, in a recovery at 4 agents, agent 1's RECALL_ACK
+with its beat 0 and beat 1 a cycle later give two errors while agents 0, 2
+and 3 still owe their RECALL replies. The tracker still records the dropped
+beat as its latest beat, and a dropped beat 1 as the last beat of a data
+reply. An atomic's slot also waits for a line, but only an I/O read's slot
+takes WB_DATA for it, so an atomic refuses owner beats after a clean
+RECALL_ACK and reads its line from memory.
 
 The port check follows the beat's source as well as its tracker. A tracker
 takes WB_DATA from an agent whose owner or recall reply is still due, from
@@ -623,9 +632,7 @@ owes its RECALL reply is in the pending set, so any of them may hold the
 line dirty. pvh_tt decodes the beat's source once, and each tracker masks
 its pending set with it and compares its owner field and requester, so no
 state is added per agent. pvh_data selects the tracker's bit and registers
-the result as before. A beat in the cycle of a clean reply that leaves
-other replies due has passed the check and is kept, but the agent's second
-beat is refused, because the agent then owes the tracker nothing.
+the result as before.
 
 A stashing write keeps its hint with the other request fields and puts it
 into every pass. Its final pass adds the stash need. The tracker then takes
@@ -1672,11 +1679,11 @@ loads of the AR and FWD registers keep their one cycle.
        its count, and ERR_LOST counts the event until then. A reply error
        takes the record from a timeout of that later cycle.
    * - pvh_tt, pvh_data
-     - A clean reply that ends its tracker's wait for data, and a WB_DATA
-       beat for the reply's tracker in the same cycle, are registered apart
-       in pvh_tt_done. Their AND drops the beat from pvh_data's DATA in port
-       register ahead of the bank queues, so neither port reaches the
-       other's tracker check or the slot write.
+     - A clean reply after which its agent owes the tracker no data, and a
+       WB_DATA beat from that agent for the reply's tracker in the same
+       cycle, are registered apart in pvh_tt_done. Their AND drops the beat
+       from pvh_data's DATA in port register ahead of the bank queues, so
+       neither port reaches the other's tracker check or the slot write.
      - None at the ports. The PROTOCOL error of such a beat is counted a
        cycle after that of a beat refused at the port.
    * - pvh_tt

@@ -1012,7 +1012,8 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        that waits for one and is reported once; a tracker is freed only
        after its stash reply, the RESOLVE after a drop and its memory write
        hand-off; a WB_DATA beat dropped beside a clean reply was for the
-       reply's tracker, which takes no data in the cycle of the drop
+       reply's tracker and from the reply's agent, from which that tracker
+       takes no data in the cycle of the drop
      - unbounded (k-induction)
      - pass, 8 s
    * - tt_offer

@@ -1062,9 +1062,12 @@ module fv_tt
   cover property (@(posedge i_clk) disable iff (!i_rst_n) served && replay_r[take_trk_r]);
 
   // A WB_DATA beat dropped beside a clean reply was for the reply's
-  // tracker, which takes no data in the cycle of the drop
+  // tracker and from the reply's agent, from which that tracker takes no
+  // data in the cycle of the drop
   logic [TRACKERS-1:0] beat_r;
   id_t                 rsp_id_r;
+  agent_t              rsp_src_r;
+  agent_t              beat_src_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1072,12 +1075,15 @@ module fv_tt
     end else begin
       beat_r <= i_evt_dat_beat;
     end
-    rsp_id_r <= i_rsp_in.trk[ID_W-1:0];
+    rsp_id_r   <= i_rsp_in.trk[ID_W-1:0];
+    rsp_src_r  <= i_rsp_in.src;
+    beat_src_r <= i_dat_beat_src;
   end
 
   a_beat_drop_unwaited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !beat_drop || (beat_r[rsp_id_r] && !dat_expect[rsp_id_r]));
+      !beat_drop || (beat_r[rsp_id_r] && (beat_src_r == rsp_src_r) &&
+                     ((i_dat_beat_src != beat_src_r) || !dat_expect[rsp_id_r])));
   c_beat_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) beat_drop);
 

@@ -228,6 +228,7 @@ module pvh_tt
   // ---------------------------------------------------------------------
   tvec_t rsp_hit;
   tvec_t rsp_as_data;
+  tvec_t beat_owed_only;
   rsp_op_e rsp_data_op;
   logic rsp_data_op_in;
   logic rsp_err;
@@ -260,6 +261,8 @@ module pvh_tt
       .o_stash_dropped(o_stash_dropped),
       .i_evt_dat_beat (i_evt_dat_beat),
       .i_evt_full     (i_evt_full),
+      .i_dat_beat_src (i_dat_beat_src),
+      .i_beat_owed    (beat_owed_only),
       .o_beat_drop    (o_beat_drop),
       .o_relook_pick  (relook_pick),
       .o_clear_valid  (o_clear_valid),
@@ -627,23 +630,34 @@ module pvh_tt
 
   assign beat_src_bit = agent_vec_t'(1) << i_dat_beat_src;
 
+  // A clean reply in the beat's cycle counts as already in. Such a beat is
+  // taken here while its agent still owes the reply, and pvh_tt_done drops
+  // it a cycle later when nothing but that reply let it in. A slot that
+  // fills in this cycle takes no more beats after it.
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       logic owes_reply;
       logic sent_data;
+      logic io_owner;
+      logic putx_src;
       logic io_answer;
       logic putx_data;
+      logic full_after;
       owes_reply = ctl_r[t].rphase && (ctl_r[t].rkind != RK_INV) &&
           ((ctl_r[t].pending & beat_src_bit) != '0);
       sent_data = ctl_r[t].rdata && (ctl_r[t].owner == i_dat_beat_src);
       // The reply stays RETRY from the start of the phase until an owner
       // answers, and a look-up after a recovery leaves the kind at RECALL
-      io_answer = (info[t].op == OP_IO_READ) && ctl_r[t].need.data && !ctl_r[t].full &&
+      io_owner = (info[t].op == OP_IO_READ) && ctl_r[t].need.data &&
           (ctl_r[t].rkind == RK_OWNER) && (ctl_r[t].reply != RSP_RETRY) &&
           (ctl_r[t].owner == i_dat_beat_src);
-      putx_data = (info[t].op == OP_PUTX) && ctl_r[t].need.mem_wr && !ctl_r[t].full &&
-          (info[t].src == i_dat_beat_src);
+      putx_src = (info[t].op == OP_PUTX) && ctl_r[t].need.mem_wr && (info[t].src == i_dat_beat_src);
+      io_answer = io_owner && !ctl_r[t].full;
+      putx_data = putx_src && !ctl_r[t].full;
       o_dat_expect[t] = ctl_r[t].valid && (owes_reply || sent_data || io_answer || putx_data);
+      full_after = ctl_r[t].full || i_evt_full[t];
+      beat_owed_only[t] = !(ctl_r[t].valid &&
+          (sent_data || ((io_owner || putx_src) && !full_after)));
     end
   end
 
@@ -789,14 +803,33 @@ module pvh_tt
         (pend_empty[t] == (ctl_nxt[t].pending == '0)));
   end
 
-  // A beat dropped beside a clean reply names a tracker that no longer
-  // takes data
+  // A beat dropped beside a clean reply came from the reply's agent, which
+  // no longer sends that tracker data
+  logic [ID_W-1:0] drop_id;
+  agent_t drop_src;
+  logic drop_pair;
+  logic drop_expect;
+
+  always_ff @(posedge i_clk) begin
+    drop_id <= i_rsp_in.trk[ID_W-1:0];
+    drop_src <= i_dat_beat_src;
+    drop_pair <= i_rsp_in_valid && (i_rsp_in.src == i_dat_beat_src) &&
+        (32'(i_rsp_in.trk) < TRACKERS) && i_evt_dat_beat[i_rsp_in.trk[ID_W-1:0]];
+  end
+
+  assign drop_expect = ctl_r[drop_id].valid &&
+      ((ctl_r[drop_id].rphase && (ctl_r[drop_id].rkind != RK_INV) &&
+        ctl_r[drop_id].pending[drop_src]) ||
+       (ctl_r[drop_id].rdata && (ctl_r[drop_id].owner == drop_src)) ||
+       ((info[drop_id].op == OP_IO_READ) && ctl_r[drop_id].need.data && !ctl_r[drop_id].full &&
+        (ctl_r[drop_id].rkind == RK_OWNER) && (ctl_r[drop_id].reply != RSP_RETRY) &&
+        (ctl_r[drop_id].owner == drop_src)) ||
+       ((info[drop_id].op == OP_PUTX) && ctl_r[drop_id].need.mem_wr && !ctl_r[drop_id].full &&
+        (info[drop_id].src == drop_src)));
+
   a_beat_drop_unwaited :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_drop |-> $past(
-      i_rsp_in_valid
-  ) && (($past(
-      i_evt_dat_beat
-  ) & o_dat_expect) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_drop |-> drop_pair && !drop_expect);
 `endif
 
 endmodule

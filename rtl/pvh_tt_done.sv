@@ -32,12 +32,15 @@ module pvh_tt_done
     output logic                      o_stash_kept,
     output logic                      o_stash_dropped,
 
-    // WB_DATA beats and full slots of this cycle, by tracker, and the beat
-    // of the cycle before dropped because the clean reply beside it ended
-    // its tracker's wait for data
-    input  logic [TRACKERS-1:0] i_evt_dat_beat,
-    input  logic [TRACKERS-1:0] i_evt_full,
-    output logic                o_beat_drop,
+    // WB_DATA beats and full slots of this cycle, by tracker, the beat's
+    // source, the trackers that take it only because its agent owes a
+    // reply, and the beat of the cycle before dropped because the clean
+    // reply beside it left its agent owing the tracker no data
+    input  logic   [TRACKERS-1:0] i_evt_dat_beat,
+    input  logic   [TRACKERS-1:0] i_evt_full,
+    input  agent_t                i_dat_beat_src,
+    input  logic   [TRACKERS-1:0] i_beat_owed,
+    output logic                  o_beat_drop,
 
     // Look-up after a recovery: the slot is emptied, or an I/O write's
     // slot is cut back to its own bytes
@@ -92,8 +95,8 @@ module pvh_tt_done
     assign rsp_trk_ok = 1'b1;
   end
 
-  // Clean replies that end the wait for data
-  tvec_t rsp_ends_v;
+  // Clean replies after which their agent owes no data
+  tvec_t rsp_io_answer_v;
   logic  rsp_ends;
 
   // A clean reply from an agent whose WB_DATA is already in broke the agent
@@ -108,8 +111,6 @@ module pvh_tt_done
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       logic from_pending;
       logic expected;
-      logic line_wait;
-      logic last_due;
       rsp_sel[t] = rsp_trk_ok && (rsp_id == id_t'(t));
       from_pending = i_ctl[t].rphase && i_ctl[t].pending[i_rsp_in.src];
       case (i_rsp_in.op)
@@ -129,22 +130,19 @@ module pvh_tt_done
       rsp_expected_v[t] = expected && i_ctl[t].valid;
       rsp_as_data_v[t] = rsp_clean && i_ctl[t].beat_in &&
           (i_ctl[t].beat_src == i_rsp_in.src) && (i_info[t].op != OP_IO_READ);
-      // An expected clean reply taken as clean leaves the tracker taking
-      // no data when it is the one reply still due, no reply of the phase
-      // carried data, and the slot does not wait for an I/O read's line or
-      // a write-back. This reads registers alone, so the reply only
+      // An expected clean reply taken as clean leaves its agent owing no
+      // data, unless it answers an I/O read's forward whose slot still
+      // waits for the line. This reads registers alone, so the reply only
       // selects it.
-      last_due = ((PICK_W'(i_ctl[t].pending) & ~lowest_onehot(PICK_W'(i_ctl[t].pending))) == '0);
-      line_wait = ((i_info[t].op == OP_IO_READ) && i_ctl[t].need.data) ||
-          ((i_info[t].op == OP_PUTX) && i_ctl[t].need.mem_wr);
-      rsp_ends_v[t] = last_due && !i_ctl[t].rdata && !i_ctl[t].flight && !i_ctl[t].preq &&
-          !(line_wait && !i_ctl[t].full && !i_evt_full[t]);
+      rsp_io_answer_v[t] = (i_info[t].op == OP_IO_READ) && i_ctl[t].need.data &&
+          !i_ctl[t].full && !i_evt_full[t] && (i_ctl[t].rkind == RK_OWNER) && !i_ctl[t].rdata;
     end
   end
 
   assign rsp_expected = ((rsp_sel & rsp_expected_v) != '0);
   assign rsp_as_data = ((rsp_sel & rsp_as_data_v) != '0);
-  assign rsp_ends = rsp_clean && !rsp_as_data && ((rsp_sel & rsp_expected_v & rsp_ends_v) != '0);
+  assign rsp_ends = rsp_clean && !rsp_as_data &&
+      ((rsp_sel & rsp_expected_v & ~rsp_io_answer_v) != '0);
 
   assign o_rsp_hit = i_rsp_in_valid ? (rsp_sel & rsp_expected_v) : '0;
   assign o_rsp_as_data = rsp_as_data_v;
@@ -165,11 +163,12 @@ module pvh_tt_done
     end
   end
 
-  // A WB_DATA beat in the cycle of a clean reply for its tracker counts as
-  // arriving after the reply. When the reply ends the tracker's wait for
-  // data, pvh_data drops the beat from its port register a cycle later.
-  // The reply's outcome and the pairing of the two ports' tracker ids are
-  // registered apart, so neither port reaches the other's decision.
+  // A WB_DATA beat in the cycle of a clean reply from its agent counts as
+  // arriving after the reply. When the beat got in only because the agent
+  // owed that reply, pvh_data drops it from its port register a cycle
+  // later. The reply's outcome and the pairing of the two ports' tracker
+  // ids and sources are registered apart, so neither port reaches the
+  // other's decision.
   logic rsp_ends_r;
   logic beat_pair_r;
 
@@ -178,8 +177,9 @@ module pvh_tt_done
       rsp_ends_r  <= 1'b0;
       beat_pair_r <= 1'b0;
     end else begin
-      rsp_ends_r  <= i_rsp_in_valid && rsp_ends;
-      beat_pair_r <= rsp_trk_ok && i_evt_dat_beat[rsp_id];
+      rsp_ends_r <= i_rsp_in_valid && rsp_ends;
+      beat_pair_r <= rsp_trk_ok && i_evt_dat_beat[rsp_id] && i_beat_owed[rsp_id] &&
+          (i_dat_beat_src == i_rsp_in.src);
     end
   end
 

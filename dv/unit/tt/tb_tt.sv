@@ -250,9 +250,12 @@ module tb_tt;
   bit exp_rsp_rec = 0;
   line_addr_t exp_rsp_rec_addr = '0;
   bit exp_kill = 0;
-  // A WB_DATA beat that came with a clean reply for its tracker last cycle
+  // A WB_DATA beat that came with a clean reply for its tracker last cycle,
+  // and whether the two came from one agent
   int beat_with_reply = -1;
   int beat_with_kind = 0;
+  int beat_with_src = 0;
+  bit beat_with_same = 0;
   // Timeouts: one group of trackers read a cycle and checked in the next,
   // counted a cycle later, the lowest of them recorded a cycle after that
   localparam int unsigned TO_GROUP = (TRACKERS < 8) ? TRACKERS : 8;
@@ -299,7 +302,8 @@ module tb_tt;
   int n_io_data_clean = 0;
   int n_beat_drop_owner = 0;  // beat beside the clean reply that ended the wait, dropped
   int n_beat_drop_recall = 0;
-  int n_beat_with_kept = 0;  // beat beside a clean reply while the tracker still waits
+  int n_beat_drop_owed = 0;  // dropped while other agents still owe the tracker data
+  int n_beat_with_kept = 0;  // beat beside a clean reply that the tracker still takes
   int n_stash_final = 0;  // final passes that stash
   int n_stash_kept = 0;
   int n_stash_dropped = 0;
@@ -1317,17 +1321,20 @@ module tb_tt;
     end
     for (int k = 0; k < TRACKERS; k++) stash_drop_before[k] = m[k].stash_drop;
 
-    // A beat taken beside a clean reply for its tracker counts as one after
-    // the reply, so it is dropped when the tracker takes no data now
+    // A beat taken beside a clean reply from its agent counts as one after
+    // the reply, so it is dropped when the tracker takes no data from that
+    // agent now, even while other agents still owe it theirs
     begin
       bit want;
-      want = (beat_with_reply >= 0) && !takes_any_data(beat_with_reply);
+      want = (beat_with_reply >= 0) && beat_with_same &&
+          !takes_data(beat_with_reply, beat_with_src);
       if (beat_drop != want) begin
-        fail($sformatf("beat drop %0d, expected %0d (tracker %0d)", beat_drop, want,
-                       beat_with_reply));
+        fail($sformatf("beat drop %0d, expected %0d (tracker %0d, agent %0d)", beat_drop, want,
+                       beat_with_reply, beat_with_src));
       end
       if (beat_with_reply >= 0) begin
         if (!want) n_beat_with_kept++;
+        else if (takes_any_data(beat_with_reply)) n_beat_drop_owed++;
         else if (beat_with_kind == RK_RECALL) n_beat_drop_recall++;
         else n_beat_drop_owner++;
       end
@@ -1678,6 +1685,8 @@ module tb_tt;
           if (op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} && evt_dat_beat[k]) begin
             beat_with_reply = k;
             beat_with_kind  = m[k].rkind;
+            beat_with_src   = s;
+            beat_with_same  = (int'(dat_beat_src) == s);
           end
           m[k].pending[s] = 0;
           if (op == RSP_INV_ACK && m[k].op == OP_ATOMIC && s == int'(m[k].src)) n_inv_requester++;
@@ -2091,7 +2100,8 @@ module tb_tt;
         n_rsp_err == 0 || n_timeout == 0 || n_bad == 0 || n_doomed == 0 || n_relook == 0 ||
         n_timeout_multi == 0 || n_late_owner_one == 0 || n_late_owner_both == 0 ||
         n_late_recall_one == 0 || n_late_recall_both == 0 || n_io_data_clean == 0 ||
-        n_beat_drop_owner == 0 || n_beat_drop_recall == 0 || n_beat_with_kept == 0 ||
+        n_beat_drop_owner == 0 || n_beat_drop_recall == 0 || n_beat_drop_owed == 0 ||
+        n_beat_with_kept == 0 ||
         n_stray_not_owed == 0 || n_stray_not_owner == 0 ||
         n_direct == 0 || n_back_to_back == 0 || n_bad_alone == 0 || n_stash_final == 0 ||
         n_stash_kept == 0 || n_stash_dropped == 0 || n_stash_cancel == 0 ||
@@ -2118,8 +2128,8 @@ module tb_tt;
     $display("clean replies taken as data: owner %0d after one beat, %0d after both, recall %0d, %0d",
              n_late_owner_one, n_late_owner_both, n_late_recall_one, n_late_recall_both);
     $display("I/O read replies with data ahead %0d", n_io_data_clean);
-    $display("beats beside a clean reply: dropped owner %0d recall %0d, kept %0d",
-             n_beat_drop_owner, n_beat_drop_recall, n_beat_with_kept);
+    $display("beats beside a clean reply: dropped owner %0d recall %0d, data still owed %0d, kept %0d",
+             n_beat_drop_owner, n_beat_drop_recall, n_beat_drop_owed, n_beat_with_kept);
     $display("stray beats from an agent owing no reply %0d, beside another agent's data %0d",
              n_stray_not_owed, n_stray_not_owner);
     $display("planned beats refused because their agent owed no data by then %0d", n_beat_refused);
