@@ -478,10 +478,30 @@ opportunity of its class after it has waited AGE_LIMIT cycles.
 In cycles this depends on how fast trackers come back. Let H be the longest
 a tracker stays claimed, from the grant or allocation that claims it to its
 free, and R the sum of the three reservations in RESERVE (4 at reset). A
-request therefore completes within H cycles of its allocation, and a retried
-one within its grant bound below plus H. The 20,000 cycles that the
-testbench allows every request (Coarse sharer vector) are the tests' figure
-for their own traffic. Take
+request therefore completes within H cycles of its allocation, and a
+retried one within its grant bound below plus H. At most TRACKERS - 1
+operations can be chained ahead of a tracker on its line, so H ≤ L_agent +
+2 + TRACKERS × T, with T the longest an operation holds its line. L_mem is
+the memory's latency from AR to the last R beat, L_agent the longest an
+agent takes to answer the home (a forward's reply and its beats, the
+OPERAND after DBID, COMP_ACK, a granted resend), and L_crd the longest the
+home waits for an agent's FWD or DATA out credit. The slowest operation is
+an atomic whose look-up misses the directory cache, finds its line in need
+of recovery and misses again on its second look-up, which gives T = 3 ×
+L_mem + 3 × L_agent + 2 × L_crd + AGENTS + 5 × (TRACKERS + 6) + 90. A
+granted resend reaches its tracker 2 cycles after its REQ handshake, each
+of the atomic's five passes reaches D0 within TRACKERS + 2 cycles and is
+decided 4 cycles later, the recovery's replies take AGENTS cycles on RSP
+in, and the 90 cycles are 24 for each block fetch beyond its memory read,
+12 for the recovery's forward, dirty beats, write hand-off and look-up
+after recovery, and 30 for the atomic's read beats, ALU, line write
+hand-off, ATOMIC_RESULT and completion. This assumes that D0 takes every
+pass it is offered, that no pass parks on another line's fill, way or
+victim credit, and that the response queue and pvh_axim's read and write
+slots have room. With a 120-cycle memory, agents that answer and return
+credits within 4 cycles, 16 agents and 64 trackers, T = 836 and H ≤ 53,510.
+The 20,000 cycles that the testbench allows every request (Coarse sharer
+vector) are the tests' figure for their own traffic. Take
 a saturated slice in which no write-back reaches a queue head, the response
 queue never fills and classes 1 and 2 never fall short of their
 reservations while the source waits. Then every tracker outside the

@@ -665,14 +665,15 @@ grant (Request intake, Grant bound).
 PUTX and EJECT are never retried. A write-back waits at the head of its
 source queue only while the write-back pool and the shared trackers are all
 busy, so it can hold up the requests behind it from the same agent. I/O and
-RAS operations never get RETRY. They wait (the I/O port holds its ready low)
-and are capped at 16 and 2 trackers. An operation that has waited while 4
-CRD_GRANTs were sent is due. From the next cycle, while it is below its
-cap, no grant takes a shared tracker until the operation has one, and it
-goes ahead of every new request and granted resend. A class 1 or 2 grant
-that the class's own reservation covers still goes. When the I/O port and
-RAS both have an operation due, the I/O operation goes first. The design
-description states how long each can wait (Request intake, Grant bound).
+RAS operations never get RETRY. They wait (the I/O port holds its ready
+low) and are capped at 16 and 2 trackers. An operation that has waited
+while 4 × AGENTS CRD_GRANTs were sent is due. From the next cycle, while it
+is below its cap, no grant takes a shared tracker until the operation has
+one, and it goes ahead of every new request and granted resend. A class 1
+or 2 grant that the class's own reservation covers still goes. When the I/O
+port and RAS both have an operation due, the I/O operation goes first. The
+design description states how long each can wait (Request intake, Grant
+bound).
 
 Where requests meet
 -------------------
