@@ -350,6 +350,17 @@ the head of one queue, and the source goes to the back again if it still
 has retries of that kind. Which head is granted follows the rules of the
 interface specification.
 
+A grant belongs to the source it was sent to. Beside the retry counts, the
+intake counts for each source the grants of each class and the atomic-only
+grants that it holds, from the grant decision to the allocation of the
+resend that uses one, with a registered flag for each count that is not
+zero. A head marked granted is taken as granted only when its own source's
+flag for the head's kind is set, a select of four flags by the head's
+registered kind. Otherwise it is handled as a new request and logged as a
+PROTOCOL error, and the grants of other sources stay with them. A count
+can pass one, because a granted source that still has retries goes to the
+back of its queue at once and can be granted again before it resends.
+
 A count takes its retry a cycle late. The retried source's one-hot bit and
 class go into a register, and in that cycle every read of the count (is
 the source queued yet, does a grant send it to the back) adds the late
@@ -418,6 +429,11 @@ the full build.
      - 37
      - 592
      - 2,368
+   * - Grants held (three classes of 7 bits, atomics of 4 bits) and
+       their flags
+     - 29
+     - 464
+     - 1,856
    * - Wait queues (source id and 16-bit stamp, four queues)
      - 4 × (id + 16)
      - 1,280
@@ -433,8 +449,8 @@ the full build.
      - 66
    * - Total
      -
-     - 6,657
-     - 26,449
+     - 7,121
+     - 28,305
 
 Grant bound
 ~~~~~~~~~~~
@@ -1653,8 +1669,8 @@ loads of the AR and FWD registers keep their one cycle.
      - A retry reaches the retry counts a cycle late, from its registered
        one-hot source bit and class, and the reads of the counts add it
        back. The queue storage writes the slot past the tail in every
-       cycle. The wait queues' non-empty flags, the pools' flags for grants
-       waiting for their resend and each head's ready flag are registers,
+       cycle. The wait queues' non-empty flags, each source's flags for the
+       grants it holds and each head's ready flag are registers,
        and each wait queue keeps a pointer two entries behind its head for
        the second entry's age after a pop.
      - None at the ports.
@@ -1916,7 +1932,7 @@ to any path (see "Registered paths"):
   reaches one register bit per source instead of the 9-bit counts and the
   queue storage.
 * pvh_req_in: each head's ready flag, the wait queues' non-empty flags and
-  the pools' flags of grants waiting for their resend are registers, which
+  each source's flags of the grants it holds are registers, which
   takes the enable's fanout and three compares off the start of the pick.
   A pointer two entries behind each wait queue's head takes two pointer
   steps off the path to the second entry's age.

@@ -182,8 +182,7 @@ module pvh_req_in
   // Tracker room and grant choice, from the instances further down
   logic [POOLS-1:0] can1;
   logic [POOLS-1:0] can_new;
-  logic [QOS_CLASSES-1:0] pend_nz;
-  logic pend_amo_nz;
+  logic [AGENTS-1:0][WQ_N-1:0] grant_open;
   logic amo_room1;
   logic amo_new;
   logic io_cap_ok;
@@ -229,9 +228,9 @@ module pvh_req_in
       hd_wb[s] = q_wb[s];
       hd_amo[s] = q_amo[s];
       hd_cls[s] = q_cls[s];
-      hd_grant_ok[s] = q_granted[s] && !hd_wb[s] &&
-          (hd_amo[s] ? pend_amo_nz : class_pending(pend_nz, hd_cls[s]));
-      // Resend without a grant left: handled as a new request, logged
+      hd_grant_ok[s] = q_granted[s] && !hd_wb[s] && (hd_amo[s] ? grant_open[s][WQ_AMO] :
+          class_pending(grant_open[s][QOS_CLASSES-1:0], hd_cls[s]));
+      // Resend without a grant of its own: handled as a new request, logged
       hd_grant_bad[s] = q_granted[s] && !hd_wb[s] && !hd_grant_ok[s];
       wb_elig[s] = hd_valid[s] && hd_wb[s] && can1[POOL_WB] && i_alloc_avail;
     end
@@ -615,8 +614,6 @@ module pvh_req_in
       .i_free_amo     (i_free_amo),
       .o_can1         (can1),
       .o_can_new      (can_new),
-      .o_pend_nz      (pend_nz),
-      .o_pend_amo_nz  (pend_amo_nz),
       .o_amo_room1    (amo_room1),
       .o_amo_new      (amo_new),
       .o_short        (short_cls),
@@ -624,10 +621,16 @@ module pvh_req_in
       .o_ras_cap_ok   (ras_cap_ok)
   );
 
+  // Granted resend that uses its source's grant
+  logic [AGENTS-1:0] use_hit;
+
+  assign use_hit = win_granted ? win_src : '0;
+
   pvh_req_in_wait #(
-      .AGENTS(AGENTS),
-      .SRC_W (SRC_W),
-      .WQ_N  (WQ_N)
+      .AGENTS  (AGENTS),
+      .TRACKERS(TRACKERS),
+      .SRC_W   (SRC_W),
+      .WQ_N    (WQ_N)
   ) u_wait (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -646,7 +649,11 @@ module pvh_req_in
       .o_grant_cand(grant_cand),
       .o_grant_src (grant_src),
       .o_grant_cls (grant_cls),
-      .i_grant_now (grant_now)
+      .i_grant_now (grant_now),
+      .i_use_hit   (use_hit),
+      .i_use_amo   (win_amo),
+      .i_use_cls   (win_cls),
+      .o_grant_open(grant_open)
   );
 
   // ---------------------------------------------------------------------

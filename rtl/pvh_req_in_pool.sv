@@ -35,16 +35,14 @@ module pvh_req_in_pool
     input logic             i_free_amo,
 
     // Room
-    output logic [      POOLS-1:0] o_can1,
-    output logic [      POOLS-1:0] o_can_new,
-    output logic [QOS_CLASSES-1:0] o_pend_nz,
-    output logic                   o_pend_amo_nz,
-    output logic                   o_amo_room1,
-    output logic                   o_amo_new,
+    output logic [POOLS-1:0] o_can1,
+    output logic [POOLS-1:0] o_can_new,
+    output logic             o_amo_room1,
+    output logic             o_amo_new,
     // Class 1 and 2 short of their reservations
-    output logic [              2:1] o_short,
-    output logic                   o_io_cap_ok,
-    output logic                   o_ras_cap_ok
+    output logic [      2:1] o_short,
+    output logic             o_io_cap_ok,
+    output logic             o_ras_cap_ok
 );
 
   localparam int unsigned CNT_W = $clog2(TRACKERS + 1);
@@ -140,23 +138,16 @@ module pvh_req_in_pool
   logic [1:0] free_claims;
 
   // Room of the registered counters, for the assertions and the proofs
-  assign short_c1  = shortfall(i_resv_c1, used_r[POOL_C1] + pend_r[1]);
-  assign short_c2  = shortfall(i_resv_c2, used_r[POOL_C2] + pend_r[2]);
-  assign short_wb  = shortfall(i_resv_wb, used_r[POOL_WB]);
-  assign room_base = room_t'(free_r) - short_c1 - short_c2 - short_wb;
+  assign short_c1     = shortfall(i_resv_c1, used_r[POOL_C1] + pend_r[1]);
+  assign short_c2     = shortfall(i_resv_c2, used_r[POOL_C2] + pend_r[2]);
+  assign short_wb     = shortfall(i_resv_wb, used_r[POOL_WB]);
+  assign room_base    = room_t'(free_r) - short_c1 - short_c2 - short_wb;
 
-  // Grants waiting for their resend, as flags registered beside the counts
-  logic [QOS_CLASSES-1:0] pend_nz_r;
-  logic pend_amo_nz_r;
-
-  assign o_pend_nz     = pend_nz_r;
-
-  assign o_can1        = room1_r;
-  assign o_pend_amo_nz = pend_amo_nz_r;
-  assign o_amo_room1   = amo_room1_r;
-  assign o_io_cap_ok   = io_cap_r;
-  assign o_ras_cap_ok  = ras_cap_r;
-  assign o_short       = {short_c2_r, short_c1_r};
+  assign o_can1       = room1_r;
+  assign o_amo_room1  = amo_room1_r;
+  assign o_io_cap_ok  = io_cap_r;
+  assign o_ras_cap_ok = ras_cap_r;
+  assign o_short      = {short_c2_r, short_c1_r};
 
   // Room left for a new request once this cycle's grant has claimed its
   // tracker. A class 1 or 2 grant takes from its own reservation first,
@@ -356,8 +347,6 @@ module pvh_req_in_pool
         pend_r[c] <= '0;
       end
       pend_amo_r <= '0;
-      pend_nz_r <= '0;
-      pend_amo_nz_r <= 1'b0;
       amo_used_r <= '0;
       free_r <= cnt_t'(TRACKERS);
       room1_r <= '0;
@@ -378,11 +367,8 @@ module pvh_req_in_pool
       end
       for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
         pend_r[c] <= step_cnt(pend_r[c], grant_q[c], pend_use[c]);
-        pend_nz_r[c] <= grant_q[c] || (pend_r[c] > cnt_t'(1)) || (pend_nz_r[c] && !pend_use[c]);
       end
       pend_amo_r <= step_amo(pend_amo_r, grant_q[WQ_AMO], pend_amo_use);
-      pend_amo_nz_r <= grant_q[WQ_AMO] || (pend_amo_r > AMO_W'(1'b1)) ||
-          (pend_amo_nz_r && !pend_amo_use);
       amo_used_r <= step_amo(amo_used_r, i_alloc_valid && i_alloc_amo, i_free_valid && i_free_amo);
       case (free_claims)
         2'b00:   free_r <= free_base;
@@ -431,10 +417,6 @@ module pvh_req_in_pool
     end
   end
 
-  a_pend_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pend_amo_nz_r == (pend_amo_r != '0)) && (pend_nz_r[0] == (pend_r[0] != '0)) &&
-      (pend_nz_r[1] == (pend_r[1] != '0)) && (pend_nz_r[2] == (pend_r[2] != '0)));
   a_tracker_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed_sum == (CNT_W + 4)'(TRACKERS));
   a_reservations_kept :

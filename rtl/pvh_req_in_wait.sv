@@ -1,15 +1,16 @@
-// Retry counts, wait queues and the grant choice of the request intake.
-// Each class and atomics have a queue of sources in the order they were
-// first retried; a (source, class) sits in its queue once while it has
+// Retry counts, wait queues, the grant choice and the grants each source
+// holds. Each class and atomics have a queue of sources in the order they
+// were first retried; a (source, class) sits in its queue once while it has
 // retries and goes to the back after a grant if it still has some. The grant
 // goes to the oldest head past the age limit, else to the highest class
 // whose pool has room, atomics last.
 module pvh_req_in_wait
   import pvh_pkg::*;
 #(
-    parameter int unsigned AGENTS = FULL_AGENTS,
-    parameter int unsigned SRC_W  = 4,
-    parameter int unsigned WQ_N   = 4
+    parameter int unsigned AGENTS   = FULL_AGENTS,
+    parameter int unsigned TRACKERS = FULL_TRACKERS,
+    parameter int unsigned SRC_W    = 4,
+    parameter int unsigned WQ_N     = 4
 ) (
     input logic        i_clk,
     input logic        i_rst_n,
@@ -30,7 +31,14 @@ module pvh_req_in_wait
     output logic             o_grant_cand,
     output logic [SRC_W-1:0] o_grant_src,
     output logic [      1:0] o_grant_cls,
-    input  logic             i_grant_now
+    input  logic             i_grant_now,
+
+    // Granted resend allocated this cycle as a one-hot vector, with its
+    // kind, and the kinds of grant each source holds (classes, then atomics)
+    input  logic [AGENTS-1:0]           i_use_hit,
+    input  logic                        i_use_amo,
+    input  logic [       1:0]           i_use_cls,
+    output logic [AGENTS-1:0][WQ_N-1:0] o_grant_open
 );
 
   localparam int unsigned RETRY_W = TXN_W + 1;
@@ -408,6 +416,65 @@ module pvh_req_in_wait
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Grants each source holds, from the grant to the allocation of the
+  // resend that uses it. The flags are registered from the next counts, so
+  // the heads' grant check reads flops.
+  // ---------------------------------------------------------------------
+  localparam int unsigned OPEN_W = $clog2(TRACKERS + 1);
+  localparam int unsigned AMO_OPEN_W = $clog2(AMO_CAP + 1);
+
+  logic [OPEN_W-1:0] open_r[AGENTS][QOS_CLASSES];
+  logic [AMO_OPEN_W-1:0] amo_open_r[AGENTS];
+  logic [AGENTS-1:0][WQ_N-1:0] open_nz_r;
+  logic [AGENTS-1:0][WQ_N-1:0] open_up;
+  logic [AGENTS-1:0][WQ_N-1:0] open_down;
+
+  always_comb begin
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      for (int unsigned q = 0; q < WQ_N; q++) begin
+        open_up[s][q] = grant_q[q] && wq_head_hit[q][s];
+      end
+      for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+        open_down[s][c] = i_use_hit[s] && !i_use_amo && (i_use_cls == 2'(c));
+      end
+      open_down[s][WQ_AMO] = i_use_hit[s] && i_use_amo;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_nz_r <= '0;
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          open_r[s][c] <= '0;
+        end
+        amo_open_r[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          if (open_up[s][c] && !open_down[s][c]) begin
+            open_r[s][c] <= open_r[s][c] + 1'b1;
+          end else if (open_down[s][c] && !open_up[s][c]) begin
+            open_r[s][c] <= open_r[s][c] - 1'b1;
+          end
+          open_nz_r[s][c] <= open_up[s][c] || (open_r[s][c] > OPEN_W'(1'b1)) ||
+              (open_nz_r[s][c] && !open_down[s][c]);
+        end
+        if (open_up[s][WQ_AMO] && !open_down[s][WQ_AMO]) begin
+          amo_open_r[s] <= amo_open_r[s] + 1'b1;
+        end else if (open_down[s][WQ_AMO] && !open_up[s][WQ_AMO]) begin
+          amo_open_r[s] <= amo_open_r[s] - 1'b1;
+        end
+        open_nz_r[s][WQ_AMO] <= open_up[s][WQ_AMO] || (amo_open_r[s] > AMO_OPEN_W'(1'b1)) ||
+            (open_nz_r[s][WQ_AMO] && !open_down[s][WQ_AMO]);
+      end
+    end
+  end
+
+  assign o_grant_open = open_nz_r;
+
   // Wait queues. wq_age_r is the age of the head, in cycles since it
   // started waiting.
   always_ff @(posedge i_clk) begin
@@ -480,6 +547,18 @@ module pvh_req_in_wait
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         retry_r[s][0] != '1 && retry_r[s][1] != '1 && retry_r[s][2] != '1 &&
         amo_retry_r[s] != '1);
+    // A resend uses only a grant its own source holds
+    a_open_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (open_down[s] & ~open_nz_r[s]) == '0);
+    a_open_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (open_nz_r[s][0] == (open_r[s][0] != '0)) && (open_nz_r[s][1] == (open_r[s][1] != '0)) &&
+        (open_nz_r[s][2] == (open_r[s][2] != '0)) &&
+        (open_nz_r[s][WQ_AMO] == (amo_open_r[s] != '0)));
+    a_open_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        open_r[s][0] != '1 && open_r[s][1] != '1 && open_r[s][2] != '1 &&
+        amo_open_r[s] != '1);
   end
 
   for (genvar q = 0; q < WQ_N; q++) begin : g_wq_asserts
