@@ -411,9 +411,13 @@ module fv_req_in
   // ---------------------------------------------------------------------
   cnt_t [POOLS-1:0] used_r;
   cnt_t [QOS_CLASSES-1:0] amo_used_r;
+  // Grants seen on the port and not yet used, per source and kind (the
+  // classes, then atomics), and their sums
+  cnt_t [AGENTS-1:0][QOS_CLASSES:0] pend_src_r;
   cnt_t [QOS_CLASSES-1:0] pend_r;
   cnt_t pend_amo_r;
   shadow_t alloc_sh;
+  logic [AGENTS-1:0] alloc_hit;
   logic alloc_granted;
   logic alloc_atomic;
 
@@ -424,23 +428,30 @@ module fv_req_in
         alloc_sh = alloc_head[s];
       end
     end
+    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+      pend_r[c] = '0;
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        pend_r[c] = pend_r[c] + pend_src_r[s][c];
+      end
+    end
+    pend_amo_r = '0;
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      pend_amo_r = pend_amo_r + pend_src_r[s][QOS_CLASSES];
+    end
   end
 
-  // A resend marked granted takes a grant only if one of its kind is
-  // outstanding, queued or seen, and is otherwise a new request
+  // A resend marked granted takes a grant only if its own source holds one
+  // of its kind, queued or seen, and is otherwise a new request
   logic grant_left;
 
   always_comb begin
     logic [SUM_W-1:0] left;
-    left = SUM_W'(pend_amo_r);
-    for (int unsigned a = 0; a < AGENTS; a++) begin
-      left = left + SUM_W'(unseen_grant[QOS_CLASSES][a]);
-    end
-    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-      if ((alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c))) begin
-        left = SUM_W'(pend_r[c]);
-        for (int unsigned a = 0; a < AGENTS; a++) begin
-          left = left + SUM_W'(unseen_grant[c][a]);
+    left = '0;
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      for (int unsigned k = 0; k <= QOS_CLASSES; k++) begin
+        if (pop_alloc[s] && ((k == QOS_CLASSES) ? (alloc_sh.op == REQ_ATOMIC) :
+                             ((alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(k))))) begin
+          left = SUM_W'(pend_src_r[s][k]) + SUM_W'(unseen_grant[k][s]);
         end
       end
     end
@@ -449,6 +460,7 @@ module fv_req_in
 
   assign alloc_granted = agent_alloc && alloc_sh.granted && !is_wb(alloc_sh.op) && grant_left;
   assign alloc_atomic  = agent_alloc && (alloc_sh.op == REQ_ATOMIC);
+  assign alloc_hit = alloc_granted ? pop_alloc : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -457,9 +469,8 @@ module fv_req_in
       end
       for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
         amo_used_r[c] <= '0;
-        pend_r[c] <= '0;
       end
-      pend_amo_r <= '0;
+      pend_src_r <= '0;
     end else begin
       for (int unsigned p = 0; p < POOLS; p++) begin
         used_r[p] <= used_r[p] + cnt_t'(alloc_valid && (alloc.pool == pool_e'(p)))
@@ -471,11 +482,17 @@ module fv_req_in
         ))) - cnt_t'(i_free_valid && i_free_amo && (i_free_pool == class_pool(
             2'(c)
         )));
-        pend_r[c] <= pend_r[c] + cnt_t'(grant_new && !rsp.amo && (grant_cls == 2'(c)))
-            - cnt_t'(alloc_granted && !alloc_atomic && (alloc_sh.cls == 2'(c)));
       end
-      pend_amo_r <= pend_amo_r + cnt_t'(grant_new && rsp.amo)
-          - cnt_t'(alloc_granted && alloc_atomic);
+      for (int unsigned s = 0; s < AGENTS; s++) begin
+        logic to_me;
+        to_me = grant_new && (rsp.dst == agent_t'(s));
+        for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+          pend_src_r[s][c] <= pend_src_r[s][c] + cnt_t'(to_me && !rsp.amo && (grant_cls == 2'(c)))
+              - cnt_t'(alloc_hit[s] && !alloc_atomic && (alloc_sh.cls == 2'(c)));
+        end
+        pend_src_r[s][QOS_CLASSES] <= pend_src_r[s][QOS_CLASSES] + cnt_t'(to_me && rsp.amo)
+            - cnt_t'(alloc_hit[s] && alloc_atomic);
+      end
     end
   end
 
@@ -563,18 +580,21 @@ module fv_req_in
     end
   end
 
-  // Grants not yet used: held by an agent, on the way, or queued in a
-  // granted resend
+  // Grants not yet used, per source: held by the agent, on the way, or
+  // queued in a granted resend
+  logic [QOS_CLASSES:0][AGENTS-1:0][SUM_W-1:0] grants_src;
   logic [QOS_CLASSES:0][SUM_W-1:0] grants_out;
 
   always_comb begin
     for (int unsigned k = 0; k <= QOS_CLASSES; k++) begin
       logic amo_kind;
       amo_kind = (k == QOS_CLASSES);
-      grants_out[k] = SUM_W'(rsp_hold_r && (rsp.op == RSP_CRD_GRANT) &&
-                             (amo_kind ? rsp.amo : (!rsp.amo && (rsp.qos == 2'(k)))));
+      grants_out[k] = '0;
       for (int unsigned s = 0; s < AGENTS; s++) begin
-        grants_out[k] = grants_out[k] + SUM_W'(amo_kind ? amo_grant_r[s] : grant_r[s][k[1:0]]);
+        grants_src[k][s] = SUM_W'(rsp_hold_r && (rsp.op == RSP_CRD_GRANT) &&
+                                  (rsp.dst == agent_t'(s)) &&
+                                  (amo_kind ? rsp.amo : (!rsp.amo && (rsp.qos == 2'(k))))) +
+            SUM_W'(amo_kind ? amo_grant_r[s] : grant_r[s][k[1:0]]);
         for (int unsigned i = 0; i < SQ_N; i++) begin
           shadow_t e;
           e = sq_r[s][i];
@@ -582,10 +602,34 @@ module fv_req_in
                   e.op
               ) && (amo_kind ?
                     (e.op == REQ_ATOMIC) : ((e.op != REQ_ATOMIC) && (e.cls == 2'(k))))) begin
-            grants_out[k] = grants_out[k] + 1'b1;
+            grants_src[k][s] = grants_src[k][s] + 1'b1;
           end
         end
+        grants_out[k] = grants_out[k] + grants_src[k][s];
       end
+    end
+  end
+
+  // The unit counts each source's grants from the cycle it queues them
+  logic [QOS_CLASSES:0][AGENTS-1:0][SUM_W-1:0] dut_open;
+  logic open_ok;
+
+  always_comb begin
+    open_ok = 1'b1;
+    for (int unsigned s = 0; s < AGENTS; s++) begin
+      for (int unsigned k = 0; k <= QOS_CLASSES; k++) begin
+        dut_open[k][s] = (k == QOS_CLASSES) ? SUM_W'(u_req_in.u_wait.amo_open_r[s]) :
+            SUM_W'(u_req_in.u_wait.open_r[s][k]);
+        open_ok = open_ok && (grants_src[k][s] == SUM_W'(pend_src_r[s][k])) &&
+            (dut_open[k][s] == (SUM_W'(pend_src_r[s][k]) + SUM_W'(unseen_grant[k][s]))) &&
+            (u_req_in.u_wait.open_nz_r[s][k] == (dut_open[k][s] != '0));
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      h_open : assert (open_ok);
     end
   end
 
@@ -870,13 +914,8 @@ module fv_req_in
 
   always_comb begin
     flag_regs_ok = (u_req_in.q_ready == (u_req_in.en_r ? u_req_in.q_valid : '0)) &&
-        (u_req_in.u_pool.pend_amo_nz_r == (u_req_in.u_pool.pend_amo_r != '0)) &&
         ((u_req_in.u_wait.late_hit_r & (u_req_in.u_wait.late_hit_r - 1'b1)) == '0) &&
         (u_req_in.u_wait.late_cls_r != 2'd3);
-    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
-      flag_regs_ok = flag_regs_ok &&
-          (u_req_in.u_pool.pend_nz_r[c] == (u_req_in.u_pool.pend_r[c] != '0));
-    end
     for (int unsigned q = 0; q <= QOS_CLASSES; q++) begin
       flag_regs_ok = flag_regs_ok &&
           (u_req_in.u_wait.wq_nz_r[q] == (u_req_in.u_wait.wq_cnt_r[q] != '0)) &&
@@ -1040,6 +1079,12 @@ module fv_req_in
   a_granted_finds_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((u_req_in.hd_valid & u_req_in.hd_grant_ok) == '0) || i_alloc_avail);
+
+  // A resend is allocated as granted exactly when its own source holds a
+  // grant of its kind
+  a_granted_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !agent_alloc || (u_req_in.win_granted == alloc_granted));
 
   // Allocation and the internal sources
   a_alloc_avail :

@@ -32,6 +32,7 @@ module pvh_req_in_sva
     input trk_t                  o_ras_trk,
     input logic                  pick_valid,
     input trk_req_t              pick_req,
+    input logic                  pick_granted,
     input logic                  o_alloc_valid,
     input trk_req_t              o_alloc,
     input trk_t                  o_alloc_tracker,
@@ -107,28 +108,31 @@ module pvh_req_in_sva
   int amo_owed[AGENTS];
   int used[POOLS];
   int amo_used[QOS_CLASSES];
-  int pend[QOS_CLASSES];
-  int pend_amo;
+  int pend[AGENTS][QOS_CLASSES];
+  int pend_amo[AGENTS];
 
   // Response queue copy, and the RETRYs and grants in it not yet seen
   rsp_msg_t rsp_q[$];
   int retry_pending[AGENTS];
-  int grant_pending[QOS_CLASSES];
-  int amo_grant_pending;
+  int grant_pending[AGENTS][QOS_CLASSES];
+  int amo_grant_pending[AGENTS];
   logic rsp_q_match;
 
   always_comb begin
     rsp_q_match = (o_rsp_valid == (rsp_q.size() > 0)) && (!o_rsp_valid || (o_rsp == rsp_q[0]));
-    amo_grant_pending = 0;
-    for (int c = 0; c < QOS_CLASSES; c++) begin
-      grant_pending[c] = 0;
+    for (int s = 0; s < AGENTS; s++) begin
+      amo_grant_pending[s] = 0;
+      for (int c = 0; c < QOS_CLASSES; c++) begin
+        grant_pending[s][c] = 0;
+      end
     end
     for (int i = 0; i < rsp_q.size(); i++) begin
-      if (((i > 0) || !rsp_hold_r) && (rsp_q[i].op == RSP_CRD_GRANT)) begin
+      if (((i > 0) || !rsp_hold_r) && (rsp_q[i].op == RSP_CRD_GRANT) &&
+          (int'(rsp_q[i].dst) < AGENTS)) begin
         if (rsp_q[i].amo) begin
-          amo_grant_pending++;
+          amo_grant_pending[rsp_q[i].dst]++;
         end else if (int'(rsp_q[i].qos) < QOS_CLASSES) begin
-          grant_pending[rsp_q[i].qos]++;
+          grant_pending[rsp_q[i].dst][rsp_q[i].qos]++;
         end
       end
     end
@@ -176,32 +180,49 @@ module pvh_req_in_sva
     end
   end
 
-  // Grants outstanding as the intake counts them, from the cycle each is
-  // queued. A resend marked granted takes one only if one of its kind is
-  // left. Otherwise it is handled as a new request, which may be retried,
-  // so a RETRY decided for it clears its mark in the shadow queue.
+  // Grants outstanding as the intake counts them, per source, from the
+  // cycle each is queued. A resend marked granted takes one only if its own
+  // source holds one of its kind. Otherwise it is handled as a new request,
+  // which may be retried, so a RETRY decided for it clears its mark in the
+  // shadow queue.
+  int grant_out_src[AGENTS][QOS_CLASSES];
+  int grant_out_amo_src[AGENTS];
   int grant_out[QOS_CLASSES];
   int grant_out_amo;
+  int alloc_src;
   logic alloc_grant_used;
   logic retry_push;
   logic retry_unmark;
 
-  function automatic logic grant_left(shadow_t e, int out_cls, int out_amo);
-    return e.granted && !is_wb(e.op) && (((e.op == REQ_ATOMIC) ? out_amo : out_cls) > 0);
+  function automatic logic grant_left(shadow_t e, int out_cls[QOS_CLASSES], int out_amo);
+    return e.granted && !is_wb(e.op) && (((e.op == REQ_ATOMIC) ? out_amo : out_cls[e.cls]) > 0);
   endfunction
 
   always_comb begin
+    grant_out_amo = 0;
     for (int c = 0; c < QOS_CLASSES; c++) begin
-      grant_out[c] = pend[c] + grant_pending[c];
+      grant_out[c] = 0;
     end
-    grant_out_amo = pend_amo + amo_grant_pending;
-    alloc_grant_used = agent_alloc && grant_left(alloc_sh, grant_out[alloc_sh.cls], grant_out_amo);
+    alloc_src = 0;
+    for (int s = 0; s < AGENTS; s++) begin
+      for (int c = 0; c < QOS_CLASSES; c++) begin
+        grant_out_src[s][c] = pend[s][c] + grant_pending[s][c];
+        grant_out[c] += grant_out_src[s][c];
+      end
+      grant_out_amo_src[s] = pend_amo[s] + amo_grant_pending[s];
+      grant_out_amo += grant_out_amo_src[s];
+      if (pop_alloc[s]) begin
+        alloc_src = s;
+      end
+    end
+    alloc_grant_used = agent_alloc &&
+        grant_left(alloc_sh, grant_out_src[alloc_src], grant_out_amo_src[alloc_src]);
     retry_push = rsp_push && (rsp_nxt.op == RSP_RETRY);
     retry_unmark = 1'b0;
     for (int s = 0; s < AGENTS; s++) begin
       if (retry_push && (rsp_nxt.dst == agent_t'(s)) && (sq[s].size() > retry_pending[s])) begin
-        retry_unmark = sq[s][retry_pending[s]].granted && !grant_left(
-            sq[s][retry_pending[s]], grant_out[sq[s][retry_pending[s]].cls], grant_out_amo);
+        retry_unmark = sq[s][retry_pending[s]].granted &&
+            !grant_left(sq[s][retry_pending[s]], grant_out_src[s], grant_out_amo_src[s]);
       end
     end
   end
@@ -214,8 +235,10 @@ module pvh_req_in_sva
         agent_rsp[s] <= 0;
         agent_dat[s] <= 0;
         amo_owed[s]  <= 0;
+        pend_amo[s]  <= 0;
         for (int c = 0; c < QOS_CLASSES; c++) begin
           owed[s][c] <= 0;
+          pend[s][c] <= 0;
         end
       end
       for (int p = 0; p < POOLS; p++) begin
@@ -223,9 +246,7 @@ module pvh_req_in_sva
       end
       for (int c = 0; c < QOS_CLASSES; c++) begin
         amo_used[c] <= 0;
-        pend[c] <= 0;
       end
-      pend_amo <= 0;
       rsp_q.delete();
     end else begin
       for (int s = 0; s < AGENTS; s++) begin
@@ -259,6 +280,13 @@ module pvh_req_in_sva
         end
         amo_owed[s] <= amo_owed[s] + int'(retry_new && to_me && o_rsp.amo)
             - int'(grant_new && to_me && o_rsp.amo);
+        for (int c = 0; c < QOS_CLASSES; c++) begin
+          pend[s][c] <= pend[s][c] + int'(grant_new && to_me && !o_rsp.amo && (o_rsp.qos == 2'(c)))
+              - int'(alloc_grant_used && pop_alloc[s] && (alloc_sh.op != REQ_ATOMIC) &&
+                     (alloc_sh.cls == 2'(c)));
+        end
+        pend_amo[s] <= pend_amo[s] + int'(grant_new && to_me && o_rsp.amo)
+            - int'(alloc_grant_used && pop_alloc[s] && (alloc_sh.op == REQ_ATOMIC));
       end
       for (int p = 0; p < POOLS; p++) begin
         used[p] <= used[p] + int'(pick_valid && (pick_req.pool == pool_e'(p)))
@@ -271,11 +299,7 @@ module pvh_req_in_sva
         ))) - int'(i_free_valid && i_free_amo && (i_free_pool == class_pool(
             2'(c)
         )));
-        pend[c] <= pend[c] + int'(grant_new && !o_rsp.amo && (o_rsp.qos == 2'(c)))
-            - int'(alloc_grant_used && (alloc_sh.op != REQ_ATOMIC) && (alloc_sh.cls == 2'(c)));
       end
-      pend_amo <= pend_amo + int'(grant_new && o_rsp.amo)
-          - int'(alloc_grant_used && (alloc_sh.op == REQ_ATOMIC));
       if (o_rsp_valid && i_rsp_ready && (rsp_q.size() > 0)) begin
         void'(rsp_q.pop_front());
       end
@@ -332,7 +356,7 @@ module pvh_req_in_sva
     for (int p = 0; p < POOLS; p++) begin
       taken += used[p];
     end
-    amo_in_flight = amo_used[0] + amo_used[1] + amo_used[2] + pend_amo + amo_grant_pending;
+    amo_in_flight = amo_used[0] + amo_used[1] + amo_used[2] + grant_out_amo;
   end
 
   for (genvar s = 0; s < AGENTS; s++) begin : g_src
@@ -405,6 +429,12 @@ module pvh_req_in_sva
   // An atomic grant holds its operand entry from the cycle it is queued
   a_amo_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) amo_in_flight <= AMO_CAP);
+
+  // A resend is allocated as granted exactly when its own source holds a
+  // grant of its kind
+  a_granted_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      agent_alloc |-> (pick_granted == alloc_grant_used));
 
   // Allocation and the internal sources
   a_alloc_avail :
@@ -479,6 +509,7 @@ bind pvh_req_in pvh_req_in_sva #(
     .o_ras_trk     (o_ras_trk),
     .pick_valid     (pick_valid),
     .pick_req       (pick_req),
+    .pick_granted   (win_granted),
     .o_alloc_valid  (o_alloc_valid),
     .o_alloc        (o_alloc),
     .o_alloc_tracker(o_alloc_tracker),
