@@ -204,6 +204,8 @@ module tb_req_in;
   int m_used[6];
   int m_pend[3];
   int m_pend_amo;
+  // Grants each source holds, by kind (classes, then atomics)
+  int m_open[AGENTS][4];
   int m_amo_used;
   int m_retry[AGENTS][3];
   int m_amo_retry[AGENTS];
@@ -278,6 +280,11 @@ module tb_req_in;
       m_pend[c] = 0;
     end
     m_pend_amo = 0;
+    for (int s = 0; s < AGENTS; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        m_open[s][k] = 0;
+      end
+    end
     m_amo_used = 0;
     for (int q = 0; q < 4; q++) begin
       m_wait[q].delete();
@@ -328,6 +335,19 @@ module tb_req_in;
 
   function automatic int pool_of_class(int cls);
     return (cls == 1) ? int'(POOL_C1) : (cls == 2) ? int'(POOL_C2) : int'(POOL_C0);
+  endfunction
+
+  // A resend marked granted from a source without a grant of its kind,
+  // decided while another source holds one
+  int n_false_grant[2] = '{0, 0};
+
+  function automatic void note_false_grant(int s, int kind);
+    for (int o = 0; o < AGENTS; o++) begin
+      if (o != s && m_open[o][kind] > 0) begin
+        n_false_grant[kind == 3 ? 1 : 0]++;
+        return;
+      end
+    end
   endfunction
 
   function automatic int max0(int v);
@@ -554,8 +574,7 @@ module tb_req_in;
         hd_wb[s] = is_wb(h.op);
         hd_amo[s] = (h.op == REQ_ATOMIC);
         hd_cls[s] = class_of(h.qos);
-        hd_grant_ok[s] = h.granted && !hd_wb[s] &&
-            (hd_amo[s] ? (m_pend_amo > 0) : (m_pend[hd_cls[s]] > 0));
+        hd_grant_ok[s] = h.granted && !hd_wb[s] && (m_open[s][hd_amo[s] ? 3 : hd_cls[s]] > 0);
         wb_elig[s] = hd_wb[s] && room[POOL_WB] >= 1 && r.alloc_avail;
         if (hd_wb[s] && !wb_elig[s]) begin
           n_wb_wait++;
@@ -706,10 +725,12 @@ module tb_req_in;
           end
           if (hd_grant_ok[s]) begin
             n_granted_alloc++;
+            m_open[s][hd_amo[s] ? 3 : hd_cls[s]]--;
             if (hd_amo[s]) m_pend_amo--;
             else m_pend[hd_cls[s]]--;
           end else if (h.granted && !hd_wb[s]) begin
             exp_err++;
+            note_false_grant(s, hd_amo[s] ? 3 : hd_cls[s]);
           end
         end
       end
@@ -741,6 +762,7 @@ module tb_req_in;
         end
         if (h.granted) begin
           exp_err++;
+          note_false_grant(s, hd_amo[s] ? 3 : hd_cls[s]);
         end
         m_queue[s].pop_front();
         m_owed[0][s]++;
@@ -779,10 +801,12 @@ module tb_req_in;
       if (gsel == 3) begin
         m_amo_retry[w.src]--;
         m_pend_amo++;
+        m_open[w.src][3]++;
         if (m_amo_retry[w.src] > 0) wait_push(3, w.src, t);
       end else begin
         m_retry[w.src][gsel]--;
         m_pend[gsel]++;
+        m_open[w.src][gsel]++;
         if (m_retry[w.src][gsel] > 0) wait_push(gsel, w.src, t);
       end
     end
@@ -903,7 +927,89 @@ module tb_req_in;
   logic [15:0] age_limit_want = '0;
   int age_limit_hold = 0;
 
+  // One agent at a time holds back the resend of a grant it got, while
+  // another agent sends a request of that kind marked granted with no grant
+  // of its own. The hold ends once that request has its answer.
+  localparam int FALSE_GRANT_PCT = 20;
+  localparam longint FALSE_GRANT_HOLD_MAX = 3000;
+  int fg_holder = -1;
+  int fg_txn = 0;
+  int fg_src = 0;
+  int fg_false_txn = 0;
+  longint fg_until = 0;
+
+  function automatic bit fg_held(int s, agent_req_t e);
+    return s == fg_holder && e.state == RQ_SEND && int'(e.msg.txn) == fg_txn;
+  endfunction
+
+  function automatic void fg_start(int holder, int txn, int kind);
+    int o;
+    int false_txn;
+    req_msg_t m;
+    int first;
+    int fallback;
+    if (fg_holder >= 0 || !gen_on || $urandom_range(99) >= FALSE_GRANT_PCT) return;
+    // Another source with no grant of that kind, preferably one with no
+    // request of that kind retried or queued, whose own grant could come
+    // first. With the operand store saturated every source may have atomics
+    // retried, and then any source without a grant is taken.
+    first = $urandom_range(AGENTS - 1);
+    o = -1;
+    fallback = -1;
+    for (int k = 0; k < AGENTS && o < 0; k++) begin
+      int c;
+      bit busy;
+      c = (first + k) % AGENTS;
+      if (c != holder && m_open[c][kind] == 0) begin
+        busy = (kind == 3) ? (m_amo_retry[c] > 0) : (m_retry[c][kind] > 0);
+        foreach (a_req[c][i]) begin
+          if ((a_req[c][i].state == RQ_RETRIED || a_req[c][i].state == RQ_HOME) &&
+              ((kind == 3) ? (a_req[c][i].msg.op == REQ_ATOMIC) :
+               (a_req[c][i].msg.op != REQ_ATOMIC && class_of(a_req[c][i].msg.qos) == kind))) begin
+            busy = 1;
+          end
+        end
+        if (!busy) o = c;
+        else if (fallback < 0) fallback = c;
+      end
+    end
+    if (o < 0) o = fallback;
+    if (o < 0) return;
+    false_txn = a_next_txn[o];
+    while (txn_busy(o, false_txn)) false_txn = (false_txn + 1) % 256;
+    a_next_txn[o] = (false_txn + 1) % 256;
+    m = '0;
+    m.op = (kind == 3) ? REQ_ATOMIC : REQ_GETS;
+    m.src = agent_t'(o);
+    m.txn = txn_t'(false_txn);
+    m.addr = line_addr_t'({$urandom(), $urandom()});
+    m.qos = qos_t'((kind == 3) ? $urandom_range(2) : kind);
+    m.granted = 1;
+    m.amo = amo_op_e'($urandom_range(6));
+    a_req[o].push_back('{msg: m, state: RQ_SEND});
+    fg_holder = holder;
+    fg_txn = txn;
+    fg_src = o;
+    fg_false_txn = false_txn;
+    fg_until = cycle + FALSE_GRANT_HOLD_MAX;
+  endfunction
+
+  // The hold ends when the false request has left the home's queue
+  function automatic void fg_check();
+    bit waiting;
+    if (fg_holder < 0) return;
+    waiting = 0;
+    foreach (a_req[fg_src][i]) begin
+      if (int'(a_req[fg_src][i].msg.txn) == fg_false_txn &&
+          (a_req[fg_src][i].state == RQ_SEND || a_req[fg_src][i].state == RQ_HOME)) begin
+        waiting = 1;
+      end
+    end
+    if (!waiting || cycle > fg_until) fg_holder = -1;
+  endfunction
+
   function automatic void agents_reset();
+    fg_holder = -1;
     for (int s = 0; s < AGENTS; s++) begin
       a_req[s].delete();
       a_req_crd[s] = 0;
@@ -980,7 +1086,7 @@ module tb_req_in;
         s = (start + k) % AGENTS;
         if (a_req_crd[s] > 0) begin
           foreach (a_req[s][i]) begin
-            if (!req_valid && a_req[s][i].state == RQ_SEND &&
+            if (!req_valid && a_req[s][i].state == RQ_SEND && !fg_held(s, a_req[s][i]) &&
                 (a_req[s][i].msg.granted || $urandom_range(
                     99
                 ) < load_pct)) begin
@@ -1195,11 +1301,14 @@ module tb_req_in;
             a_req[s][i].state = RQ_SEND;
             a_req[s][i].msg.granted = 1;
             found = 1;
+            fg_start(s, int'(a_req[s][i].msg.txn), rsp.amo ? 3 : int'(rsp.qos));
           end
         end
         if (!found) fail($sformatf("grant to source %0d with nothing retried", s));
       end
     end
+
+    fg_check();
 
     // Retire finished requests
     for (int s = 0; s < AGENTS; s++) begin
@@ -1507,6 +1616,11 @@ module tb_req_in;
     end
 
     // The run must have reached the cases it is meant to check
+    $display("false granted resends beside another source's grant: class %0d, atomic %0d",
+             n_false_grant[0], n_false_grant[1]);
+    if (n_false_grant[0] == 0 || n_false_grant[1] == 0) begin
+      fail("no resend marked granted without a grant while another source held one");
+    end
     if (n_retry == 0 || n_retry_amo == 0 || n_grant[0] == 0 || n_grant[2] == 0 ||
         n_grant[3] == 0 || n_grant_aged == 0 || n_wb_wait == 0 || n_io == 0 || n_ras == 0 ||
         n_amo_cap == 0 || n_nocrd[0] == 0 || n_nocrd[1] == 0 || n_nocrd[2] == 0 ||
