@@ -1,7 +1,10 @@
 // Fill side of the directory memory. Each tracker has one fill slot; a
 // queued fill is checked against the write side's queued blocks, then read
-// from memory. Read beats are checked and corrected on arrival and kept in
-// two RAM banks until the directory cache takes the block.
+// from memory. A request that finds no fill queued skips the queue and goes
+// from its entry register to the pick or check register. Read beats are
+// checked and corrected on arrival and kept in two RAM banks until the
+// directory cache takes the block. A block whose last beat finds the output
+// idle goes out in the next cycle, that beat from a register of its own.
 module pvh_dmem_fill
   import pvh_pkg::*;
 #(
@@ -177,21 +180,35 @@ module pvh_dmem_fill
   logic pk_valid_r;
   fill_idx_t pk_slot_r;
   logic pk_move;
+  logic chk_free;
+  logic skip_chk;
+  logic skip_pk;
 
-  assign pk_move = pk_valid_r && (!chk_valid_r || chk_go || chk_park);
-  assign pick    = arb_valid && (!pk_valid_r || pk_move);
+  // Requests come from the D3 decision and are registered on entry
+  logic req_valid_r;
+  fill_req_t req_r;
+  fill_idx_t req_slot;
+
+  assign chk_free = !chk_valid_r || chk_go || chk_park;
+  assign pk_move  = pk_valid_r && chk_free;
+  assign pick     = arb_valid && (!pk_valid_r || pk_move);
+
+  // With no fill queued, a new request takes the check register when the
+  // pick register is empty, or else the pick register when it frees
+  assign skip_chk = req_valid_r && !arb_valid && !pk_valid_r && chk_free;
+  assign skip_pk  = req_valid_r && !arb_valid && !skip_chk && (!pk_valid_r || pk_move);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pk_valid_r  <= 1'b0;
       chk_valid_r <= 1'b0;
     end else begin
-      if (pick) begin
+      if (pick || skip_pk) begin
         pk_valid_r <= 1'b1;
       end else if (pk_move) begin
         pk_valid_r <= 1'b0;
       end
-      if (pk_move) begin
+      if (pk_move || skip_chk) begin
         chk_valid_r <= 1'b1;
       end else if (chk_go || chk_park) begin
         chk_valid_r <= 1'b0;
@@ -202,10 +219,15 @@ module pvh_dmem_fill
   always_ff @(posedge i_clk) begin
     if (pick) begin
       pk_slot_r <= arb_index;
+    end else if (skip_pk) begin
+      pk_slot_r <= req_slot;
     end
     if (pk_move) begin
       chk_slot_r <= pk_slot_r;
       chk_blk_r  <= fill_blk_r[pk_slot_r];
+    end else if (skip_chk) begin
+      chk_slot_r <= req_slot;
+      chk_blk_r  <= req_r.blk;
     end
   end
 
@@ -379,7 +401,11 @@ module pvh_dmem_fill
   // Block storage, one bank per beat
   dir_word_t bank_rdata[BEATS];
   logic out_read;
+  logic out_skip;
   fill_idx_t out_head;
+  fill_idx_t out_raddr;
+
+  assign out_raddr = out_skip ? cb_slot_r : out_head;
 
   for (genvar b = 0; b < BEATS; b++) begin : g_bank
     pvh_ram_1r1w #(
@@ -387,8 +413,8 @@ module pvh_dmem_fill
         .WIDTH(DWORD_W)
     ) u_bank (
         .i_clk  (i_clk),
-        .i_re   (out_read),
-        .i_raddr(out_head),
+        .i_re   (out_read || out_skip),
+        .i_raddr(out_raddr),
         .o_rdata(bank_rdata[b]),
         .i_we   (cb_valid_r && (cb_beat_r == (b != 0))),
         .i_waddr(cb_slot_r),
@@ -399,7 +425,6 @@ module pvh_dmem_fill
   // ---------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------
-  fill_idx_t req_slot;
   logic out_valid_r;
   fill_idx_t out_slot_r;
   logic out_fire;
@@ -415,10 +440,6 @@ module pvh_dmem_fill
       release_r <= i_release;
     end
   end
-
-  // Requests come from the D3 decision and are registered on entry
-  logic req_valid_r;
-  fill_req_t req_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -446,7 +467,7 @@ module pvh_dmem_fill
         case (fill_state_r[f])
           FILL_FREE: begin
             if (req_valid_r && (req_slot == fill_idx_t'(f))) begin
-              fill_state_r[f] <= FILL_QUEUED;
+              fill_state_r[f] <= (skip_chk || skip_pk) ? FILL_CHECK : FILL_QUEUED;
               fill_got_r[f]   <= '0;
               fill_dirty_r[f] <= 1'b0;
             end
@@ -473,7 +494,7 @@ module pvh_dmem_fill
               fill_got_r[f][cb_beat_r] <= 1'b1;
               fill_dirty_r[f] <= fill_dirty_r[f] || cb_error_r;
               if (cb_last_r) begin
-                fill_state_r[f] <= FILL_DONE;
+                fill_state_r[f] <= out_skip ? FILL_OUT : FILL_DONE;
               end
             end
           end
@@ -514,6 +535,10 @@ module pvh_dmem_fill
 
   set_t out_head_set;
   way_t out_head_way;
+  logic out_last_dirty;
+  logic byp_valid_r;
+  logic byp_beat_r;
+  dir_word_t byp_word_r;
 
   // The block's dirty bit is final with its last beat, so it is queued
   // beside the slot rather than looked up behind the queue's read. The set
@@ -525,10 +550,8 @@ module pvh_dmem_fill
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (cb_last_r),
-      .i_data ({
-        fill_set_r[cb_slot_r], fill_way_r[cb_slot_r], fill_dirty_r[cb_slot_r] || cb_error_r, cb_slot_r
-      }),
+      .i_push (cb_last_r && !out_skip),
+      .i_data ({fill_set_r[cb_slot_r], fill_way_r[cb_slot_r], out_last_dirty, cb_slot_r}),
       .o_full (out_full),
       .i_pop  (out_read),
       .o_data ({out_head_set, out_head_way, out_head_dirty, out_head}),
@@ -536,21 +559,40 @@ module pvh_dmem_fill
       .o_count(out_count)
   );
 
+  assign out_last_dirty = fill_dirty_r[cb_slot_r] || cb_error_r;
   assign out_fire = out_valid_r && i_fill_ready;
   assign out_read = !out_empty && (!out_valid_r || i_fill_ready);
+
+  // With the queue empty, the block of the last beat skips it. Its other
+  // beat is read from the bank in the same cycle, but the last beat is
+  // written to its bank only now, so it is taken from the check register.
+  assign out_skip = cb_last_r && out_empty && (!out_valid_r || i_fill_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-    end else if (out_read) begin
-      out_valid_r <= 1'b1;
-    end else if (i_fill_ready) begin
-      out_valid_r <= 1'b0;
+      byp_valid_r <= 1'b0;
+    end else begin
+      if (out_read || out_skip) begin
+        out_valid_r <= 1'b1;
+      end else if (i_fill_ready) begin
+        out_valid_r <= 1'b0;
+      end
+      if (out_read || out_skip) begin
+        byp_valid_r <= out_skip;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_read) begin
+    if (out_skip) begin
+      out_slot_r  <= cb_slot_r;
+      out_set_r   <= fill_set_r[cb_slot_r];
+      out_way_r   <= fill_way_r[cb_slot_r];
+      out_dirty_r <= out_last_dirty;
+      byp_beat_r  <= cb_beat_r;
+      byp_word_r  <= cb_word_r;
+    end else if (out_read) begin
       out_slot_r  <= out_head;
       out_set_r   <= out_head_set;
       out_way_r   <= out_head_way;
@@ -559,13 +601,19 @@ module pvh_dmem_fill
   end
 
   // The RAM output holds until the next read, which waits for the handshake
+  dir_word_t out_word[BEATS];
+
+  for (genvar b = 0; b < BEATS; b++) begin : g_out_word
+    assign out_word[b] = (byp_valid_r && (byp_beat_r == (b != 0))) ? byp_word_r : bank_rdata[b];
+  end
+
   assign o_fill_valid = out_valid_r;
   assign o_fill = '{
           trk: trk_t'(out_slot_r),
           set: out_set_r,
           way: out_way_r,
           dirty: out_dirty_r,
-          data: {bank_rdata[1], bank_rdata[0]}
+          data: {out_word[1], out_word[0]}
       };
 
   // ---------------------------------------------------------------------
@@ -613,9 +661,15 @@ module pvh_dmem_fill
                    !fill_got_r[rb_slot][rb_r.beat]);
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cb_last_r |-> !out_full);
+  a_skip_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(out_skip && out_read) && !(skip_chk && pk_move) && !(skip_pk && pick));
   a_out_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_read |-> (fill_state_r[out_head] == FILL_DONE));
+  a_skip_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_skip |-> (fill_state_r[cb_slot_r] == FILL_READ) && fill_got_r[cb_slot_r][~cb_beat_r]);
   a_out_dirty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_read |-> (out_head_dirty == fill_dirty_r[out_head]));
