@@ -1098,7 +1098,7 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
    * - dcache_park
      - pvh_dcache_state, 2 trackers, 16 sets
      - a pass parks on a fill only while its install is still to be
-       announced; every install is announced in the next cycle; the way a
+       announced; every install is announced in its own cycle; the way a
        tracker is parked on stays pending, or protected from victim choice,
        until the tracker's next pass leaves D3; a way that stops being busy
        marks its set for a way-free wake-up, and only that wake-up clears

@@ -156,9 +156,6 @@ module fv_dcache_state
   logic   [TRACKERS-1:0]           parked_r;
   index_t [TRACKERS-1:0]           parked_set_r;
   way_t   [TRACKERS-1:0]           parked_way_r;
-  logic                            inst_r;
-  index_t                          inst_set_r;
-  way_t                            inst_way_r;
   logic   [    SETS-1:0][WAYS-1:0] busy;
   logic   [    SETS-1:0][WAYS-1:0] busy_r;
   logic   [    SETS-1:0]           free_mark_r;
@@ -170,7 +167,6 @@ module fv_dcache_state
     if (!i_rst_n) begin
       announced_r <= '0;
       parked_r    <= '0;
-      inst_r      <= 1'b0;
       busy_r      <= '0;
       free_mark_r <= '0;
       free_pend_r <= '0;
@@ -184,7 +180,6 @@ module fv_dcache_state
       if (i_park_upd) begin
         parked_r[i_park_trk] <= park_fill;
       end
-      inst_r      <= i_inst_valid;
       busy_r      <= busy;
       free_mark_r <= u_state.free_set;
       free_pend_r <= u_state.free_pend_r;
@@ -192,8 +187,6 @@ module fv_dcache_state
   end
 
   always_ff @(posedge i_clk) begin
-    inst_set_r <= fill_set_r;
-    inst_way_r <= fill_way_r;
     if (park_fill) begin
       parked_set_r[i_park_trk] <= i_d3_set;
       parked_way_r[i_park_trk] <= i_alloc ? i_alloc_way : i_park_way;
@@ -209,10 +202,11 @@ module fv_dcache_state
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(park_fill && !i_alloc) || !announced_r[i_d3_set][i_park_way]);
 
-  // Every install is announced in the next cycle
+  // Every install is announced in its own cycle
   a_install_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !inst_r || (install_valid && (install_set == set_t'(inst_set_r)) && (install_way == inst_way_r)));
+      !i_inst_valid || (install_valid && (install_set == set_t'(fill_set_r)) &&
+                        (install_way == fill_way_r)));
 
   // The way a tracker is parked on is pending or, once installed, protected
   // from victim choice until the tracker's next pass leaves D3

@@ -131,9 +131,6 @@ module pvh_dcache_state
   logic dirty_upd_r;
   logic [SET_W-1:0] dirty_set_r;
   way_t dirty_way_r;
-  logic install_valid_r;
-  logic [SET_W-1:0] install_set_r;
-  way_t install_way_r;
   logic way_free_valid_r;
   logic [SET_W-1:0] way_free_set_r;
 
@@ -363,7 +360,6 @@ module pvh_dcache_state
     if (!i_rst_n) begin
       free_pend_r      <= '0;
       way_free_valid_r <= 1'b0;
-      install_valid_r  <= 1'b0;
       dirty_upd_r      <= 1'b0;
     end else begin
       dirty_upd_r <= i_dirty;
@@ -375,7 +371,6 @@ module pvh_dcache_state
         end
       end
       way_free_valid_r <= free_any;
-      install_valid_r  <= i_inst_valid;
     end
   end
 
@@ -383,13 +378,14 @@ module pvh_dcache_state
     dirty_set_r    <= i_d3_set;
     dirty_way_r    <= i_dirty_way;
     way_free_set_r <= free_pick;
-    install_set_r  <= i_inst_set;
-    install_way_r  <= i_inst_way;
   end
 
-  assign o_install_valid = install_valid_r;
-  assign o_install_set = set_t'(install_set_r);
-  assign o_install_way = install_way_r;
+  // The install wakes its parked passes in its own cycle. A pass that D3
+  // parks on the way in that cycle is woken by the same install, and from
+  // the next cycle on the re-check sees the way no longer pending.
+  assign o_install_valid = i_inst_valid;
+  assign o_install_set = set_t'(i_inst_set);
+  assign o_install_way = i_inst_way;
   assign o_way_free_valid = way_free_valid_r;
   assign o_way_free_set = set_t'(way_free_set_r);
 

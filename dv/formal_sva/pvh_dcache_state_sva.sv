@@ -45,9 +45,6 @@ module pvh_dcache_state_sva
   index_t                          parked_set_r[TRACKERS];
   way_t                            parked_way_r[TRACKERS];
   index_t                          cur_set_r;
-  logic                            inst_r;
-  index_t                          inst_set_r;
-  way_t                            inst_way_r;
   logic   [    SETS-1:0][WAYS-1:0] busy;
   logic   [    SETS-1:0][WAYS-1:0] busy_r;
   logic   [    SETS-1:0]           free_set_r;
@@ -59,7 +56,6 @@ module pvh_dcache_state_sva
     if (!i_rst_n) begin
       announced_r <= '0;
       parked_r    <= '0;
-      inst_r      <= 1'b0;
       busy_r      <= '0;
       free_set_r  <= '0;
       free_pend_r <= '0;
@@ -73,7 +69,6 @@ module pvh_dcache_state_sva
       if (i_park_upd && (int'(i_park_trk) < TRACKERS)) begin
         parked_r[i_park_trk] <= i_park_fill;
       end
-      inst_r      <= i_inst_valid;
       busy_r      <= busy;
       free_set_r  <= i_free_set;
       free_pend_r <= i_free_pend;
@@ -82,8 +77,6 @@ module pvh_dcache_state_sva
 
   always_ff @(posedge i_clk) begin
     cur_set_r  <= i_cur_set;
-    inst_set_r <= i_inst_set;
-    inst_way_r <= i_inst_way;
     if (i_park_upd && i_park_fill && (int'(i_park_trk) < TRACKERS)) begin
       parked_set_r[i_park_trk] <= i_d3_set;
       parked_way_r[i_park_trk] <= i_park_way;
@@ -106,8 +99,8 @@ module pvh_dcache_state_sva
       i_park_upd && i_park_fill && !i_alloc |-> !announced_r[i_d3_set][i_park_way]);
   a_install_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      inst_r |-> o_install_valid && (o_install_set == set_t'(inst_set_r)) &&
-                 (o_install_way == inst_way_r));
+      i_inst_valid |-> o_install_valid && (o_install_set == set_t'(i_inst_set)) &&
+                       (o_install_way == i_inst_way));
 
   // The block a parked pass waits for stays in the cache
   for (genvar t = 0; t < TRACKERS; t++) begin : g_parked

@@ -1411,32 +1411,6 @@ module tb_dcache;
     if (dut.u_front.hold && dut.u_front.hold_write) n_hold_write++;
     if (dut.u_front.hold && !dut.u_front.hold_write) n_hold_data++;
 
-    // Install: fill written, pending clears
-    if (install_valid) begin
-      set = int'(install_set);
-      way = int'(install_way);
-      n_install++;
-      if (!m_pending[set][way] || !m_filled[set][way] || m_evicting[set][way]) begin
-        fail($sformatf(
-             "install of %0d/%0d not expected (pending %0b filled %0b evicting %0b)",
-             set,
-             way,
-             m_pending[set][way],
-             m_filled[set][way],
-             m_evicting[set][way]
-             ));
-      end else begin
-        m_pending[set][way] = 1'b0;
-        m_filled[set][way] = 1'b0;
-        m_data[set][way] = m_fill_data[set][way];
-        m_dirty[set][way] = m_fill_dirty[set][way];
-        if (parked_count(set, way) == 0) m_free_since[set][way] = int'(cycle);
-      end
-      for (int i = 0; i < NT; i++) begin
-        if (t_state[i] == T_PARK_FILL && t_wait_set[i] == set && t_wait_way[i] == way) wake(i);
-      end
-    end
-
     // Way free: something in the set became a candidate
     if (way_free_valid) begin
       set   = int'(way_free_set);
@@ -1593,6 +1567,34 @@ module tb_dcache;
       for (int w = 0; w < WAYS; w++) t_snap_pending[t][w] = m_pending[set][w];
       t_snap_sure[t]  = cand_mask(set, 1'b0);
       t_snap_maybe[t] = cand_mask(set, 1'b1);
+    end
+
+    // Install: fill written, pending clears. It is announced in its own
+    // cycle, so D0 and D3 of this cycle still see the way pending, and a pass
+    // that D3 parks on it now is woken by the same announcement.
+    if (install_valid) begin
+      set = int'(install_set);
+      way = int'(install_way);
+      n_install++;
+      if (!m_pending[set][way] || !m_filled[set][way] || m_evicting[set][way]) begin
+        fail($sformatf(
+             "install of %0d/%0d not expected (pending %0b filled %0b evicting %0b)",
+             set,
+             way,
+             m_pending[set][way],
+             m_filled[set][way],
+             m_evicting[set][way]
+             ));
+      end else begin
+        m_pending[set][way] = 1'b0;
+        m_filled[set][way] = 1'b0;
+        m_data[set][way] = m_fill_data[set][way];
+        m_dirty[set][way] = m_fill_dirty[set][way];
+        if (parked_count(set, way) == 0) m_free_since[set][way] = int'(cycle);
+      end
+      for (int i = 0; i < NT; i++) begin
+        if (t_state[i] == T_PARK_FILL && t_wait_set[i] == set && t_wait_way[i] == way) wake(i);
+      end
     end
 
     // Liveness
