@@ -832,7 +832,10 @@ the same way is written. A clean victim is dropped.
 
 The fill path writes the new block's words in free cycles of their bank,
 then clears pending and releases the passes parked on the way, so an install
-takes no pass. Its buffer holds two fetched blocks in arrival order, and the
+takes no pass. The release goes to the trackers in the install's own
+cycle. A pass that D3 parks on the way in that cycle still saw the way
+pending and is released by the same install, and from the next cycle on
+the re-check sees the install. Its buffer holds two fetched blocks in arrival order, and the
 older one is written. A block that pvh_dmem delivers while another is
 written therefore waits here rather than in pvh_dmem, and its first word can
 be written in the cycle after the last word of the block before. Only the
@@ -841,7 +844,7 @@ not reach the enables of the 512-bit block registers. With the banks and a
 one-block buffer the cold read-bandwidth test fell just below its target of
 0.85 (printed as 0.850), and a fill waited about 1.3 cycles in pvh_dmem for
 the buffer. The second block cut those waits by 86%, counted with counters
-added for that measurement only, and the test now gives 0.856.
+added for that measurement only, and the test then gave 0.856.
 
 A freshly installed way is protected (not a victim candidate) until every
 pass released by its install has been through D3 again. This is what keeps
@@ -887,15 +890,22 @@ fill waits only for a write of its own block.
 pvh_dmem registers fill requests as they come from D3, picks one queued fill
 a cycle in two round-robin levels (groups of 8 trackers, then within the
 group), registers the pick before it reads the block for the check, and
-adds DIR_BASE to the block address in two halves over two cycles. Read
+adds DIR_BASE to the block address in two halves over two cycles. A
+request that finds no fill queued skips the queue: it goes from its entry
+register straight to the check register, or to the pick register when the
+check register is busy, so the check comes two cycles after D3. Read
 beats are checked in one cycle and stored and logged in the next. The read
 request and write registers load only when empty, and an accepted write
 releases held fills one cycle later, so neither ARREADY nor AWREADY reaches
 a decision inside the unit. Each register issues at most one request every
 two cycles, which is more than twice what the cold-miss budget below needs.
-A directory miss pays about five cycles for these registers. The fill side
-is ``pvh_dmem_fill``, whose error log of checked beats is
-``pvh_dmem_err``, and the write side is ``pvh_dmem_wr``.
+Completed blocks wait for the cache in a queue in completion order. When
+that queue is empty and the output is free, the block of a last beat goes
+to the output in the next cycle instead. Its other beat is read from its
+bank in that cycle, and the last beat, which is written to its bank only
+then, comes from a 256-bit register beside the banks. The fill side is
+``pvh_dmem_fill``, whose error log of checked beats is ``pvh_dmem_err``,
+and the write side is ``pvh_dmem_wr``.
 
 The state a fill brings in is installed as it is. An entry in PS is legal
 only while a tracker holds its line. A correctable error in any of the 8
@@ -1193,12 +1203,15 @@ With a 120-cycle write response, 0.21 victim writes a cycle keep about 26
 writes in flight, within the 64 that pvh_axim allows. The default
 reservations leave 60 trackers to class 0 alone. With the directory warm
 the 57 reads fit in one class, and the one-class test measures 0.862 beats
-a cycle. With the directory cold a read holds its tracker about 282 cycles
-(two memory latencies, the block's way through pvh_dmem and the cache,
-and a second pass). Four beats a read over 60 trackers held all the time
-would give 0.85 beats a cycle, but a freed tracker waits about 6 cycles for
-the grant and the resend, so about 58.7 are in use and the test measures
-0.831, below the target. The dirty-eviction mix needs 65 trackers, one more than the home
+a cycle. With the directory cold a read holds its tracker about 278.5
+cycles: two memory latencies of about 121 cycles and their 4 beats, about
+13 cycles from the first D3 to the block's AR, about 10 from its last beat
+to the release of the parked pass, two passes and the line's way out and
+back. A freed tracker then waits about 6 cycles for the grant and the
+resend (3 to the CRD_GRANT, 1 for the agent, 2 to the allocation), so the
+60 trackers carry at most 60 × 4 / 284.7 = 0.843 beats a cycle, and the
+test measures 0.843, below the target. A read would need a life and gap of
+at most 282 cycles. The dirty-eviction mix needs 65 trackers, one more than the home
 has, so even with nothing else in the way the trackers hold it just below
 0.85 beats a cycle, and the clean mix needs 61. At the REQ and RSP-out
 channels one message a cycle is the limit, and when trackers run out every

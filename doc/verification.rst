@@ -1709,7 +1709,7 @@ test_atomic_poison_dirty, test_stray_operand, test_wb_data_wrong_source,
 test_reset_outputs, test_io_ras_wait, test_granted_without_grant and
 test_reserve_in_traffic first failed on the design or on its checkers, and
 pass now. test_read_bw_one_class_cold misses the read-bandwidth target
-(0.831), and test_granted_other_source and test_granted_other_source_atomic
+(0.843), and test_granted_other_source and test_granted_other_source_atomic
 fail in all three builds, because the intake takes a resend marked granted
 against any open grant of its class. These are listed there.
 
