@@ -1120,7 +1120,7 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
    * - dcache_park
      - pvh_dcache_state, 2 trackers, 16 sets
      - a pass parks on a fill only while its install is still to be
-       announced; every install is announced in the next cycle; the way a
+       announced; every install is announced in its own cycle; the way a
        tracker is parked on stays pending, or protected from victim choice,
        until the tracker's next pass leaves D3; a way that stops being busy
        marks its set for a way-free wake-up, and only that wake-up clears
@@ -1731,7 +1731,7 @@ test_atomic_poison_dirty, test_stray_operand, test_wb_data_wrong_source,
 test_reset_outputs, test_io_ras_wait, test_granted_without_grant and
 test_reserve_in_traffic first failed on the design or on its checkers, and
 pass now. test_read_bw_one_class_cold misses the read-bandwidth target
-(0.831), and test_granted_other_source and test_granted_other_source_atomic
+(0.843), and test_granted_other_source and test_granted_other_source_atomic
 fail in all three builds, because the intake takes a resend marked granted
 against any open grant of its class. These are listed there.
 
