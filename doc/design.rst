@@ -860,7 +860,7 @@ cycle of such a write whenever D1 may read the write's bank, that is, when
 a valid way of D1's set that is not pending lies in it. In a full set that
 is nearly every such write. No test counts these empty D0 cycles.
 ``dv-read_bw_warm-s1`` and ``dv-read_bw_cold-s1`` count only the cycles in
-which a pass waits on a D1 hold (``_d1_hold``), 0.000 and 0.001 of their
+which a pass waits on a D1 hold (``_d1_hold``), 0.000 and 0.002 of their
 cycles on this tree, with none for a D3 write, and ``dv-throughput-s1``
 prints no hold rate.
 
@@ -1261,6 +1261,14 @@ channels one message a cycle is the limit, and when trackers run out every
 request costs a RETRY, a CRD_GRANT and a resend, so saturation is measured
 apart from these targets.
 
+When the 15 agents read the lines of one warm block at about the same time,
+block after block (``dv-read_bw_walk``), every pass of the block goes to
+one set. D0 takes a pass of a set only once the set's previous pass has
+left D3, and pvh_tt offers one candidate at a time, so a candidate that
+waits for its set holds back the passes of every other set. About 0.32
+requests a cycle get in, and the test measures 0.60 to 0.64 beats a cycle,
+below the target.
+
 The read-bandwidth tests warm the directory by reading one line of every
 block in address order. The misses fill way 0 of all 128 sets, then way 1
 and so on, and the measured reads walk the blocks in the same order, so
@@ -1291,10 +1299,10 @@ gives the figures of both designs.
      - 0.595
      - 0.593
    * - Same, 16 banks
-     - 0.875
-     - 0.856
-     - 0.826
-     - 0.665
+     - 0.874
+     - 0.867
+     - 0.808
+     - 0.756
    * - Cycles in which a pass waits on a D1 hold, one macro per way
      - 13.5%
      - 0.6%
@@ -1302,14 +1310,15 @@ gives the figures of both designs.
      - 40.1%
    * - Same, 16 banks
      - 0.0%
-     - 0.1%
-     - 0.3%
+     - 0.2%
+     - 0.2%
      - 0.2%
 
 These are the figures that ``make dv-read_bw_warm-s1``,
 ``dv-read_bw_cold-s1``, ``dv-read_bw_evict_clean-s1`` and
 ``dv-read_bw_evict_dirty-s1`` print (``METRIC`` lines, the hold as
-``_d1_hold``). The bank rows are this tree, with its two-block fill buffer.
+``_d1_hold``). The bank rows are this tree, with its two-block fill buffer
+and the fill-queue skip.
 The other rows are the tree just before the banks, run with its testbench
 given the same hold count. With the banks, stall rule 2 holds D1 in 0.1% of
 the cycles of each eviction mix and in less than 0.05% of the warm and cold
