@@ -1730,10 +1730,14 @@ the reply is now logged and dropped, and all three pass.
 test_atomic_poison_dirty, test_stray_operand, test_wb_data_wrong_source,
 test_reset_outputs, test_io_ras_wait, test_granted_without_grant and
 test_reserve_in_traffic first failed on the design or on its checkers, and
-pass now. test_read_bw_one_class_cold misses the read-bandwidth target
-(0.843), and test_granted_other_source and test_granted_other_source_atomic
-fail in all three builds, because the intake takes a resend marked granted
-against any open grant of its class. These are listed there.
+pass now, as do test_granted_other_source, test_granted_other_source_atomic,
+test_granted_other_source_slow_memory, test_recall_ack_with_beat and
+test_flush_ack_with_beat, which failed in all three builds before the
+intake checked a granted resend against its own source's grants and a
+beat beside its agent's clean reply was dropped by source.
+test_read_bw_one_class_cold (0.843 on seeds 1 to 3) and test_read_bw_walk
+(0.582 to 0.649 on seeds 1 to 6) miss the read-bandwidth target and are
+listed there.
 
 Directed tests from the model findings
 --------------------------------------
