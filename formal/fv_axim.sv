@@ -608,11 +608,9 @@ module fv_axim
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !bw_done_valid || (bw_done_idx[1:0] == b_seen_ix_r[1:0]));
 
-  // Ready outputs stay high out of reset
+  // Ready outputs are high from the first cycle out of reset
   a_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r || $past(
-      !i_rst_n
-  ) || (rready && bready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rready && bready);
 
   // Scenarios the bound reaches
   c_raw_wait :

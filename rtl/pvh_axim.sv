@@ -87,18 +87,12 @@ module pvh_axim
 
   typedef logic [MADDR_W-1:0] maddr_t;
 
-  logic live_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      live_r <= 1'b0;
-    end else begin
-      live_r <= 1'b1;
-    end
-  end
-
-  assign o_rready = live_r;
-  assign o_bready = live_r;
+  // RREADY and BREADY follow the reset input itself. pvh_top gives this
+  // unit its reset a cycle after the pin, so at the ports they still rise a
+  // cycle after reset ends. A beat in the unit's first cycle out of reset
+  // meets registers at their reset values and is taken as usual.
+  assign o_rready = i_rst_n;
+  assign o_bready = i_rst_n;
 
   // ---------------------------------------------------------------------
   // Read and write sides
@@ -126,7 +120,7 @@ module pvh_axim
   ) u_rd (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_live       (live_r),
+      .i_live       (i_rst_n),
       .i_act        (i_act),
       .i_br_valid   (i_br_valid),
       .o_br_ready   (o_br_ready),
@@ -170,7 +164,7 @@ module pvh_axim
   ) u_wr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_live         (live_r),
+      .i_live         (i_rst_n),
       .i_lw_valid     (i_lw_valid),
       .o_lw_ready     (o_lw_ready),
       .i_lw           (i_lw),
@@ -282,8 +276,6 @@ module pvh_axim
 `ifndef SYNTHESIS
   a_errq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) errq_cnt_r <= (EQ_W + 1)'(ERRQ));
-  a_ready_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_rready && o_bready);
 `endif
 
 endmodule

@@ -327,6 +327,14 @@ module pvh_top
   // DATA in split: operands to the atomic unit, the rest to the slots
   logic dat_in_is_operand;
 
+  // Core reset, not reset itself because it is the reset. The units but
+  // pvh_ras take it, so the pin drives only this register, pvh_ras and the
+  // output gate, and hold repair can delay the pin at no setup cost.
+  logic core_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    core_rst_n_r <= i_rst_n;
+  end
 
   assign rsp_in_fire = i_rsp_in_valid && o_rsp_in_ready && rsp_in_ok;
   assign dat_in_fire = i_dat_in_valid && o_dat_in_ready && dat_in_ok;
@@ -353,7 +361,7 @@ module pvh_top
       .TRACKERS(TRACKERS)
   ) u_req_in (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (core_rst_n_r),
       .i_cfg          (cfg),
       .i_req_valid    (i_req_valid),
       .o_req_ready    (req_ready),
@@ -400,7 +408,7 @@ module pvh_top
       .SETS    (SETS)
   ) u_tt (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (core_rst_n_r),
       .i_cfg             (cfg),
       .i_pick            (pick),
       .o_alloc_trk       (alloc_trk),
@@ -461,7 +469,7 @@ module pvh_top
       .SETS    (SETS)
   ) u_dcache (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (core_rst_n_r),
       .i_cfg           (cfg),
       .i_pass_valid    (pass_valid),
       .o_pass_ready    (pass_ready),
@@ -534,7 +542,7 @@ module pvh_top
       .SETS    (SETS)
   ) u_dmem (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (core_rst_n_r),
       .i_cfg           (cfg),
       .i_fill_req_valid(fill_req_valid),
       .i_fill_req      (fill_req),
@@ -581,7 +589,7 @@ module pvh_top
       .AXI_WRITES(AXI_WRITES)
   ) u_axim (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (core_rst_n_r),
       .i_act          (act),
       .i_lw_valid     (lw_valid),
       .o_lw_ready     (lw_ready),
@@ -646,7 +654,7 @@ module pvh_top
       .TRACKERS(TRACKERS)
   ) u_data (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (core_rst_n_r),
       .i_alloc_valid      (pick || clear_valid),
       .i_alloc_trk        (pick ? alloc_trk : clear_trk),
       .i_keep_valid       (keep_valid),
@@ -706,7 +714,7 @@ module pvh_top
       .TRACKERS(TRACKERS)
   ) u_fwd (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (core_rst_n_r),
       .i_act      (act),
       .i_rin_valid(rin_valid),
       .o_rin_ready(rin_ready),
@@ -728,7 +736,7 @@ module pvh_top
       .TRACKERS(TRACKERS)
   ) u_atomic (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (core_rst_n_r),
       .i_opnd_valid   (dat_in_fire && dat_in_is_operand),
       .i_opnd         (i_dat_in),
       .i_opnd_expect  (opnd_expect),
@@ -760,7 +768,7 @@ module pvh_top
       .TRACKERS(TRACKERS)
   ) u_iocoh (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (core_rst_n_r),
       .i_cfg          (cfg),
       .i_awvalid      (i_s_awvalid),
       .o_awready      (s_awready),
@@ -817,7 +825,9 @@ module pvh_top
       .o_err_cnt      (err_cnt[ERR_SRC_IOCOH])
   );
 
-  // Registers, errors, maintenance and scrubbing
+  // Registers, errors, maintenance and scrubbing. pvh_ras takes the pin's
+  // reset, not the core reset, because APB must work from the first cycle
+  // after reset.
   pvh_ras #(
       .AGENTS  (AGENTS),
       .TRACKERS(TRACKERS),
@@ -858,8 +868,9 @@ module pvh_top
   );
 
   // Reset gate. The units' valids, readies and credits come from registers
-  // with a synchronous reset, so we gate them with i_rst_n to hold them low
-  // in the first reset cycle and at power-up as well.
+  // with a synchronous reset, which the core reset reaches a cycle after the
+  // pin, so we gate them with i_rst_n to hold them low in the first two reset
+  // cycles and at power-up as well.
   assign o_req_ready     = i_rst_n && req_ready;
   assign o_req_crd       = i_rst_n ? req_crd : '0;
   assign o_fwd_valid     = i_rst_n && fwd_valid;
@@ -891,6 +902,10 @@ module pvh_top
         o_dat_in_ready || o_m_awvalid || o_m_wvalid || o_m_bready || o_m_arvalid || o_m_rready ||
         o_s_awready || o_s_wready || o_s_bvalid || o_s_arready || o_s_rvalid || o_pready) &&
       (o_req_crd == '0) && (o_rsp_in_crd == '0) && (o_dat_in_crd == '0));
+
+  // The units see the reset a cycle late, so it must last two cycles
+  a_reset_two_cycles :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> $past(!i_rst_n, 2));
 `endif
 
 endmodule

@@ -323,7 +323,6 @@ module tb_axim
   logic [AXI_STRB_W-1:0] wstrb_q;
   logic wlast_q;
   logic wuser_q;
-  int since_reset = 0;
   int tb_rd_inflight = 0;
   int tb_wr_inflight = 0;
   int w_op_ptr = 0;
@@ -524,7 +523,7 @@ module tb_axim
       return;
     end
 
-    if (since_reset > 0 && (!rready || !bready)) fail("RREADY or BREADY low after reset");
+    if (!rready || !bready) fail("RREADY or BREADY low out of reset");
 
     // Error counts, independent of the detail queue
     for (int t = 0; t < ERR_TYPES; t++) begin
@@ -534,7 +533,6 @@ module tb_axim
     end
     if (pois_due != 0 && mem_due != 0) n_both_cnt++;
     pois_next = 0;
-    since_reset++;
     if (lw_fire && bw_fire) fail("two writes accepted in one cycle");
 
     // A write is pushed whenever the FIFO and the write slots have room,
@@ -928,7 +926,6 @@ module tb_axim
     wvalid_q = 1'b0;
     direct_expect_id = -1;
     bw_done_expect = -1;
-    since_reset = 0;
     room_wait = 0;
     rst_n = 1'b1;
   endtask
