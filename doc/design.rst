@@ -2426,10 +2426,27 @@ requires every scrub pass to be taken within 24 refused cycles.
 Reset and initialization
 ------------------------
 
-In reset no port accepts a transfer and no credit is issued. The units'
-valid, ready and credit registers take their reset value only at a clock
-edge, so pvh_top gates each of these outputs with i_rst_n. They are then low
-in the first reset cycle and at power-up too. After reset software programs DIR_BASE, DIR_BLOCKS, SLICE, the HASH masks and the
+In reset no port accepts a transfer and no credit is issued. pvh_ras takes
+its reset from i_rst_n, because APB must work from the first cycle after
+reset. Every other unit takes it from core_rst_n_r, a register in pvh_top
+that follows i_rst_n a cycle later. The reset pin then drives only that
+register, pvh_ras and the output gate, so the layout can add hold delay on
+the short path from the pin to the outputs without slowing the setup paths
+through the large reset tree of the units.
+
+The units' valid, ready and credit registers take their reset value only at
+a clock edge, and a cycle late, so pvh_top gates each of these outputs with
+i_rst_n. They are then low in the first two reset cycles and at power-up
+too. The reset must last at least two cycles, which pvh_top asserts in
+simulation. The units are then in their reset state in the first cycle
+after reset, and they leave it a cycle after pvh_ras does. No port shows the
+difference, because the inbound readies wait for enable anyway and pvh_axim
+drives RREADY and BREADY from its own reset input, which rises in the cycle
+after reset ends. In the first two reset cycles the units still show their
+old state behind the gate, and whatever they send to pvh_ras in the second
+is lost in its reset.
+
+After reset software programs DIR_BASE, DIR_BLOCKS, SLICE, the HASH masks and the
 reservations, starts the sweep, which writes every directory block with I
 entries, waits for it, and sets enable. Only then does the home grant its
 inbound credits and accept I/O transfers. A reset in mid-traffic discards

@@ -164,14 +164,16 @@ Reset and enable
 
 While i_rst_n is low every valid, ready and credit output is low, no port
 accepts a transfer, and every tracker, credit counter, queue and register
-returns to its reset value. A reset discards every transaction in flight, so
-the agents, the memory and the I/O masters must be reset with the home, and
-the carve-out must be swept again before enable.
+returns to its reset value. i_rst_n must be held low for at least two
+cycles, at power-up and at every later reset. A reset discards every
+transaction in flight, so the agents, the memory and the I/O masters must be
+reset with the home, and the carve-out must be swept again before enable.
 
 The valid, ready and credit outputs are gated with i_rst_n itself, so they
 are low from the cycle in which reset is asserted, and at power-up before the
-first clock edge. The other outputs (payloads, o_prdata, o_pslverr and o_irq)
-take their reset values at the first clock edge of the reset.
+first clock edge. o_prdata, o_pslverr and o_irq take their reset values at
+the first clock edge of the reset, and the other outputs (payloads) at the
+second.
 
 In the first cycle after reset the inbound ready outputs (o_req_ready,
 o_rsp_in_ready, o_dat_in_ready, o_s_awready, o_s_wready, o_s_arready) are
