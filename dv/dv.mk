@@ -50,8 +50,12 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   beat_before_clean_reply:1 beat_with_clean_reply:1 beat_after_clean_reply:1 \
   atomic_poison_dirty:1 stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 \
   read_bw_one_class_warm:1 read_bw_one_class_cold:1 read_bw_one_class_cold:2 \
-  read_bw_one_class_cold:3 read_bw_walk:1 read_bw_walk:2 read_bw_walk:3 read_bw_walk:4 \
-  read_bw_walk:5 read_bw_walk:6 granted_without_grant:1 \
+  read_bw_one_class_cold:3 read_bw_one_class_cold:4 read_bw_one_class_cold:5 \
+  read_bw_one_class_cold:6 read_bw_one_class_cold:7 read_bw_one_class_cold:8 \
+  read_bw_walk:1 read_bw_walk:2 read_bw_walk:3 read_bw_walk:4 read_bw_walk:5 read_bw_walk:6 \
+  read_bw_walk:7 read_bw_walk:8 read_bw_walk_all:1 read_bw_walk_all:2 read_bw_walk_all:3 \
+  read_bw_walk_all:4 read_bw_walk_all:5 read_bw_walk_all:6 read_bw_walk_all:7 \
+  read_bw_walk_all:8 read_bw_warm_random:1 read_bw_warm_random:2 granted_without_grant:1 \
   granted_other_source:1 granted_other_source_atomic:1 granted_other_source_slow_memory:1 \
   recall_ack_with_beat:1 flush_ack_with_beat:1
 # test:seed, reduced build
