@@ -266,6 +266,15 @@ Tests
        line 0, taken one block after another. Agent a reads line
        (a + B) mod 16 of block B and skips the block where that is line 0,
        so 15 agents read the lines of one block at about the same time
+   * - test_read_bw_walk_all
+     - the same walk with all 16 agents and every line of each block. The
+       warm-up's holder of line 0 evicts it first, so every read misses.
+       The run fails unless each agent keeps 4 reads open throughout the
+       window, no directory block is read, no forward is sent and line 0
+       is read from memory
+   * - test_read_bw_warm_random
+     - the reads of test_read_bw_walk in a seeded random order, with the
+       same window checks
    * - test_granted_without_grant
      - ten GETS and GETX marked granted with no grant outstanding, one at a
        time: each served from I and logged as one PROTOCOL error naming the
