@@ -35,6 +35,17 @@ module tb_top
 
   always #1 clk = ~clk;
 
+  // The units take the reset from a register behind the reset pin, which
+  // holds its power-up value until the first edge. Their assertions start
+  // once that register has passed the reset on, so that a random start
+  // state is not checked in the one cycle before the units see the reset.
+  initial begin
+    $assertoff(0, tb_top.u_dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, tb_top.u_dut);
+  end
+
   // ---------------------------------------------------------------------
   // Home ports
   // ---------------------------------------------------------------------
