@@ -956,6 +956,65 @@ entries is logged and the corrected word is written back, and a corrected
 fill marks its block dirty. No pass writes a way that is pending or being
 evicted, and the scrubber skips such ways.
 
+Read ahead on a directory miss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When every access misses the directory cache, a read would wait for its
+block and only then read its line, so it would pay two memory latencies in
+a row. We overlap them. When a LOOKUP pass of a GETS, GET_INSTR or GETX
+parks on PARK_FILL, because it allocated the way for its miss or found the
+way pending for another tracker's fill, the same D3 decision also reads the
+line into the tracker's slot, without a send. It does so only when the
+tracker holds no line read ahead already. UPGRADE, write-backs, atomics,
+I/O and RAS operations never read ahead, and neither does a pass that parks
+on PARK_WAY or PARK_VCRD, nor a RESOLVE or RECOVER pass. The read is an
+ordinary line read of the tracker, with the tracker's AXI ID and two beats,
+so pvh_axim orders it behind the writes to the line that it already holds,
+and its poison and response are kept in the slot as for any line read.
+
+The tracker records the read in its ``ahead`` flag, and every pass it
+sends carries the flag (``pass_t.ahead``), so D3 decides from its own
+registers. When the install wakes the parked pass, the tracker does not
+request the replay until its slot is full. It waits in ``ahead_wait``
+instead, and the slot's full event requests the pass. If the line is in
+first, the replay is requested in the cycle of the wake-up as before.
+Every D3 decision that finds ``ahead`` set therefore finds the line in the
+slot already, and what it does with the line follows from its action.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Decision of a pass with ``ahead``
+     - Line read ahead
+   * - pvh_proto's action has mem_rd set and stash_read clear (GETS,
+       GET_INSTR or GETX finding I or S)
+     - used. No second read goes out, and the send, armed on a full slot,
+       leaves once the requester has a credit.
+   * - the pass parks or replays
+     - kept for the next pass
+   * - any other (entry in P, a recovery, ERROR to a requester that owns
+       the line)
+     - discarded (``act.ahead_drop``)
+
+A discard clears the slot's valid bytes, poison bits and full flags in
+pvh_data one cycle after the decision, from a registered one-hot copy as
+for the clear at allocation, and the tracker drops its full event in the
+decision's cycle. The generation stays, because no write for the slot is
+in flight then. A beat that the decision asks for (owner or recall
+WB_DATA) can leave its agent only after the forward, which is valid a cycle
+after D3, and it passes the DATA in port register, its queue and the
+select before it reaches the write stage, so it always finds the slot
+empty. pvh_data asserts that no write of the slot is in the write stage or
+in a merge when the discard lands.
+
+Every served decision clears ``ahead``, so a look-up after a recovery that
+misses again reads ahead again. A tracker never completes while its read is
+outstanding, because the decision that lets it complete comes after the
+slot filled. This also keeps the tracker's line entry in pvh_axim's read
+table free when the tracker id is taken again. pvh_tt asserts both, and D3
+asserts that a pass with ``ahead`` never issues a line read.
+
 Data buffer
 -----------
 

@@ -752,6 +752,25 @@ RUSER or an error RRESP marks the data poisoned, and an error BRESP logs a
 memory error. RREADY and BREADY are high except in reset. W carries the
 lines in AW order and may lead its AW, as AXI4 allows.
 
+A GETS, GET_INSTR or GETX to a line whose directory block is not in the
+directory cache, or is being fetched for another request, may issue its
+line read while the block is fetched, before the entry is known. The read
+is a line read of the request's tracker like any other, so it waits for
+the B of an older write to its address, and a younger write to the address
+waits for its last beat. If the entry then shows an owner, needs recovery,
+or names the requester as owner (the request gets ERROR), the read's data
+is dropped and reaches neither an agent nor memory. Otherwise it is the
+data that the requester gets, and no second read of the line is issued for
+the request. The request is looked up again only after the read's last
+beat, so its tracker never completes with the read outstanding, and a
+look-up after a recovery may read ahead once more. A memory error on such
+a read is logged exactly as on any line read, as one POISON event from the
+memory master at the read's last beat, whether the data is then used or
+dropped. Used data reaches the requester with its poison. For example, a
+GETX to a cold line that agent 3 holds in M issues the line read and the
+block read together, the read's data is dropped once the block shows P(3),
+and the requester gets agent 3's OWNER_DATA after FWD_GETX.
+
 I/O slave port
 --------------
 
@@ -991,7 +1010,8 @@ has not returned reports phase 6, because COMP_ACK comes first in the list.
      - COMP_ACK from the requester
    * - 7
      - the line's data in its slot, for an operation that reads the line
-       (memory read or owner data)
+       (memory read or owner data), or the line read ahead that a GETS,
+       GET_INSTR or GETX waits for after its directory block is installed
    * - 8
      - the atomic operand
    * - 9
