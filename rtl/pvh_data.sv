@@ -7,7 +7,8 @@
 // and memory data for an armed send cuts through to DATA out as it is
 // written. The memory read of a stashing partial write fills a copy that
 // sets no valid byte, so the slot's memory write still sees only the I/O
-// write's bytes, and its poison only cancels the stash.
+// write's bytes, and its poison only cancels the stash. A line read ahead
+// that its tracker's decision drops is cleared from the slot a cycle later.
 module pvh_data
   import pvh_pkg::*;
 #(
@@ -212,6 +213,26 @@ module pvh_data
   end
 
   assign gen_now = gen_r ^ clear_onehot_r;
+
+  // A line read ahead and dropped by its decision. Nothing writes the slot
+  // before the beats that the decision asks for, so the generation stays.
+  logic                drop_valid_r;
+  slot_t               drop_slot_r;
+  logic [TRACKERS-1:0] drop_onehot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_valid_r  <= 1'b0;
+      drop_onehot_r <= '0;
+    end else begin
+      drop_valid_r  <= i_act.valid && i_act.ahead_drop;
+      drop_onehot_r <= (i_act.valid && i_act.ahead_drop) ? (TRACKERS'(1) << act_slot) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_slot_r <= act_slot;
+  end
 
   // ---------------------------------------------------------------------
   // Write sources
@@ -742,7 +763,7 @@ module pvh_data
         alu_nxt[x_slot[bank]] = (x_en[bank] || !mem_read_r[x_slot[bank]]) ? ALU_WRITTEN :
             ALU_SKIP;
       end
-      bank_full_nxt[bank] = bank_full_nxt[bank] & ~clear_onehot_r;
+      bank_full_nxt[bank] = bank_full_nxt[bank] & ~clear_onehot_r & ~drop_onehot_r;
       for (int unsigned slot = 0; slot < TRACKERS; slot++) begin
         if (keep_onehot_r[slot]) begin
           bank_full_nxt[bank][slot] = (io_mask_r[slot][bank*STRB_W+:STRB_W] == '1);
@@ -801,6 +822,9 @@ module pvh_data
       if (clear_valid_r) begin
         mem_read_r[clear_slot_r] <= 1'b0;
       end
+      if (drop_valid_r) begin
+        mem_read_r[drop_slot_r] <= 1'b0;
+      end
       if (i_act.valid && i_act.mem_rd) begin
         mem_read_r[act_slot] <= 1'b1;
       end
@@ -852,6 +876,13 @@ module pvh_data
         gen_r[clear_slot_r]       <= !gen_r[clear_slot_r];
       end
 
+      // A dropped line read ahead
+      if (drop_valid_r) begin
+        valid_r[drop_slot_r]     <= '0;
+        poison_r[drop_slot_r]    <= '0;
+        full_seen_r[drop_slot_r] <= 1'b0;
+      end
+
       // The generation stays, because the write's beats are still good
       if (keep_valid_r) begin
         valid_r[keep_slot_r]     <= io_mask_r[keep_slot_r];
@@ -894,7 +925,7 @@ module pvh_data
       evt_wr_r           <= '0;
       evt_stash_cancel_r <= '0;
     end else begin
-      evt_full_r <= full_now & ~full_seen_r & ~clear_onehot_r;
+      evt_full_r <= full_now & ~full_seen_r & ~clear_onehot_r & ~drop_onehot_r;
       evt_stash_cancel_r <= stash_cancel ? (TRACKERS'(1'b1) << stash_cancel_slot) : '0;
       evt_wr_r <= '0;
       if (lw_done) begin
@@ -1036,6 +1067,25 @@ module pvh_data
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       keep_valid_r |-> !inflight[keep_slot_r] && io_loaded_r[keep_slot_r] && !keep_claim &&
       !(clear_valid_r && (clear_slot_r == keep_slot_r)));
+  // A dropped line is cleared from a slot that nothing writes or merges
+  // into, and that no clear or cut-back meets
+  logic drop_claim;
+
+  always_comb begin
+    drop_claim = 1'b0;
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      drop_claim = drop_claim || (x_claim[bank] && (x_slot[bank] == drop_slot_r));
+    end
+  end
+
+  a_drop_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_onehot_r == (drop_valid_r ? (TRACKERS'(1) << drop_slot_r) : '0));
+  a_drop_idle_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_valid_r |-> !inflight[drop_slot_r] && !drop_claim && line_valid[drop_slot_r] &&
+      !(clear_valid_r && (clear_slot_r == drop_slot_r)) &&
+      !(keep_valid_r && (keep_slot_r == drop_slot_r)));
   a_trk_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_lr_valid |-> 32'(i_lr.idx) < TRACKERS) and

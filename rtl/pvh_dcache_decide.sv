@@ -1,8 +1,10 @@
 // D3 of the directory-cache pipeline. A tracker pass is served by pvh_proto,
 // allocates a way and parks on its fill, parks on a busy way or a victim
 // credit, or replays, and the choice is made from registers and the current
-// way state alone. The corrected word and tag row go back to their macros,
-// and every error found in D2 is handed to the error log.
+// way state alone. A read parked on a fill reads its line ahead, and the
+// tracker's later decision uses that line or drops it. The corrected word
+// and tag row go back to their macros, and every error found in D2 is
+// handed to the error log.
 module pvh_dcache_decide
   import pvh_pkg::*;
 #(
@@ -170,6 +172,9 @@ module pvh_dcache_decide
   logic park_vcrd;
   logic replay;
   way_t park_fill_way;
+  logic ahead_op;
+  logic read_ahead;
+  logic ahead_use;
   act_t own_act;
 
   // Write-back and errors
@@ -278,6 +283,12 @@ module pvh_dcache_decide
       (trk_lookup_miss && !d3_vic_ok_r && (i_cur_cand != '0));
   assign park_fill_way = alloc ? d3_vic_way_r : d3_way_r;
 
+  // Read ahead
+  assign ahead_op = (d3_pass_r.kind == PASS_LOOKUP) &&
+      ((d3_pass_r.op == OP_GETS) || (d3_pass_r.op == OP_GET_INSTR) || (d3_pass_r.op == OP_GETX));
+  assign read_ahead = park_fill && ahead_op && !d3_pass_r.ahead;
+  assign ahead_use = i_proto_act.mem_rd && !i_proto_act.stash_read;
+
   always_comb begin
     own_act = '0;
     own_act.park = park_fill || park_way || park_vcrd;
@@ -285,11 +296,16 @@ module pvh_dcache_decide
     own_act.park_set = set_t'(d3_set_r);
     own_act.park_way = park_fill_way;
     own_act.replay = replay;
+    own_act.mem_rd = read_ahead;
   end
 
+  // A served pass with its line in the slot reads nothing, and drops the
+  // line unless the action reads memory for the requester
   always_comb begin
     if (served) begin
       o_act = i_proto_act;
+      o_act.mem_rd = i_proto_act.mem_rd && !d3_pass_r.ahead;
+      o_act.ahead_drop = d3_pass_r.ahead && !ahead_use;
     end else if (is_trk) begin
       o_act = own_act;
     end else begin
@@ -486,6 +502,15 @@ module pvh_dcache_decide
   a_post_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_post_valid |-> i_probe_hit || i_vcrd_avail);
+
+  // A pass whose line is in the slot never reads it again, and only a
+  // served pass drops it
+  a_ahead_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_trk && d3_pass_r.ahead |-> !o_act.mem_rd);
+  a_ahead_drop_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_act.ahead_drop |-> served && d3_pass_r.ahead);
 `endif
 
 endmodule

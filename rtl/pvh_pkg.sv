@@ -347,6 +347,7 @@ package pvh_pkg;
     logic        reply_data;  // RESOLVE: a reply carried data to the slot
     logic        bad_addr;    // line outside this slice or the directory's range
     stash_hint_t hint;        // stash hint of an I/O write
+    logic        ahead;       // the slot holds the line read ahead, or waits for it
   } pass_t;
 
   // Where a parked pass waits
@@ -401,8 +402,10 @@ package pvh_pkg;
     logic                 rsp_valid;
     rsp_op_e              rsp_op;
     ack_cnt_t             rsp_acks;
-    // Memory read into the slot
+    // Memory read into the slot. A park on a fill may read the line ahead,
+    // and a later decision of that tracker uses it or drops it.
     logic                 mem_rd;
+    logic                 ahead_drop;
     // Data to the requester once the slot is full
     logic                 send_valid;
     dat_op_e              send_op;

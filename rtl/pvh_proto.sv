@@ -589,7 +589,7 @@ module pvh_proto
 
   // Pass fields that only other units use
   logic unused_ok;
-  assign unused_ok = ^{i_pass.amo, i_pass.dword};
+  assign unused_ok = ^{i_pass.amo, i_pass.dword, i_pass.ahead};
 
   // Counted where the table finds the error, apart from the record
   assign o_err_cnt = err_count_one(act.valid && (why != '0), ERR_PROTOCOL);

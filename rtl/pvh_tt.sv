@@ -4,9 +4,11 @@
 // cycle the allocation register writes the tracker while its line is
 // compared with every tracker, and a match links the new tracker behind the
 // tail of that line's wait chain. Pass requests of all trackers are
-// arbitrated into one registered candidate for D0 a cycle. A stashing
-// write's tracker waits for the target's reply after the I/O port has its
-// result, and after a drop asks for the RESOLVE that writes I.
+// arbitrated into one registered candidate for D0 a cycle. A read whose
+// pass parked on a fill and read its line ahead asks for its replay only
+// once that line is in the slot. A stashing write's tracker waits for the
+// target's reply after the I/O port has its result, and after a drop asks
+// for the RESOLVE that writes I.
 module pvh_tt
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -339,6 +341,7 @@ module pvh_tt
   // RESOLVE or RECOVER pass at once.
   tvec_t act_hit;
   logic d3_park;
+  logic d3_ahead;
   logic d3_serve;
   logic d3_wait;
   logic d3_wait_none;
@@ -348,11 +351,12 @@ module pvh_tt
   pass_kind_e d3_next_kind;
 
   assign d3_park = !i_act.replay && i_act.park;
+  assign d3_ahead = d3_park && i_act.mem_rd;
   assign d3_serve = !i_act.replay && !i_act.park;
   assign d3_pending = i_act.reply_from & AGENT_MASK;
   assign d3_wait = d3_serve && (i_act.need.replies || i_act.recover);
   assign d3_wait_none = d3_wait && (d3_pending == '0);
-  assign d3_preq = i_act.replay || (d3_park && act_park_wake) || d3_wait_none;
+  assign d3_preq = i_act.replay || (d3_park && act_park_wake && !d3_ahead) || d3_wait_none;
   assign d3_next_kind = i_act.recover ? PASS_RECOVER : PASS_RESOLVE;
 
   always_comb begin
@@ -526,9 +530,20 @@ module pvh_tt
             // A wake-up in the decision's own cycle is not missed
             c.parked   = !act_park_wake;
           end
+          // The line read ahead has only just been asked for
+          if (d3_ahead) begin
+            c.ahead      = 1'b1;
+            c.ahead_wait = act_park_wake;
+          end
           if (d3_serve) begin
             c.need  = c.need | i_act.need;
             c.error = c.error | i_act.error;
+            c.ahead = 1'b0;
+            // A dropped line leaves the slot empty for the beats that
+            // this decision asks for
+            if (i_act.ahead_drop) begin
+              c.full = 1'b0;
+            end
             // The RESOLVE after a drop has left D3
             if (ctl_r[t].stash_drop) begin
               c.stash_drop = 1'b0;
@@ -573,7 +588,14 @@ module pvh_tt
                   i_vcrd_free
               )) begin
             c.parked = 1'b0;
-            c.preq   = 1'b1;
+            c.preq = !c.ahead;
+            c.ahead_wait = c.ahead;
+          end
+
+          // The replay of a read ahead goes once its line is in
+          if (c.ahead_wait && c.full) begin
+            c.ahead_wait = 1'b0;
+            c.preq = 1'b1;
           end
 
           // Every expected reply in
@@ -742,7 +764,7 @@ module pvh_tt
         ctl_r[t].blocked |-> !ctl_r[t].preq && !ctl_r[t].flight && !ctl_r[t].parked);
     a_one_pass :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {ctl_r[t].preq, cand_hold[t], ctl_r[t].flight, ctl_r[t].parked}
+        {ctl_r[t].preq, cand_hold[t], ctl_r[t].flight, ctl_r[t].parked, ctl_r[t].ahead_wait}
     ));
     // The D3 branch of the update leaves out the reply check, the wake-ups,
     // the look-up after a recovery and completion
@@ -778,6 +800,36 @@ module pvh_tt
       i_act.valid && !i_act.park && !i_act.replay && i_act.need.stash |->
       !i_act.need.replies && !i_act.recover && !ctl_r[i_act.trk[ID_W-1:0]].need.stash &&
       (ctl_r[i_act.trk[ID_W-1:0]].pkind != PASS_RECOVER));
+  // Read ahead: one line read at a time, asked for on an empty slot, and
+  // no pass, drop or completion before it is in
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_ahead_asserts
+    a_ahead_one_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        act_hit[t] && i_act.mem_rd |-> !ctl_r[t].ahead);
+    a_ahead_empty_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        act_hit[t] && d3_ahead |-> !ctl_r[t].full && !i_evt_full[t] &&
+        (ctl_r[t].pkind == PASS_LOOKUP));
+    a_ahead_pass_in :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ctl_r[t].ahead && (ctl_r[t].preq || cand_hold[t] || ctl_r[t].flight) |-> ctl_r[t].full);
+    a_ahead_wait_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ctl_r[t].ahead_wait |-> ctl_r[t].ahead && !ctl_r[t].full);
+    a_ahead_drop_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        act_hit[t] && i_act.ahead_drop |-> ctl_r[t].ahead && ctl_r[t].full && !i_evt_full[t]);
+    a_ahead_read_op :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ctl_r[t].ahead |-> (ctl_r[t].pkind == PASS_LOOKUP) && !ctl_r[t].rphase &&
+        ((info[t].op == OP_GETS) || (info[t].op == OP_GET_INSTR) || (info[t].op == OP_GETX)));
+    a_ahead_drop_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        act_hit[t] && i_act.ahead_drop |-> !i_act.send_valid && !i_act.mem_rd);
+    a_ahead_no_complete :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_grant[t] |-> !ctl_r[t].ahead);
+  end
+
   a_one_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_fire |-> $onehot0(
       blocked_v & chain_succ(comp_id)

@@ -199,12 +199,14 @@ module pvh_tt_done
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       quiet[t] = i_ctl[t].valid && !i_ctl[t].blocked && !i_ctl[t].preq && !i_cand_hold[t] &&
-          !i_ctl[t].flight && !i_ctl[t].parked && !i_ctl[t].rphase && !i_ctl[t].relook;
+          !i_ctl[t].flight && !i_ctl[t].parked && !i_ctl[t].ahead_wait && !i_ctl[t].rphase &&
+          !i_ctl[t].relook;
       // The RESOLVE after a stash drop adds no need, so the I/O release
       // does not wait for it
       quiet_io[t] = i_ctl[t].valid && !i_ctl[t].blocked && !i_ctl[t].rphase && !i_ctl[t].relook &&
           (i_ctl[t].stash_drop ||
-           (!i_ctl[t].preq && !i_cand_hold[t] && !i_ctl[t].flight && !i_ctl[t].parked));
+           (!i_ctl[t].preq && !i_cand_hold[t] && !i_ctl[t].flight && !i_ctl[t].parked &&
+            !i_ctl[t].ahead_wait));
       // Every need but the I/O release and the stash
       met[t] = (!i_ctl[t].need.comp_ack || i_ctl[t].cack) &&
           (!i_ctl[t].need.data || i_ctl[t].full) && (!i_ctl[t].need.mem_wr || i_ctl[t].wr) &&

@@ -127,7 +127,8 @@ module pvh_tt_pass
           reply: i_ctl[t].reply,
           reply_data: i_ctl[t].rdata,
           bad_addr: i_bad_v[t],
-          hint: i_info[t].hint
+          hint: i_info[t].hint,
+          ahead: i_ctl[t].ahead
       };
       if (i_ctl[t].pkind == PASS_LOOKUP) begin
         one.owner = '0;
@@ -156,7 +157,8 @@ module pvh_tt_pass
           reply: RSP_RETRY,
           reply_data: 1'b0,
           bad_addr: 1'b0,
-          hint: i_alloc.hint
+          hint: i_alloc.hint,
+          ahead: 1'b0
       };
 
   // Candidate. A new lookup that was not taken keeps its compare result

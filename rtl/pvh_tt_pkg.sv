@@ -34,6 +34,8 @@ package pvh_tt_pkg;
     pass_kind_e  pkind;
     logic        flight;       // pass taken into D0, decision not yet seen
     logic        parked;
+    logic        ahead;        // line read ahead into the slot, held or on its way
+    logic        ahead_wait;   // woken, the replay waits for that line
     park_e       park_on;
     set_t        park_set;
     way_t        park_way;

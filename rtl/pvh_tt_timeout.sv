@@ -213,6 +213,8 @@ module pvh_tt_timeout
       rec_phase = PH_FLIGHT;
     end else if (rec.parked) begin
       rec_phase = PH_PARKED;
+    end else if (rec.ahead_wait) begin
+      rec_phase = PH_DATA;
     end else if (rec.rphase) begin
       rec_phase = PH_REPLIES;
     end else if (rec.relook) begin
