@@ -269,14 +269,18 @@ module fv_dcache_decide
   // from the pass itself
   act_t served_act;
 
+  // A pass whose line was read ahead reads nothing, and drops the line
+  // unless the action reads memory for the requester
   always_comb begin
-    served_act       = i_proto_act;
-    served_act.valid = 1'b1;
-    served_act.trk   = trk_r;
-    served_act.src   = copy_r.src;
-    served_act.txn   = copy_r.txn;
-    served_act.addr  = copy_r.addr;
-    served_act.op    = copy_r.op;
+    served_act            = i_proto_act;
+    served_act.mem_rd     = i_proto_act.mem_rd && !copy_r.ahead;
+    served_act.ahead_drop = copy_r.ahead && !(i_proto_act.mem_rd && !i_proto_act.stash_read);
+    served_act.valid      = 1'b1;
+    served_act.trk        = trk_r;
+    served_act.src        = copy_r.src;
+    served_act.txn        = copy_r.txn;
+    served_act.addr       = copy_r.addr;
+    served_act.op         = copy_r.op;
   end
 
   a_serve_act :
@@ -289,6 +293,19 @@ module fv_dcache_decide
                                 (act.replay == replay) && (act.park_set == set_t'(set_r))));
   a_no_act :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trk_pass || (act == '0));
+
+  // A LOOKUP of a GETS, GET_INSTR or GETX that parks on a fill reads its
+  // line ahead once, and no other park or replay reads or drops a line
+  logic read_op;
+
+  assign read_op = lookup_r &&
+      ((copy_r.op == OP_GETS) || (copy_r.op == OP_GET_INSTR) || (copy_r.op == OP_GETX));
+
+  a_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(trk_pass && !serve) ||
+      ((act.mem_rd == ((hit_park || miss_alloc) && read_op && !copy_r.ahead)) &&
+       !act.ahead_drop && !act.send_valid && !act.stash_read));
 
   // Park reason and way
   a_park_fill :
@@ -356,5 +373,12 @@ module fv_dcache_decide
   cover property (@(posedge i_clk) disable iff (!i_rst_n) miss_replay);
   c_blind_posted :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) post_valid);
+  c_read_ahead :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) trk_pass && !serve && act.mem_rd);
+  c_ahead_used :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve && copy_r.ahead && i_proto_act.mem_rd && act.send_valid && !act.mem_rd);
+  c_ahead_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) act.ahead_drop);
 
 endmodule

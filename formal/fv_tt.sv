@@ -968,6 +968,8 @@ module fv_tt
   tvec_t                    woken;
   tvec_t                    woken_r;
   logic                     act_wake;
+  tvec_t                    ahead_r;  // line read ahead, held or outstanding
+  tvec_t                    ahead_in_r;  // and its full event has come
 
   function automatic logic wakes(park_e on, park_set_t set, way_t way);
     unique case (on)
@@ -1035,11 +1037,132 @@ module fv_tt
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !parked_r[t] || (!(pass_valid && (pass_id == id_t'(t))) && !flight_r[t] &&
                          !(served && (take_trk_r == id_t'(t))) && !u_tt.ctl_r[t].preq));
-    // A wake-up is never missed: the tracker asks for its replay
+    // A wake-up is never missed: the tracker asks for its replay, or after
+    // a read ahead waits for the line and asks once it is in
     a_park_replay :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !woken_r[t] || (u_tt.ctl_r[t].preq && !u_tt.ctl_r[t].parked));
+        !woken_r[t] || (!u_tt.ctl_r[t].parked &&
+                        (u_tt.ctl_r[t].preq || (ahead_r[t] && !ahead_in_r[t]))));
   end
+
+  // ---------------------------------------------------------------------
+  // Read ahead. The model follows the park that reads the line, the slot's
+  // full event after it and the served decision that uses or drops it. No
+  // pass of the tracker is asked for, offered or in flight before the line
+  // is in, the replay follows its full event, and the tracker never
+  // completes with the read outstanding.
+  // ---------------------------------------------------------------------
+  tvec_t ahead_woken_r;  // woken while the line was outstanding
+  tvec_t ahead_go_r;  // the line came in for a woken tracker
+  logic  act_ahead;
+  logic  act_read_op;
+
+  assign act_ahead = i_act.valid && !i_act.replay && i_act.park && i_act.mem_rd;
+  assign act_read_op = (op_r[act_id] == OP_GETS) || (op_r[act_id] == OP_GET_INSTR) ||
+      (op_r[act_id] == OP_GETX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r       <= '0;
+      ahead_in_r    <= '0;
+      ahead_woken_r <= '0;
+      ahead_go_r    <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        ahead_go_r[t] <= (ahead_woken_r[t] || woken[t]) && ahead_r[t] && !ahead_in_r[t] &&
+            i_evt_full[t];
+        if (alloc_new && (alloc_id == id_t'(t))) begin
+          ahead_r[t]       <= 1'b0;
+          ahead_in_r[t]    <= 1'b0;
+          ahead_woken_r[t] <= 1'b0;
+        end else if (act_ahead && (act_id == id_t'(t))) begin
+          ahead_r[t]       <= 1'b1;
+          ahead_in_r[t]    <= 1'b0;
+          ahead_woken_r[t] <= act_wake;
+        end else if (act_final && (act_id == id_t'(t))) begin
+          ahead_r[t]       <= 1'b0;
+          ahead_in_r[t]    <= 1'b0;
+          ahead_woken_r[t] <= 1'b0;
+        end else if (ahead_r[t]) begin
+          if (i_evt_full[t]) begin
+            ahead_in_r[t] <= 1'b1;
+          end
+          if (i_evt_full[t] || ahead_in_r[t]) begin
+            ahead_woken_r[t] <= 1'b0;
+          end else if (woken[t]) begin
+            ahead_woken_r[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // D3 reads a line ahead only for a LOOKUP of a read parked on a fill of
+  // a tracker with none, into its empty slot, and drops only a line held,
+  // with nothing else to send or read. The data buffer gives no full event
+  // while the read is asked for or the line is dropped, nor a second one.
+  always_comb begin
+    if (i_rst_n) begin
+      assume (!i_act.valid || !i_act.mem_rd || !ahead_r[act_id]);
+      assume (!act_ahead || ((kind_r[act_id] == PASS_LOOKUP) && act_read_op &&
+                             (i_act.park_on == PARK_FILL) && !u_tt.ctl_r[act_id].full &&
+                             !i_evt_full[act_id]));
+      assume (!i_act.valid || !i_act.ahead_drop ||
+              (act_final && ahead_r[act_id] && !i_act.send_valid && !i_act.mem_rd &&
+               !i_evt_full[act_id]));
+      assume ((i_evt_full & ahead_r & ahead_in_r) == '0);
+    end
+  end
+
+  // Unit and model agree on the read-ahead state
+  logic h_ahead_ok;
+
+  always_comb begin
+    h_ahead_ok = 1'b1;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      logic hold;
+      hold = u_tt.u_pass.cand_valid_r && (u_tt.u_pass.cand_r.trk == trk_t'(t)) &&
+          !u_tt.u_pass.cand_doomed_r;
+      h_ahead_ok = h_ahead_ok && (u_tt.ctl_r[t].ahead == ahead_r[t]) &&
+          (u_tt.ctl_r[t].ahead_wait == ahead_woken_r[t]) && (!ahead_in_r[t] || ahead_r[t]) &&
+          (!ahead_woken_r[t] || (ahead_r[t] && !ahead_in_r[t] && !parked_r[t]));
+      if (ahead_r[t]) begin
+        h_ahead_ok = h_ahead_ok && live_r[t] && (u_tt.ctl_r[t].full == ahead_in_r[t]) &&
+            (u_tt.ctl_r[t].pkind == PASS_LOOKUP) && !u_tt.ctl_r[t].rphase &&
+            !u_tt.ctl_r[t].relook && !dut_blocked[t] &&
+            ((op_r[t] == OP_GETS) || (op_r[t] == OP_GET_INSTR) || (op_r[t] == OP_GETX));
+        h_ahead_ok = h_ahead_ok && (parked_r[t] || ahead_woken_r[t] || u_tt.ctl_r[t].preq ||
+                                    hold || dut_flight[t]);
+        if (!ahead_in_r[t]) begin
+          h_ahead_ok = h_ahead_ok && !u_tt.ctl_r[t].preq && !hold && !dut_flight[t] &&
+              !flight_r[t] && !(u_tt.u_pass.pick_valid_r && u_tt.u_pass.pick_r[t]) &&
+              (parked_r[t] || ahead_woken_r[t]);
+        end
+      end
+      if (!live_r[t]) begin
+        h_ahead_ok = h_ahead_ok && !ahead_r[t];
+      end
+    end
+    if (i_rst_n) begin
+      h_ahead : assert (h_ahead_ok);
+    end
+  end
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_ahead
+    a_ahead_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(ahead_r[t] && !ahead_in_r[t]) ||
+        (!(pass_valid && (pass_id == id_t'(t))) && !(served && (take_trk_r == id_t'(t))) &&
+         !u_tt.ctl_r[t].preq && !u_tt.comp_grant[t]));
+    a_ahead_replay :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !ahead_go_r[t] || u_tt.ctl_r[t].preq);
+  end
+
+  c_ahead_waited :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ahead_go_r != '0);
+  c_ahead_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_act.valid && i_act.ahead_drop);
 
   // A woken tracker's replay is let through D1
   tvec_t replay_r;

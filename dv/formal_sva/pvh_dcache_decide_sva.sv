@@ -64,6 +64,12 @@ module pvh_dcache_decide_sva
   way_t   vic_way_r;
   logic   vic_evict_r;
   logic   fixed_r;
+  logic   ahead_r;
+  logic   read_op_r;
+  logic   d2_read_op;
+
+  assign d2_read_op = (i_d2_pass.kind == PASS_LOOKUP) &&
+      (i_d2_pass.op inside {OP_GETS, OP_GET_INSTR, OP_GETX});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,6 +95,8 @@ module pvh_dcache_decide_sva
       vic_way_r     <= i_d2_vic_way;
       vic_evict_r   <= i_d2_vic_evict;
       fixed_r       <= ((i_ent_corr | i_ent_ue) != '0);
+      ahead_r       <= i_d2_pass.ahead;
+      read_op_r     <= d2_read_op;
     end
   end
 
@@ -140,8 +148,23 @@ module pvh_dcache_decide_sva
   a_serve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_proto_valid == serve) && (o_proto_hit == hit_serve));
+  act_t served_act;
+
+  always_comb begin
+    served_act            = i_proto_act;
+    served_act.mem_rd     = i_proto_act.mem_rd && !ahead_r;
+    served_act.ahead_drop = ahead_r && !(i_proto_act.mem_rd && !i_proto_act.stash_read);
+  end
+
   a_serve_act :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve |-> o_act == i_proto_act);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve |-> o_act == served_act);
+
+  // Read ahead by a read that parks on a fill, once
+  a_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trk_pass && !serve |->
+      (o_act.mem_rd == ((hit_park || miss_alloc) && read_op_r && !ahead_r)) &&
+      !o_act.ahead_drop && !o_act.send_valid);
   a_own_act :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       trk_pass && !serve |-> o_act.valid && (o_act.trk == trk_r) && (o_act.park == park) &&

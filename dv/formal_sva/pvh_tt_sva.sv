@@ -36,6 +36,7 @@ module pvh_tt_sva
     input set_t     i_way_free_set,
     input logic     i_vcrd_free,
 
+    input logic    [TRACKERS-1:0] i_evt_full,
     input logic    [TRACKERS-1:0] i_evt_alu,
     input logic    [TRACKERS-1:0] i_evt_io,
     input logic    [TRACKERS-1:0] i_evt_wr,
@@ -431,6 +432,30 @@ module pvh_tt_sva
   logic act_park;
   logic act_wake;
 
+  // Read ahead: the park that reads the line, its full event and the
+  // served decision that uses or drops it
+  tvec_t ahead_r;
+  tvec_t ahead_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r    <= '0;
+      ahead_in_r <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (i_alloc_valid && (i_alloc_tracker == trk_t'(t))) begin
+          ahead_r[t]    <= 1'b0;
+          ahead_in_r[t] <= 1'b0;
+        end else if (i_act.valid && (i_act.trk == trk_t'(t)) && !i_act.replay) begin
+          ahead_r[t]    <= i_act.park ? (ahead_r[t] || i_act.mem_rd) : 1'b0;
+          ahead_in_r[t] <= i_act.park && !i_act.mem_rd && ahead_in_r[t];
+        end else if (ahead_r[t] && i_evt_full[t]) begin
+          ahead_in_r[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign act_park = i_act.valid && !i_act.replay && i_act.park;
   assign act_wake = wakes(i_act.park_on, i_act.park_set[SET_W-1:0], i_act.park_way);
 
@@ -477,7 +502,21 @@ module pvh_tt_sva
                         !(served && (take_trk_r == trk_t'(t))));
     a_park_replay :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        woken[t] |=> i_ctl[t].preq && !i_ctl[t].parked);
+        woken[t] |=> !i_ctl[t].parked && (i_ctl[t].preq || (ahead_r[t] && !ahead_in_r[t])));
+
+    // Read ahead: nothing of the tracker moves before its line is in, the
+    // replay follows the full event, and no completion meets the read
+    a_ahead_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ahead_r[t] && !ahead_in_r[t] |->
+        !i_ctl[t].preq && !flight_r[t] && !(o_pass_valid && (o_pass.trk == trk_t'(t))) &&
+        !(served && (take_trk_r == trk_t'(t))) && !i_comp_grant[t]);
+    a_ahead_replay :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ctl[t].ahead_wait && i_evt_full[t] |=> i_ctl[t].preq && !i_ctl[t].ahead_wait);
+    a_ahead_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_ctl[t].ahead == ahead_r[t]) && (!i_ctl[t].ahead_wait || (ahead_r[t] && !ahead_in_r[t])));
   end
 
   // A beat dropped beside a clean reply was for the reply's tracker, which
@@ -528,6 +567,7 @@ bind pvh_tt pvh_tt_sva #(
     .i_way_free_valid(i_way_free_valid),
     .i_way_free_set  (i_way_free_set),
     .i_vcrd_free     (i_vcrd_free),
+    .i_evt_full      (i_evt_full),
     .i_evt_alu       (i_evt_alu),
     .i_evt_io        (i_evt_io),
     .i_evt_wr        (i_evt_wr),
