@@ -249,6 +249,7 @@ module tb_data;
     K_STASH_FULL,  // full-line I/O write with DATA_STASH
     K_STASH_PART,  // partial I/O write, DATA_STASH of the copy read
     K_STASH_MERGE,  // partial I/O write over the owner's dirty data, DATA_STASH
+    K_AHEAD,  // line read ahead, then sent, or dropped for the owner's beats
     KINDS
   } kind_e;
 
@@ -266,6 +267,7 @@ module tb_data;
     int       flips;       // S_INJECT: 1 or 2 bits
     bit       stash_read;  // S_ACT: the memory read serves the stash copy
     bit       mem_rd;      // S_ACT: the line is read from memory
+    bit       drop;        // S_ACT: the line read ahead is dropped
     bit       copy_word;   // S_INJECT: in a word that holds copy bytes alone
   } step_t;
 
@@ -468,6 +470,7 @@ module tb_data;
   int   n_late;
   int   n_stash_sent;
   int   n_stash_cancel;
+  int   n_ahead_drop;  // lines read ahead and dropped
   int   n_copy_first;  // copy read complete before the memory write
   int   n_amo_skip;  // poisoned atomics on lines read from memory
   int   n_amo_kept;  // poisoned atomics on lines recalled dirty, written
@@ -968,6 +971,7 @@ module tb_data;
     st.flips = 0;
     st.stash_read = 0;
     st.mem_rd = 0;
+    st.drop = 0;
     st.copy_word = 0;
     return st;
   endfunction
@@ -1212,6 +1216,31 @@ module tb_data;
           steps[s].push_back(st);
         end
       end
+      K_AHEAD: begin
+        // The park reads the line without a send. A later decision sends
+        // it, or drops it and asks for the owner's beats, which the RESOLVE
+        // writes to memory.
+        st = mk(S_ACT);
+        st.mem_rd = 1;
+        steps[s].push_back(st);
+        add_fill(s, 1, 1 + int'(rng.below(4)));
+        steps[s].push_back(mk(S_WAIT_FULL));
+        if (rng.chance(50)) begin
+          st = mk(S_ACT, int'(rng.below(4)));
+          st.send = 1;
+          steps[s].push_back(st);
+          steps[s].push_back(mk(S_WAIT_SENT));
+        end else begin
+          st = mk(S_ACT, int'(rng.below(4)));
+          st.drop = 1;
+          steps[s].push_back(st);
+          add_fill(s, 0, 2 + int'(rng.below(4)));
+          st = mk(S_ACT, int'(rng.below(3)));
+          st.wr = WR_FULL;
+          steps[s].push_back(st);
+          steps[s].push_back(mk(S_WAIT_WR));
+        end
+      end
       K_STASH_FULL:  build_stash_full(s, rng.chance(50), 1);
       K_STASH_PART:  build_stash_part(s, int'(rng.below(3)), rng.chance(12), rng.chance(12));
       K_STASH_MERGE: build_stash_merge(s, rng.chance(50), rng.chance(12), rng.chance(12));
@@ -1403,7 +1432,23 @@ module tb_data;
       act.stash_target = tgt[s];
       act.stash_read = st.stash_read;
       act.mem_rd = st.stash_read || st.mem_rd;
+      act.ahead_drop = st.drop;
       if (st.stash_read) stash_rd[s] = 1;
+      // A dropped line leaves the slot empty, and only then does the
+      // owner's data come
+      if (st.drop) begin
+        for (int b = 0; b < n_line_bytes; b++) begin
+          mvalid[s][b] = 0;
+          late[s][b]   = 0;
+        end
+        for (int beat = 0; beat < 2; beat++) begin
+          mpoison[s][beat] = 0;
+          late_poison[s][beat] = 0;
+        end
+        full_seen[s] = 0;
+        dat_expect[s] = 1;
+        n_ahead_drop++;
+      end
       if (st.mem_rd) amo_mem[s] = 1;
       if (st.send) begin
         send_armed[s] = 1;
@@ -2431,6 +2476,7 @@ module tb_data;
            n_write_first,
            n_copy_merge
            ));
+    if (n_ahead_drop == 0) fail("no line read ahead was dropped");
     for (int k = 0; k < ERR_TYPES; k++) begin
       if (cnt_total[k] < n_detail[k])
         fail($sformatf("type %0d: %0d counted, %0d logged", k, cnt_total[k], n_detail[k]));
@@ -2457,6 +2503,7 @@ module tb_data;
              n_drop_pair);
     $display("data: %0d stashes sent, %0d cancelled; copy before the memory write %0d, after %0d",
              n_stash_sent, n_stash_cancel, n_copy_first, n_write_first);
+    $display("data: %0d lines read ahead dropped", n_ahead_drop);
     $display("data: poisoned atomics, %0d skipped on lines from memory, %0d dirty lines written",
              n_amo_skip, n_amo_kept);
     $display("data: counted %0d corrected, %0d uncorrectable and %0d protocol errors",

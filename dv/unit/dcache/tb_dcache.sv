@@ -155,6 +155,9 @@ module tb_dcache;
   int unsigned n_served;
   int unsigned n_hit;
   int unsigned n_park_fill;
+  int unsigned n_ahead_read;
+  int unsigned n_ahead_used;
+  int unsigned n_ahead_drop;
   int unsigned n_park_way;
   int unsigned n_park_vcrd;
   int unsigned n_replay;
@@ -645,7 +648,8 @@ module tb_dcache;
       proto_act.txn = proto_pass.txn;
       proto_act.addr = proto_pass.addr;
       proto_act.op = proto_pass.op;
-      proto_act.mem_rd = !proto_hit;
+      proto_act.mem_rd = !proto_hit || proto_pass.txn[6];
+      proto_act.stash_read = proto_act.mem_rd && proto_pass.txn[7] && proto_pass.txn[4];
       proto_act.rsp_valid = proto_hit;
       proto_act.rsp_op = rsp_op_e'(proto_pass.txn[3:0]);
       proto_act.send_acks = ack_cnt_t'(proto_pass.txn);
@@ -973,6 +977,9 @@ module tb_dcache;
     a.park_set = set_t'(set);
     a.park_way = way_t'(way);
     a.replay = (o == O_REPLAY);
+    // A read's LOOKUP that parks on a fill reads its line ahead, once
+    a.mem_rd = (o == O_PARK_FILL) && (p.kind == PASS_LOOKUP) && !p.ahead &&
+        (p.op inside {OP_GETS, OP_GET_INSTR, OP_GETX});
     a.src = p.src;
     a.txn = p.txn;
     a.addr = p.addr;
@@ -993,6 +1000,7 @@ module tb_dcache;
 
   function automatic void d3_check(int t);
     pass_t p;
+    act_t want_act;
     blk_t blk;
     int set;
     int idx;
@@ -1028,7 +1036,17 @@ module tb_dcache;
       got = O_SERVED;
       got_way = 0;
       if (proto_pass != p) fail($sformatf("trk %0d proto pass differs", t));
-      if (act != proto_act) fail($sformatf("trk %0d act is not the protocol table's", t));
+      // A line read ahead is used when the table reads memory, and dropped
+      // otherwise
+      want_act = proto_act;
+      want_act.mem_rd = proto_act.mem_rd && !p.ahead;
+      want_act.ahead_drop = p.ahead && !(proto_act.mem_rd && !proto_act.stash_read);
+      if (act != want_act) fail($sformatf("trk %0d act is not the protocol table's", t));
+      if (p.ahead) begin
+        if (act.ahead_drop) n_ahead_drop++;
+        else n_ahead_used++;
+      end
+      t_pass[t].ahead = 1'b0;
     end else begin
       got_way = int'(act.park_way);
       if (act.replay) got = O_REPLAY;
@@ -1037,6 +1055,10 @@ module tb_dcache;
       else got = O_PARK_FILL;
       if (act != own_act(p, got, set, got_way)) begin
         fail($sformatf("trk %0d own act fields: %p", t, act));
+      end
+      if (act.mem_rd) begin
+        t_pass[t].ahead = 1'b1;
+        n_ahead_read++;
       end
     end
 
@@ -2101,9 +2123,13 @@ module tb_dcache;
     if (exp_victim.size() != 0) fail($sformatf("%0d victims never handed over", exp_victim.size()));
     if (n_alloc == 0 || n_hit == 0 || n_victim == 0 || n_install == 0)
       fail("traffic did not reach allocation, hits, victims and installs");
+    if (n_ahead_read == 0 || n_ahead_used == 0 || n_ahead_drop == 0)
+      fail("no line read ahead, used and dropped");
 
     $display("passes %0d served %0d hits %0d allocs %0d park-fill %0d park-way %0d park-vcrd %0d",
              n_pass, n_served, n_hit, n_alloc, n_park_fill, n_park_way, n_park_vcrd);
+    $display("lines read ahead %0d, used %0d, dropped %0d", n_ahead_read, n_ahead_used,
+             n_ahead_drop);
     $display("replays %0d kills %0d victims %0d installs %0d scrubs %0d", n_replay, n_kill,
              n_victim, n_install, n_scrub);
     $display("posts %0d, merged %0d, parked without a credit %0d", n_post, n_post_merge,

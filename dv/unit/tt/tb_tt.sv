@@ -184,6 +184,8 @@ module tb_tt;
     bit          flight;
     logic [1:0]  flight_kind;
     bit          parked;
+    bit          ahead;          // line read ahead into the slot, held or on its way
+    bit          ahead_wait;     // woken, its replay waits for that line
     logic [1:0]  park_on;
     int          park_set;
     int          park_way;
@@ -289,6 +291,10 @@ module tb_tt;
   int n_amo = 0;
   int n_io = 0;
   int n_rsp_err = 0;
+  int n_ahead = 0;
+  int n_ahead_used = 0;
+  int n_ahead_drop = 0;
+  int n_ahead_waited = 0;
   int n_timeout = 0;
   int n_timeout_count = 0;
   int n_timeout_multi = 0;
@@ -363,7 +369,7 @@ module tb_tt;
 
   function automatic bit quiet(int k);
     return m[k].live && !m[k].wait_pred && !m[k].due && !m[k].flight && !m[k].parked &&
-        !m[k].rphase && !m[k].relook && (m[k].alloc_cycle != cycle - 1);
+        !m[k].ahead_wait && !m[k].rphase && !m[k].relook && (m[k].alloc_cycle != cycle - 1);
   endfunction
 
   // The I/O port gets its result once every need but the stash is met, so
@@ -371,7 +377,7 @@ module tb_tt;
   function automatic bit quiet_io(int k);
     return m[k].live && !m[k].wait_pred && !m[k].rphase && !m[k].relook &&
         (m[k].alloc_cycle != cycle - 1) &&
-        (m[k].stash_drop || (!m[k].due && !m[k].flight && !m[k].parked));
+        (m[k].stash_drop || (!m[k].due && !m[k].flight && !m[k].parked && !m[k].ahead_wait));
   endfunction
 
   // The stash reply is in, and after a drop its RESOLVE has left D3
@@ -806,6 +812,14 @@ module tb_tt;
       a.park_on = park_e'($urandom_range(2));
       a.park_set = set_t'($urandom_range(SETS - 1));
       a.park_way = way_t'($urandom_range(7));
+      // A read parked on a fill reads its line ahead into an empty slot,
+      // and the line comes before or after the wake-up
+      if (p.kind == PASS_LOOKUP && a.park_on == PARK_FILL && !p.ahead && !w_full[k] &&
+          p.op inside {OP_GETS, OP_GET_INSTR, OP_GETX}) begin
+        a.mem_rd = 1;
+        w_full[k] = 1;
+        sched(t + longint'($urandom_range(60, 1)), EV_FULL, k);
+      end
       begin
         longint when;
         when = ($urandom_range(99) < 25) ? t : t + longint'($urandom_range(40, 1));
@@ -933,6 +947,20 @@ module tb_tt;
           end
         end
       endcase
+    end
+
+    // A line read ahead is used by a decision that reads memory, here one
+    // without a forward to an owner, and dropped by any other
+    if (p.ahead) begin
+      a.ahead_drop = a.error || a.recover || (a.fwd_valid && a.fwd_op != FWD_INV);
+      a.mem_rd = 0;
+      if (a.ahead_drop) begin
+        a.send_valid = 0;
+        w_full[k] = 0;
+        n_ahead_drop++;
+      end else begin
+        n_ahead_used++;
+      end
     end
 
     // The final pass of a stashing I/O write, after which no reply or
@@ -1771,9 +1799,11 @@ module tb_tt;
         from_alloc = m[k].doomed || (m[k].first_open && first_presented[k] == 1);
         if (pass.op != m[k].op || pass.src != m[k].src || pass.txn != m[k].txn ||
             pass.addr != m[k].addr || pass.amo != m[k].amo || pass.dword != m[k].dword ||
-            pass.hint != m[k].hint || pass.bad_addr != (m[k].bad && !from_alloc)) begin
+            pass.hint != m[k].hint || pass.bad_addr != (m[k].bad && !from_alloc) ||
+            pass.ahead != m[k].ahead) begin
           fail($sformatf("pass fields of tracker %0d", k));
         end
+        if (m[k].ahead && !m[k].full) fail($sformatf("pass of tracker %0d before its line", k));
         exp_pass_bad = from_alloc && m[k].bad;
         if (m[k].doomed) begin
           // Taken, then killed
@@ -1813,6 +1843,11 @@ module tb_tt;
         set_due(k, pass_kind_e'(m[k].flight_kind), t + 1);
       end else if (act.park) begin
         n_park++;
+        if (act.mem_rd) begin
+          if (m[k].ahead || m[k].full) fail($sformatf("tracker %0d read ahead twice", k));
+          m[k].ahead = 1;
+          n_ahead++;
+        end
         m[k].park_on  = act.park_on;
         m[k].park_set = int'(act.park_set) % SETS;
         m[k].park_way = int'(act.park_way);
@@ -1825,13 +1860,18 @@ module tb_tt;
                 int'(way_free_set) % SETS,
                 vcrd_free
             )) begin
-          set_due(k, pass_kind_e'(m[k].flight_kind), t + 1);
+          if (act.mem_rd) m[k].ahead_wait = 1;
+          else set_due(k, pass_kind_e'(m[k].flight_kind), t + 1);
         end else begin
           m[k].parked = 1;
         end
       end else begin
         m[k].need = m[k].need | act.need;
         m[k].error |= act.error;
+        if (act.ahead_drop != m[k].ahead && act.ahead_drop)
+          fail($sformatf("tracker %0d drops a line it did not read ahead", k));
+        if (act.ahead_drop) m[k].full = 0;
+        m[k].ahead = 0;
         // The RESOLVE after a drop has left D3
         if (stash_drop_before[k]) begin
           m[k].stash_drop = 0;
@@ -1876,7 +1916,14 @@ module tb_tt;
               vcrd_free
           )) begin
         m[k].parked = 0;
+        if (m[k].ahead && !m[k].full) m[k].ahead_wait = 1;
+        else set_due(k, pass_kind_e'(m[k].flight_kind), t + 1);
+      end
+      // The replay after a read ahead goes once the line is in
+      if (m[k].live && m[k].ahead_wait && m[k].full && !(act.valid && int'(act.trk) == k)) begin
+        m[k].ahead_wait = 0;
         set_due(k, pass_kind_e'(m[k].flight_kind), t + 1);
+        n_ahead_waited++;
       end
     end
 
@@ -2109,7 +2156,8 @@ module tb_tt;
         n_stash_second == 0 ||
         n_io_before_stash == 0 || n_io_during_drop == 0 || n_stash_wr_late_kept == 0 ||
         n_stash_wr_late_dropped == 0 || n_stash_reply_last == 0 || n_stash_chain == 0 ||
-        n_phase14 == 0 || n_recover_all == 0 ||
+        n_phase14 == 0 || n_recover_all == 0 || n_ahead == 0 || n_ahead_used == 0 ||
+        n_ahead_drop == 0 || n_ahead_waited == 0 ||
         (COARSE && (n_group_inv == 0 || n_inv_requester == 0))) begin
       fail("coverage goal missed");
     end
@@ -2118,6 +2166,8 @@ module tb_tt;
         n_alloc, n_free, n_chain, n_kill, n_doomed, n_same_cycle, n_bypass);
     $display("parks %0d (woken at once %0d) replays %0d recoveries %0d resolves %0d", n_park,
              n_park_same, n_replay, n_recover, n_resolve);
+    $display("lines read ahead %0d, used %0d, dropped %0d, replays held for the line %0d",
+             n_ahead, n_ahead_used, n_ahead_drop, n_ahead_waited);
     $display("atomics %0d io %0d reply errors %0d bad addresses %0d relooks %0d (I/O writes %0d)",
              n_amo, n_io, n_rsp_err, n_bad, n_relook, n_relook_kept);
     $display("lookups offered from the allocation register %0d, same line back to back %0d",
