@@ -397,6 +397,18 @@ void hn_note_trk(txn_t *x, int trk) {
              trk, y->serial, (unsigned long long)y->lidx);
     x->trk = trk;
     hn.trk_map[trk] = x;
+    if (x->kind != OP_RECOVER) {
+      for (mread_t *m = hn.mreads; m; m = m->all_next) {
+        if (!m->dropped || m->done || (m->id & (TRK_MAX - 1)) != trk ||
+            m->ahead == x->serial)
+          continue;
+        hn_err(x, x->lidx,
+               "tracker %d given to this request while its read ahead for "
+               "#%d (id 0x%02x, cycle %lld) is still outstanding",
+               trk, m->ahead, m->id, m->cycle);
+        break;
+      }
+    }
     if (x->kind == OP_IO_WRITE && x->ln && !x->mr) attach_copy_read(x);
   } else if (x->trk != trk) {
     hn_err(x, x->lidx, "tracker %d seen, this request holds tracker %d", trk,
@@ -798,10 +810,28 @@ static void plan_str(const plan_t *p, char *buf, size_t n) {
 /* ------------------------------------------------------------------ */
 /* Binding a request to the directory */
 
-/* The read to take: the one asked for, else the one on the request's own
- * tracker, else the newest */
-static mread_t *take_floating(line_t *ln, mread_t *want, int trk) {
-  mread_t **pp;
+/* A read issued before the request arrived cannot be its read, and a
+ * weak read ahead goes only to a request on its own tracker */
+static int takeable(const mread_t *f, const txn_t *x, int trk) {
+  if (f->cycle <= x->t_in) return 0;
+  if (f->weak && (trk < 0 || (f->id & (TRK_MAX - 1)) != trk)) return 0;
+  return 1;
+}
+
+static void unlink_floating(line_t *ln, mread_t *m) {
+  for (mread_t **pp = &ln->floating; *pp; pp = &(*pp)->float_next) {
+    if (*pp == m) {
+      *pp = m->float_next;
+      break;
+    }
+  }
+  m->float_next = NULL;
+}
+
+/* The read to take: the one asked for, else the newest on the request's
+ * own tracker, else the newest */
+static mread_t *take_floating(line_t *ln, mread_t *want, int trk,
+                              const txn_t *x) {
   mread_t *m = NULL;
 
   if (!ln || !ln->floating) return NULL;
@@ -809,19 +839,93 @@ static mread_t *take_floating(line_t *ln, mread_t *want, int trk) {
     m = want;
   } else {
     for (mread_t *f = ln->floating; f; f = f->float_next)
-      if (trk >= 0 && (f->id & (TRK_MAX - 1)) == trk) m = f;
+      if (trk >= 0 && (f->id & (TRK_MAX - 1)) == trk && takeable(f, x, trk)) m = f;
     if (!m)
-      for (m = ln->floating; m->float_next; m = m->float_next) {
-      }
+      for (mread_t *f = ln->floating; f; f = f->float_next)
+        if (takeable(f, x, trk)) m = f;
+    if (!m) return NULL;
   }
-  for (pp = &ln->floating; *pp; pp = &(*pp)->float_next) {
-    if (*pp == m) {
-      *pp = m->float_next;
-      break;
+  unlink_floating(ln, m);
+  return m;
+}
+
+/* ------------------------------------------------------------------ */
+/* Reads ahead */
+
+/* A GETS, GET_INSTR or GETX may read its line while its directory block
+ * is fetched, before the entry is known */
+int hn_reads_ahead(int kind) {
+  return kind == OP_GETS || kind == OP_GET_INSTR || kind == OP_GETX;
+}
+
+/* The read request at the head of the line, whose look-up may be under
+ * way: every request before it is finished with its inputs or could have
+ * been answered silently already */
+txn_t *hn_ahead_candidate(line_t *ln) {
+  for (txn_t *t = ln->head; t; t = t->lnext) {
+    plan_t p;
+    if (t->bad) continue;
+    if (t->phase == PH_BOUND) {
+      if (hn_inputs_left(t)) return NULL;
+      continue;
+    }
+    if (t->phase != PH_PENDING) continue;
+    if (hn_reads_ahead(t->kind)) return t;
+    hn_plan(&ln->st, t, &p);
+    if (!p.silent) return NULL;
+  }
+  return NULL;
+}
+
+static void drop_read(line_t *ln, mread_t *m) {
+  unlink_floating(ln, m);
+  m->dropped = 1;
+  m->released = 1;
+  TRACE("read ahead id 0x%02x of cycle %lld dropped", m->id, m->cycle);
+}
+
+/* The decision of read request x is known. A decision that reads memory
+ * has taken its read, and another read of the request on the same tracker
+ * is a second one. Any other decision discards the read ahead on the
+ * tracker it names; with no tracker named the read stays, for a request
+ * on its own tracker alone. */
+static void settle_ahead(line_t *ln, txn_t *x, const plan_t *p, int trk) {
+  mread_t *next;
+
+  for (mread_t *m = ln->floating; m; m = next) {
+    int on = m->id & (TRK_MAX - 1);
+    next = m->float_next;
+    if (m->ahead != x->serial) continue;
+    if (p->mem_rd) {
+      int own = x->mr ? (x->mr->id & (TRK_MAX - 1)) : trk;
+      if (m->weak || own < 0 || on != own) continue;
+      hn_err(x, x->lidx,
+             "second memory read (id 0x%02x, cycle %lld) for one request",
+             m->id, m->cycle);
+      drop_read(ln, m);
+    } else if (trk < 0) {
+      m->weak = 1;
+    } else if (on == trk) {
+      drop_read(ln, m);
     }
   }
-  m->float_next = NULL;
-  return m;
+}
+
+/* A recovery runs on the tracker of the request that found the entry, and
+ * discards that request's read ahead */
+static void recovery_drops_ahead(line_t *ln, int trk) {
+  mread_t *next;
+
+  for (mread_t *m = ln->floating; m; m = next) {
+    next = m->float_next;
+    if (!m->ahead || (m->id & (TRK_MAX - 1)) != trk) continue;
+    for (txn_t *t = ln->head; t; t = t->lnext) {
+      if (t->serial == m->ahead && t->phase == PH_PENDING) {
+        drop_read(ln, m);
+        break;
+      }
+    }
+  }
 }
 
 void hn_attach_mread(txn_t *x, mread_t *m) {
@@ -906,9 +1010,11 @@ static void commit(line_t *ln, txn_t *x, const plan_t *p, mread_t *want,
     hn_stash_begin(x, p->stash);
   /* the read for a stash copy is known by its tracker alone */
   if (x->ar_left && !(x->stash_read && trk < 0)) {
-    mread_t *m = take_floating(ln, want, trk);
+    mread_t *m = take_floating(ln, want, trk, x);
     if (m) hn_attach_mread(x, m);
   }
+  if (ln && !x->bad && hn_reads_ahead(x->kind)) settle_ahead(ln, x, p, trk);
+  if (ln && x->kind == OP_RECOVER && trk >= 0) recovery_drops_ahead(ln, trk);
   TRACE("bind #%d %s line 0x%llx -> %s", x->serial, hn_kind_name(x->kind),
         (unsigned long long)x->lidx, ln ? NAME(state_name, ln->st.state) : "-");
 }
@@ -928,7 +1034,7 @@ static void attribute_io_reads(line_t *ln, const txn_t *x, const plan_t *px,
     for (m = ln->floating; m; m = m->float_next) {
       int mine = trk >= 0 && (m->id & (TRK_MAX - 1)) == trk;
       n++;
-      if (m->done && !mine && !oldest_done) oldest_done = m;
+      if (m->done && !mine && !m->weak && !oldest_done) oldest_done = m;
     }
     if (!oldest_done) return;
     if (px->mem_rd && n == 1 && trk < 0) return;

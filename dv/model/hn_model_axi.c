@@ -129,6 +129,7 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
   mread_t *m;
   mread_t **pp;
   line_t *ln;
+  int reported = 0;
 
   hn_at(cycle);
   TRACE("AR id 0x%02x addr 0x%llx", id, (unsigned long long)a);
@@ -175,10 +176,58 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
     }
   }
 
-  /* unclaimed: it becomes the newest floating read of the line */
+  /* The tracker is held by a read request that has been decided and
+   * still waits for its replies, so it has no read left to issue */
+  {
+    txn_t *y = hn.trk_map[id & (TRK_MAX - 1)];
+    if (y && y->phase == PH_BOUND && !y->bad && hn_reads_ahead(y->kind) &&
+        !y->ar_left && hn_inputs_left(y)) {
+      hn_err(y, m->lidx,
+             "memory read on tracker %d after the decision of its request, "
+             "which %s",
+             id & (TRK_MAX - 1), y->mr ? "has its read already" : "reads nothing");
+      reported = 1;
+    }
+  }
+
+  /* The tracker of a discarded read ahead serves no other request until
+   * that read is in. Its own request may read again after a recovery. */
+  {
+    txn_t *c = hn_ahead_candidate(ln);
+    for (mread_t *d = hn.mreads; d && !reported; d = d->all_next) {
+      if (d == m || !d->dropped || d->done || d->id != m->id) continue;
+      if (c && d->ahead == c->serial) continue;
+      hn_err(NULL, m->lidx,
+             "memory read on tracker %d while the read ahead for #%d (cycle "
+             "%lld) is still outstanding",
+             id & (TRK_MAX - 1), d->ahead, d->cycle);
+      reported = 1;
+    }
+  }
+
+  /* Nothing of the line may start while a request on it waits for its
+   * replies. An atomic and an I/O write that share their first forward
+   * are left out, because the model may have bound it to the wrong one. */
+  for (txn_t *y = ln->head; y && !reported; y = y->lnext) {
+    if (y->phase != PH_BOUND || y->bad || y->kind == OP_ATOMIC ||
+        y->kind == OP_IO_WRITE || y->kind == OP_IO_READ || !hn_inputs_left(y))
+      continue;
+    hn_err(NULL, m->lidx,
+           "memory read (id 0x%02x) of the line while #%d %s still waits for "
+           "its replies",
+           id, y->serial, hn_kind_name(y->kind));
+    break;
+  }
+
+  /* unclaimed: it becomes the newest floating read of the line, and may
+   * be the read ahead of the request at the line's head */
   for (pp = &ln->floating; *pp; pp = &(*pp)->float_next) {
   }
   *pp = m;
+  {
+    txn_t *c = hn_ahead_candidate(ln);
+    if (c) m->ahead = c->serial;
+  }
 
   if (!pending_reader_besides_io(ln)) {
     ev_t e = {EV_AR, 0, 0, 0, 0, 0, id & (TRK_MAX - 1)};
@@ -524,9 +573,9 @@ void hn_model_s_ar(long long cycle, int id, long long addr, int len, int size,
   hn_retry_window();
 }
 
-static mread_t *oldest_done_floating(line_t *ln) {
-  for (mread_t *m = ln ? ln->floating : NULL; m; m = m->float_next)
-    if (m->done) return m;
+static mread_t *oldest_done_floating(const txn_t *x) {
+  for (mread_t *m = x->ln ? x->ln->floating : NULL; m; m = m->float_next)
+    if (m->done && !m->weak && m->cycle > x->t_in) return m;
   return NULL;
 }
 
@@ -544,7 +593,7 @@ void hn_model_s_r(long long cycle, int id, int resp, int last) {
   }
   if (x->phase == PH_PENDING) {
     ev_t e = {x->bad ? EV_SB : EV_SR, 0, 0, 0, 0, 0, -1};
-    mread_t *m = oldest_done_floating(x->ln);
+    mread_t *m = oldest_done_floating(x);
     if (!x->bad && !m)
       hn_err(x, x->lidx, "I/O read data with no memory read or owner data behind it");
     hn_bind(x->ln, x, &e, 1, m);
@@ -663,8 +712,9 @@ void hn_axi_finish(void) {
   for (int i = 0; i < hn.n_buckets; i++)
     for (line_t *ln = hn.lines[i]; ln; ln = ln->hnext)
       for (mread_t *m = ln->floating; m; m = m->float_next)
-        hn_err(NULL, ln->lidx, "memory read (id 0x%02x, cycle %lld) that no "
-               "request needed", m->id, m->cycle);
+        if (!m->weak)
+          hn_err(NULL, ln->lidx, "memory read (id 0x%02x, cycle %lld) that no "
+                 "request needed", m->id, m->cycle);
   for (int id = 0; id < AXI_IDS; id++)
     if (hn.ar_by_id[id])
       hn_err(hn.ar_by_id[id]->owner, hn.ar_by_id[id]->lidx,

@@ -96,6 +96,15 @@ typedef struct mread {
   int done;
   int dir;
   int released;
+  /* Serial of the read request that was pending at the head of the line
+   * when the read was issued without a claimant, 0 for none. Its read
+   * ahead, if the request's decision does not use it. */
+  int ahead;
+  /* The request that may have issued it was answered with no tracker
+   * named, so only a request on the read's own tracker may take it */
+  int weak;
+  /* A read ahead that its request's decision discarded */
+  int dropped;
   txn_t *owner;
   struct mread *id_next;
   struct mread *float_next;
@@ -362,6 +371,8 @@ int hn_rebind(txn_t *y, txn_t *x);
 txn_t *hn_home_fwd_guess(const line_t *ln, const txn_t *except);
 txn_t *hn_io_write_waiting(const line_t *ln);
 void hn_attach_mread(txn_t *x, mread_t *m);
+int hn_reads_ahead(int kind);
+txn_t *hn_ahead_candidate(line_t *ln);
 void hn_unlink_line(txn_t *x);
 int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p);
 void hn_check_done(txn_t *x);

@@ -2331,6 +2331,287 @@ static void test_coarse_recovery(void) {
   CHECK(finish() == 0, "errors");
 }
 
+/* ------------------------------------------------------------------ */
+/* Reads ahead */
+
+static void mem_ar(int trk, long long n) {
+  hn_model_m_ar(cyc, trk, MEM(n), 1, 5, 1);
+  tick(1);
+}
+
+static void mem_r(int trk, int poison) {
+  hn_model_m_r(cyc, trk, 0, 0, poison & 1);
+  tick(1);
+  hn_model_m_r(cyc, trk, 0, 1, (poison >> 1) & 1);
+  tick(1);
+}
+
+/* A read request from agent 2 to line n in P(1) reads ahead on trk, the
+ * memory poisoning the beats in poison, and is then forwarded to the
+ * owner, which answers with reply */
+static void ahead_on_p(int op, int reply, long long n, int trk, int poison) {
+  int fwd = op == HN_REQ_GETX ? HN_FWD_GETX
+                              : (op == HN_REQ_GETS ? HN_FWD_GETS : HN_FWD_GET_INSTR);
+  setup(4, 16);
+  gets_on_i(1, 5, 3, n);
+  req(op, 2, 9, LN(n));
+  mem_ar(trk, n);
+  tick(2);
+  mem_r(trk, poison);
+  hn_model_fwd(cyc, fwd, 0x2, 0, 2, 9, trk, LN(n));
+  tick(3);
+  if (op != HN_REQ_GETX) {
+    rsp_in(reply, 1, trk);
+    if (reply == HN_RSP_PUTS) {
+      wb_data(1, trk);
+      mem_write(trk, n, ALL_STRB, ALL_STRB);
+    }
+  }
+  rsp_in(HN_RSP_COMP_ACK, 2, trk);
+}
+
+static void test_ahead_dropped_on_p(void) {
+  /* the poisoned read ahead is dropped, whatever the owner answers */
+  ahead_on_p(HN_REQ_GETS, HN_RSP_ACCEPTS, 0x400, 4, 3);
+  CHECK(hn_model_dir_sharers(LN(0x400)) == 0x6, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x400)));
+  CHECK(finish() == 0, "GETS on P with a dropped read ahead");
+  ahead_on_p(HN_REQ_GETS, HN_RSP_PUTS, 0x400, 4, 3);
+  CHECK(finish() == 0, "GETS on P(M) with a dropped read ahead");
+  ahead_on_p(HN_REQ_GET_INSTR, HN_RSP_EJECT, 0x400, 4, 3);
+  CHECK(finish() == 0, "GET_INSTR on P with a dropped read ahead");
+  ahead_on_p(HN_REQ_GETX, 0, 0x400, 4, 3);
+  CHECK(hn_model_dir_owner(LN(0x400)) == 2, "owner %d", hn_model_dir_owner(LN(0x400)));
+  CHECK(finish() == 0, "GETX on P with a dropped read ahead");
+
+  /* a read ahead on another tracker than the forward's is no read ahead */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x401);
+  req(HN_REQ_GETS, 2, 9, LN(0x401));
+  mem_read(6, 0x401);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x401));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(finish() == 1, "read ahead on tracker 6 for a request on 4 not flagged");
+
+  /* an UPGRADE never reads ahead */
+  setup(4, 16);
+  read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0x402);
+  read_shared(HN_REQ_GETS, 1, 1, 2, 0x402);
+  req(HN_REQ_UPGRADE, 1, 2, LN(0x402));
+  mem_read(6, 0x402);
+  hn_model_fwd(cyc, HN_FWD_INV, 0x1, 0, 1, 2, 6, LN(0x402));
+  hn_model_rsp_out(cyc, HN_RSP_UPG_ACK, HOME, 1, 2, 6, 0, 0, 1);
+  tick(3);
+  rsp_in(HN_RSP_COMP_ACK, 1, 6);
+  CHECK(finish() == 1, "read by an UPGRADE answered with UPG_ACK not flagged");
+}
+
+/* The dropped read must never serve a later request of its tracker. Its
+ * data is clean here, so only the rule finds the fault. */
+static void test_ahead_dropped_not_reused(void) {
+  ahead_on_p(HN_REQ_GETS, HN_RSP_ACCEPTS, 0x408, 4, 0);
+  req(HN_REQ_GETS, 3, 2, LN(0x408));
+  data_out(HN_DAT_DATA_S, 3, 2, 4, 0);
+  CHECK(hn_model_errors() >= 1, "DATA_S from a dropped read ahead not flagged");
+
+  /* with its own read it is fine */
+  ahead_on_p(HN_REQ_GETS, HN_RSP_ACCEPTS, 0x408, 4, 0);
+  read_shared(HN_REQ_GETS, 3, 2, 4, 0x408);
+  CHECK(finish() == 0, "GETS in S after a dropped read ahead");
+
+  /* nor an atomic's write */
+  ahead_on_p(HN_REQ_GETX, 0, 0x409, 4, 0);
+  req(HN_REQ_EJECT, 2, 3, LN(0x409));
+  hn_model_rsp_out(cyc, HN_RSP_WB_ACK, HOME, 2, 3, 0, 0, 0, 0);
+  tick(1);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 3, 8, LN(0x409), QOS0, 0, 0, 3);
+  tick(1);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 3, 8, 4, 0, 0, 0);
+  tick(2);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 3, HOME, 8, 4, 0, 0);
+  tick(1);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 3, 8, 4, 0, 0, 0, 0);
+  tick(1);
+  CHECK(hn_model_errors() >= 1, "ATOMIC_RESULT from a dropped read ahead not flagged");
+}
+
+/* Read ahead used on I and S, with no second read */
+static void test_ahead_used(void) {
+  setup(4, 16);
+  req(HN_REQ_GETS, 1, 5, LN(0x410));
+  mem_read(3, 0x410);
+  mem_read(3, 0x410);
+  data_out(HN_DAT_DATA_E, 1, 5, 3, 0);
+  rsp_in(HN_RSP_COMP_ACK, 1, 3);
+  CHECK(hn_model_errors() == 1, "second read before the decision: %d errors",
+        hn_model_errors());
+
+  /* a second read after DATA_E, which a later request would take */
+  setup(4, 16);
+  req(HN_REQ_GETS, 1, 5, LN(0x411));
+  mem_read(3, 0x411);
+  data_out(HN_DAT_DATA_E, 1, 5, 3, 0);
+  mem_read(3, 0x411);
+  CHECK(hn_model_errors() == 1, "second read after the decision: %d errors",
+        hn_model_errors());
+  rsp_in(HN_RSP_COMP_ACK, 1, 3);
+  req(HN_REQ_EJECT, 1, 6, LN(0x411));
+  hn_model_rsp_out(cyc, HN_RSP_WB_ACK, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  req(HN_REQ_GETS, 2, 7, LN(0x411));
+  data_out(HN_DAT_DATA_E, 2, 7, 3, 0);
+  rsp_in(HN_RSP_COMP_ACK, 2, 3);
+
+  /* GETX on S: the read ahead comes before the INV */
+  setup(4, 16);
+  read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0x412);
+  req(HN_REQ_GETX, 3, 7, LN(0x412));
+  mem_ar(5, 0x412);
+  hn_model_fwd(cyc, HN_FWD_INV, 0x1, 0, 3, 7, 5, LN(0x412));
+  tick(2);
+  mem_r(5, 0);
+  data_out(HN_DAT_DATA_E, 3, 7, 5, 1);
+  rsp_in(HN_RSP_COMP_ACK, 3, 5);
+  CHECK(finish() == 0, "GETX on S with its read ahead");
+
+  setup(4, 16);
+  read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0x412);
+  req(HN_REQ_GETX, 3, 7, LN(0x412));
+  mem_ar(5, 0x412);
+  hn_model_fwd(cyc, HN_FWD_INV, 0x1, 0, 3, 7, 5, LN(0x412));
+  tick(2);
+  mem_read(5, 0x412);
+  CHECK(hn_model_errors() == 1, "GETX on S read twice: %d errors", hn_model_errors());
+
+  /* poisoned read ahead used: the poison goes out */
+  setup(4, 16);
+  req(HN_REQ_GET_INSTR, 1, 5, LN(0x413));
+  mem_ar(3, 0x413);
+  tick(2);
+  mem_r(3, 1);
+  hn_model_dat_out(cyc, HN_DAT_DATA_S, HOME, 1, 5, 3, 0, 0, 0, 0);
+  tick(1);
+  hn_model_dat_out(cyc, HN_DAT_DATA_S, HOME, 1, 5, 3, 0, 0, 1, 0);
+  tick(1);
+  CHECK(hn_model_errors() == 1, "poison of a used read ahead dropped: %d errors",
+        hn_model_errors());
+}
+
+/* A read the request could not have issued */
+static void test_ahead_no_request(void) {
+  /* no request on the line */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x418);
+  mem_read(4, 0x418);
+  CHECK(finish() == 1, "read of a line with no request not flagged");
+
+  /* issued before the request arrived */
+  setup(4, 16);
+  mem_ar(3, 0x419);
+  req(HN_REQ_GETS, 1, 5, LN(0x419));
+  mem_r(3, 0);
+  data_out(HN_DAT_DATA_E, 1, 5, 3, 0);
+  rsp_in(HN_RSP_COMP_ACK, 1, 3);
+  CHECK(hn_model_errors() >= 1, "read older than its request not flagged");
+
+  /* issued while the line's previous request waits for the owner */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x41a);
+  req(HN_REQ_GETS, 2, 9, LN(0x41a));
+  req(HN_REQ_GETS, 3, 4, LN(0x41a));
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x41a));
+  tick(2);
+  mem_read(6, 0x41a);
+  CHECK(hn_model_errors() == 1, "read ahead while the line is in PS: %d errors",
+        hn_model_errors());
+}
+
+/* A recovery discards the read ahead, and the request reads again once
+ * the recalled line is in memory */
+static void ahead_recovery(int read_again) {
+  setup(4, 16);
+  hn_model_set_option(HN_OPT_RECOVERY, 1);
+  gets_on_i(1, 5, 3, 0x420);
+  req(HN_REQ_GETS, 2, 6, LN(0x420));
+  mem_ar(14, 0x420);
+  tick(2);
+  mem_r(14, 0);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0xf, 1, 0, 0, 14, LN(0x420));
+  tick(3);
+  rsp_in(HN_RSP_RECALL_ACK, 0, 14);
+  rsp_in(HN_RSP_RECALL_DATA, 1, 14);
+  wb_data(1, 14);
+  rsp_in(HN_RSP_RECALL_ACK, 2, 14);
+  rsp_in(HN_RSP_RECALL_ACK, 3, 14);
+  mem_write(14, 0x420, ALL_STRB, ALL_STRB);
+  if (read_again) mem_read(14, 0x420);
+  data_out(HN_DAT_DATA_E, 2, 6, 14, 0);
+  rsp_in(HN_RSP_COMP_ACK, 2, 14);
+}
+
+static void test_ahead_recovery(void) {
+  ahead_recovery(1);
+  CHECK(hn_model_dir_owner(LN(0x420)) == 2, "owner %d", hn_model_dir_owner(LN(0x420)));
+  CHECK(finish() == 0, "read again after the recovery");
+  ahead_recovery(0);
+  CHECK(hn_model_errors() >= 1, "DATA_E from the read ahead a recovery discarded "
+        "not flagged");
+}
+
+/* The owner's own request gets ERROR, and names no tracker */
+static void test_ahead_error(void) {
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x428);
+  req(HN_REQ_GETX, 1, 6, LN(0x428));
+  mem_read(7, 0x428);
+  hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  req(HN_REQ_GETS, 2, 7, LN(0x428));
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 7, 8, LN(0x428));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 8);
+  rsp_in(HN_RSP_COMP_ACK, 2, 8);
+  CHECK(finish() == 0, "read ahead of a request answered with ERROR");
+}
+
+/* The tracker of a dropped read ahead is not reused before the read's data
+ * is in */
+static void test_ahead_tracker_reuse(void) {
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x430);
+  req(HN_REQ_GETS, 2, 9, LN(0x430));
+  mem_ar(4, 0x430);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x430));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  req(HN_REQ_GETX, 3, 2, LN(0x431));
+  mem_ar(4, 0x431);
+  CHECK(hn_model_errors() == 1, "read on a tracker under its read ahead: %d errors",
+        hn_model_errors());
+
+  /* the forward of a new request on the tracker */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x430);
+  gets_on_i(2, 5, 5, 0x431);
+  req(HN_REQ_GETS, 3, 9, LN(0x430));
+  mem_ar(4, 0x430);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 3, 9, 4, LN(0x430));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 3, 4);
+  req(HN_REQ_GETX, 0, 2, LN(0x431));
+  hn_model_fwd(cyc, HN_FWD_GETX, 0x4, 0, 0, 2, 4, LN(0x431));
+  tick(1);
+  CHECK(hn_model_errors() == 1, "tracker reused under its read ahead: %d errors",
+        hn_model_errors());
+  mem_r(4, 0);
+  rsp_in(HN_RSP_COMP_ACK, 0, 4);
+  CHECK(finish() == 1, "errors");
+}
+
 int main(void) {
   test_gets_on_i();
   test_gets_on_i_wrong_data();
@@ -2395,6 +2676,13 @@ int main(void) {
   test_coarse_all_groups();
   test_coarse_ps();
   test_coarse_recovery();
+  test_ahead_dropped_on_p();
+  test_ahead_dropped_not_reused();
+  test_ahead_used();
+  test_ahead_no_request();
+  test_ahead_recovery();
+  test_ahead_error();
+  test_ahead_tracker_reuse();
   printf("test_model: %d checks passed, %d failed\n", passes, fails);
   return fails ? 1 : 0;
 }
