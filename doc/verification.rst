@@ -292,6 +292,41 @@ Tests
        fills every tracker. Once the requests open at the write are done,
        class 0 holds at most 13 trackers as seen at the ports (first data
        beat or grant to COMP_ACK), and a class-1 GETS is never retried
+   * - test_ahead_owner
+     - a GETS to a line in P whose directory block was evicted, with the
+       owner in M or E, the line read or the block fill held back in some
+       rounds and the owner's reply late in one: at most one read of the
+       line, the owner's data for the requester and in memory, and a later
+       GETS that reads the line itself
+   * - test_ahead_cold_getx_s
+     - the same misses served from memory: a GETX to a line in S (sharers
+       invalidated), GET_INSTR and GETS to lines in I and a GET_INSTR to a
+       line in S read the line exactly once, and an UPGRADE from a sharer
+       reads nothing (once in the 64-agent build, where it gets DATA_E)
+   * - test_ahead_poison
+     - a missing GETS whose line read is poisoned or gets an error
+       response, used on a line in I (DATA_E poisoned) and dropped on a
+       line in P (no poison reaches an agent or memory), with one POISON
+       event for each poisoned read the memory answered and nothing else
+   * - test_ahead_recovery
+     - a missing GETS whose fill brings its entry uncorrectable while the
+       owner holds the line in M or E: one UNCORR event, the dirty data in
+       memory, DATA_E with the owner's data and at most two reads of the line
+   * - test_ahead_behind_write
+     - the owner's PUTX with its memory write held at AW or at W, a stride
+       that evicts the block, then a missing GETS: no read of the line until
+       the write has reached memory, then DATA_E with the written-back data
+   * - test_ahead_reset
+     - resets with missing GETS to 24 lines in P and in I in flight, first
+       with every read held and then once one line read has returned, and
+       every line read again from memory after a new bring-up
+
+In the test_ahead tests every request must miss its directory block, which
+the testbench sees as exactly one fill of the block while the request is
+open. The line read that the home may issue during that fill is optional,
+so the tests pass on a design that never issues it. They report the reads
+issued for requests that were not served from memory as
+``ahead_<test>_dropped_reads``, which is zero on such a design.
 
 64-agent build
 --------------

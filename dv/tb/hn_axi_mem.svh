@@ -114,6 +114,10 @@ class hn_axi_mem;
   // Writes per 64-byte address, all of them and those with a strobe clear
   int n_aw_to[axi_addr_t];
   int n_strobed_to[axi_addr_t];
+  // Reads per 64-byte address, all of them and those answered with poison
+  // or an error response
+  int n_ar_to[axi_addr_t];
+  int n_poisoned_ar_to[axi_addr_t];
 
   function new(hn_checker k, longint unsigned seed);
     chk = k;
@@ -232,6 +236,9 @@ class hn_axi_mem;
     end
     rds.push_back(r);
     n_ar++;
+    n_ar_to[{s.araddr[AXI_ADDR_W-1:6], 6'd0}]++;
+    if (r.resp != AXI_RESP_OKAY || r.poison.sum() with (int'(item)) != 0)
+      n_poisoned_ar_to[{s.araddr[AXI_ADDR_W-1:6], 6'd0}]++;
     if (rds.size() > max_rd_inflight) max_rd_inflight = rds.size();
   endfunction
 

@@ -32,5 +32,6 @@ package hn_tb_pkg;
   `include "test_reset_outputs.svh"
   `include "test_intake.svh"
   `include "test_grant_source.svh"
+  `include "test_ahead.svh"
   `include "hn_tests.svh"
 endpackage

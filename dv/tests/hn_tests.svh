@@ -23,6 +23,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_intake t_intake;
   hn_test_read_bw_class t_read_bw_class;
   hn_test_grant_source t_grant_source;
+  hn_test_ahead t_ahead;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
   t_table = new(c, e, v, name, s);
@@ -67,6 +68,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_read_bw_class.knows(name)) return t_read_bw_class;
   t_grant_source = new(c, e, v, name, s);
   if (t_grant_source.knows(name)) return t_grant_source;
+  t_ahead = new(c, e, v, name, s);
+  if (t_ahead.knows(name)) return t_ahead;
   // nobody knows it, so the base reports it and fails
   return t_basic;
 endfunction
