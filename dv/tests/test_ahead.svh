@@ -291,9 +291,10 @@ class hn_test_ahead extends hn_test_errors;
       expect_that(reads == 1, $sformatf("%s: %0d reads of the line, want 1", what, reads));
       wait_idle();
 
-      // GET_INSTR on S
+      // GET_INSTR on S, from another group in the coarse build, so that
+      // the entry changes and the block is written back when evicted
       evict_cold(400 + longint'(r), ag(r + 2), 2);
-      op = mk(AOP_IFETCH, req, x);
+      op = mk(AOP_IFETCH, cfg.coarse() ? ag(r + 7) : req, x);
       run_cold(op, line_extra, fill_extra, 0, reads);
       what = $sformatf("round %0d: cold GET_INSTR to a line in S", r);
       expect_op(op, "DATA_S", CS_S, what);
