@@ -400,12 +400,13 @@ void hn_note_trk(txn_t *x, int trk) {
     if (x->kind != OP_RECOVER) {
       for (mread_t *m = hn.mreads; m; m = m->all_next) {
         if (!m->dropped || m->done || (m->id & (TRK_MAX - 1)) != trk ||
-            m->ahead == x->serial)
+            m->dropped_for == x->serial ||
+            (m->dropped_for < 0 && m->lidx == x->lidx && hn_reads_ahead(x->kind)))
           continue;
         hn_err(x, x->lidx,
-               "tracker %d given to this request while its read ahead for "
-               "#%d (id 0x%02x, cycle %lld) is still outstanding",
-               trk, m->ahead, m->id, m->cycle);
+               "tracker %d given to this request while the read ahead "
+               "(id 0x%02x, cycle %lld) dropped for #%d is still outstanding",
+               trk, m->id, m->cycle, m->dropped_for);
         break;
       }
     }
@@ -858,36 +859,35 @@ int hn_reads_ahead(int kind) {
   return kind == OP_GETS || kind == OP_GET_INSTR || kind == OP_GETX;
 }
 
-/* The read request at the head of the line, whose look-up may be under
- * way: every request before it is finished with its inputs or could have
- * been answered silently already */
-txn_t *hn_ahead_candidate(line_t *ln) {
-  for (txn_t *t = ln->head; t; t = t->lnext) {
-    plan_t p;
+/* A read request of the line may be under way: one waits for its
+ * decision, and no request before it waits for replies. Requests of
+ * different sources may be allocated in any order, so any one of them may
+ * be the one looked up. */
+int hn_ahead_possible(const line_t *ln) {
+  int pending = 0;
+
+  for (const txn_t *t = ln->head; t; t = t->lnext) {
     if (t->bad) continue;
-    if (t->phase == PH_BOUND) {
-      if (hn_inputs_left(t)) return NULL;
-      continue;
-    }
-    if (t->phase != PH_PENDING) continue;
-    if (hn_reads_ahead(t->kind)) return t;
-    hn_plan(&ln->st, t, &p);
-    if (!p.silent) return NULL;
+    if (t->phase == PH_BOUND && hn_inputs_left(t)) return 0;
+    if (t->phase == PH_PENDING && hn_reads_ahead(t->kind) && t->t_in < hn.now)
+      pending = 1;
   }
-  return NULL;
+  return pending;
 }
 
-static void drop_read(line_t *ln, mread_t *m) {
+static void drop_read(line_t *ln, mread_t *m, int serial) {
   unlink_floating(ln, m);
   m->dropped = 1;
+  m->dropped_for = serial;
   m->released = 1;
   TRACE("read ahead id 0x%02x of cycle %lld dropped", m->id, m->cycle);
 }
 
-/* The decision of read request x is known. A decision that reads memory
- * has taken its read, and another read of the request on the same tracker
- * is a second one. Any other decision discards the read ahead on the
- * tracker it names; with no tracker named the read stays, for a request
+/* The decision of read request x is known, and trk is the tracker its
+ * evidence names. A decision that reads memory has taken its read, and
+ * another read of the request on that tracker is a second one. Any other
+ * decision discards the read ahead on the tracker it names. With no
+ * tracker named, every read that may be the request's stays for a request
  * on its own tracker alone. */
 static void settle_ahead(line_t *ln, txn_t *x, const plan_t *p, int trk) {
   mread_t *next;
@@ -895,18 +895,18 @@ static void settle_ahead(line_t *ln, txn_t *x, const plan_t *p, int trk) {
   for (mread_t *m = ln->floating; m; m = next) {
     int on = m->id & (TRK_MAX - 1);
     next = m->float_next;
-    if (m->ahead != x->serial) continue;
+    if (!m->ahead || m->cycle <= x->t_in) continue;
     if (p->mem_rd) {
       int own = x->mr ? (x->mr->id & (TRK_MAX - 1)) : trk;
       if (m->weak || own < 0 || on != own) continue;
       hn_err(x, x->lidx,
              "second memory read (id 0x%02x, cycle %lld) for one request",
              m->id, m->cycle);
-      drop_read(ln, m);
+      drop_read(ln, m, x->serial);
     } else if (trk < 0) {
       m->weak = 1;
     } else if (on == trk) {
-      drop_read(ln, m);
+      drop_read(ln, m, x->serial);
     }
   }
 }
@@ -918,13 +918,7 @@ static void recovery_drops_ahead(line_t *ln, int trk) {
 
   for (mread_t *m = ln->floating; m; m = next) {
     next = m->float_next;
-    if (!m->ahead || (m->id & (TRK_MAX - 1)) != trk) continue;
-    for (txn_t *t = ln->head; t; t = t->lnext) {
-      if (t->serial == m->ahead && t->phase == PH_PENDING) {
-        drop_read(ln, m);
-        break;
-      }
-    }
+    if (m->ahead && (m->id & (TRK_MAX - 1)) == trk) drop_read(ln, m, -1);
   }
 }
 

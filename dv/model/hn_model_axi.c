@@ -192,17 +192,14 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
 
   /* The tracker of a discarded read ahead serves no other request until
    * that read is in. Its own request may read again after a recovery. */
-  {
-    txn_t *c = hn_ahead_candidate(ln);
-    for (mread_t *d = hn.mreads; d && !reported; d = d->all_next) {
-      if (d == m || !d->dropped || d->done || d->id != m->id) continue;
-      if (c && d->ahead == c->serial) continue;
-      hn_err(NULL, m->lidx,
-             "memory read on tracker %d while the read ahead for #%d (cycle "
-             "%lld) is still outstanding",
-             id & (TRK_MAX - 1), d->ahead, d->cycle);
-      reported = 1;
-    }
+  for (mread_t *d = hn.mreads; d && !reported; d = d->all_next) {
+    if (d == m || !d->dropped || d->done || d->id != m->id) continue;
+    if (d->dropped_for < 0 && d->lidx == m->lidx && hn_ahead_possible(ln)) continue;
+    hn_err(NULL, m->lidx,
+           "memory read on tracker %d while the read ahead (cycle %lld) "
+           "dropped for #%d is still outstanding",
+           id & (TRK_MAX - 1), d->cycle, d->dropped_for);
+    reported = 1;
   }
 
   /* Nothing of the line may start while a request on it waits for its
@@ -220,14 +217,11 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
   }
 
   /* unclaimed: it becomes the newest floating read of the line, and may
-   * be the read ahead of the request at the line's head */
+   * be the read ahead of a read request that waits for its decision */
   for (pp = &ln->floating; *pp; pp = &(*pp)->float_next) {
   }
   *pp = m;
-  {
-    txn_t *c = hn_ahead_candidate(ln);
-    if (c) m->ahead = c->serial;
-  }
+  m->ahead = hn_ahead_possible(ln);
 
   if (!pending_reader_besides_io(ln)) {
     ev_t e = {EV_AR, 0, 0, 0, 0, 0, id & (TRK_MAX - 1)};

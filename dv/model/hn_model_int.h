@@ -96,15 +96,16 @@ typedef struct mread {
   int done;
   int dir;
   int released;
-  /* Serial of the read request that was pending at the head of the line
-   * when the read was issued without a claimant, 0 for none. Its read
-   * ahead, if the request's decision does not use it. */
+  /* Issued with no claimant while a read request waited for its decision
+   * on the line, so it may be that request's read ahead */
   int ahead;
-  /* The request that may have issued it was answered with no tracker
-   * named, so only a request on the read's own tracker may take it */
+  /* A read request was answered with no tracker named after the read was
+   * issued, so only a request on the read's own tracker may take it */
   int weak;
-  /* A read ahead that its request's decision discarded */
+  /* A read ahead that a decision discarded, and the serial of the request
+   * it was discarded for (-1 for a recovery, whose request is not known) */
   int dropped;
+  int dropped_for;
   txn_t *owner;
   struct mread *id_next;
   struct mread *float_next;
@@ -372,7 +373,7 @@ txn_t *hn_home_fwd_guess(const line_t *ln, const txn_t *except);
 txn_t *hn_io_write_waiting(const line_t *ln);
 void hn_attach_mread(txn_t *x, mread_t *m);
 int hn_reads_ahead(int kind);
-txn_t *hn_ahead_candidate(line_t *ln);
+int hn_ahead_possible(const line_t *ln);
 void hn_unlink_line(txn_t *x);
 int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p);
 void hn_check_done(txn_t *x);

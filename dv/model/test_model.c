@@ -2408,6 +2408,30 @@ static void test_ahead_dropped_on_p(void) {
   CHECK(finish() == 1, "read by an UPGRADE answered with UPG_ACK not flagged");
 }
 
+/* The owner's PUTX arrived first but the GETS from another source was
+ * allocated first: its read ahead is dropped at the forward, which the
+ * owner answers with PUTX, and the PUTX then gets WB_ACK */
+static void test_ahead_before_putx(void) {
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x404);
+  req(HN_REQ_PUTX, 1, 6, LN(0x404));
+  req(HN_REQ_GETS, 2, 9, LN(0x404));
+  mem_ar(4, 0x404);
+  tick(2);
+  mem_r(4, 0);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x404));
+  tick(3);
+  rsp_in(HN_RSP_PUTX, 1, 4);
+  wb_data(1, 4);
+  mem_write(4, 0x404, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  hn_model_rsp_out(cyc, HN_RSP_WB_ACK, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  CHECK(hn_model_dir_sharers(LN(0x404)) == 0x4, "sharers 0x%llx",
+        (unsigned long long)hn_model_dir_sharers(LN(0x404)));
+  CHECK(finish() == 0, "read ahead of a GETS allocated before an older PUTX");
+}
+
 /* The dropped read must never serve a later request of its tracker. Its
  * data is clean here, so only the rule finds the fault. */
 static void test_ahead_dropped_not_reused(void) {
@@ -2677,6 +2701,7 @@ int main(void) {
   test_coarse_ps();
   test_coarse_recovery();
   test_ahead_dropped_on_p();
+  test_ahead_before_putx();
   test_ahead_dropped_not_reused();
   test_ahead_used();
   test_ahead_no_request();
