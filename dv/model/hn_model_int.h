@@ -96,6 +96,16 @@ typedef struct mread {
   int done;
   int dir;
   int released;
+  /* Issued with no claimant while a read request waited for its decision
+   * on the line, so it may be that request's read ahead */
+  int ahead;
+  /* A read request was answered with no tracker named after the read was
+   * issued, so only a request on the read's own tracker may take it */
+  int weak;
+  /* A read ahead that a decision discarded, and the serial of the request
+   * it was discarded for (-1 for a recovery, whose request is not known) */
+  int dropped;
+  int dropped_for;
   txn_t *owner;
   struct mread *id_next;
   struct mread *float_next;
@@ -362,6 +372,8 @@ int hn_rebind(txn_t *y, txn_t *x);
 txn_t *hn_home_fwd_guess(const line_t *ln, const txn_t *except);
 txn_t *hn_io_write_waiting(const line_t *ln);
 void hn_attach_mread(txn_t *x, mread_t *m);
+int hn_reads_ahead(int kind);
+int hn_ahead_possible(const line_t *ln);
 void hn_unlink_line(txn_t *x);
 int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p);
 void hn_check_done(txn_t *x);
