@@ -860,7 +860,7 @@ cycle of such a write whenever D1 may read the write's bank, that is, when
 a valid way of D1's set that is not pending lies in it. In a full set that
 is nearly every such write. No test counts these empty D0 cycles.
 ``dv-read_bw_warm-s1`` and ``dv-read_bw_cold-s1`` count only the cycles in
-which a pass waits on a D1 hold (``_d1_hold``), 0.000 and 0.002 of their
+which a pass waits on a D1 hold (``_d1_hold``), 0.000 and 0.005 of their
 cycles on this tree, with none for a D3 write, and ``dv-throughput-s1``
 prints no hold rate.
 
@@ -1289,9 +1289,9 @@ cycles at zero load, and a clean eviction about 8.
      - 0.425 × 152 = 65
      - 0.85 passes and 0.425 line writes a cycle, W 85% busy
    * - Every read also misses the directory (4 beats a request)
-     - 0.2125
-     - 0.2125 × 264 = 56
-     - AXI R channel, 0.43 passes and 0.21 victim writes a cycle
+     - 0.25
+     - 0.25 × 160 = 40
+     - AXI R channel, 0.5 passes and 0.25 victim writes a cycle
    * - Throughput test, 0.4 requests a cycle at about 75 cycles average
      - 0.4
      - 30
@@ -1305,15 +1305,22 @@ With a 120-cycle write response, 0.21 victim writes a cycle keep about 26
 writes in flight, within the 64 that pvh_axim allows. The default
 reservations leave 60 trackers to class 0 alone. With the directory warm
 the 57 reads fit in one class, and the one-class test measures 0.862 beats
-a cycle. With the directory cold a read holds its tracker about 278.5
-cycles: two memory latencies of about 121 cycles and their 4 beats, about
-13 cycles from the first D3 to the block's AR, about 10 from its last beat
-to the release of the parked pass, two passes and the line's way out and
-back. A freed tracker then waits about 6 cycles for the grant and the
+a cycle. With the directory cold a read reads its line ahead (see Read
+ahead on a directory miss). The line's AR leaves in the cycle after the
+first D3 and the block's about 12 cycles later, so the line is in the slot
+before the block installs, and the replay and the send follow the install
+as for any parked read. By this schedule a cold read holds its tracker
+about 160 cycles: one memory latency of about 121 cycles after the
+block's AR, about 13 cycles to that AR, about 10 from its last beat to the
+release of the parked pass, and the replay's pass, the send and
+COMP_ACK. A freed tracker then waits about 6 cycles for the grant and the
 resend (3 to the CRD_GRANT, 1 for the agent, 2 to the allocation), so the
-60 trackers carry at most 60 × 4 / 284.7 = 0.843 beats a cycle, and the
-test measures 0.843, below the target. A read would need a life and gap of
-at most 282 cycles. The dirty-eviction mix needs 65 trackers, one more than the home
+60 trackers could carry about 60 × 4 / 166 = 1.4 beats a cycle, more than
+R's one. R is the limit, because every cold read moves 4 beats over it.
+``dv-read_bw_one_class_cold-s1`` measures 1.000 read-data cycles with a
+beat, 0.497 of them line beats (``_line_beats``), at 0.250 requests a
+cycle, and seeds 2 and 3 give 1.000 with 0.498 and 0.497 line beats. The
+dirty-eviction mix needs 65 trackers, one more than the home
 has, so even with nothing else in the way the trackers hold it just below
 0.85 beats a cycle, and the clean mix needs 61. At the REQ and RSP-out
 channels one message a cycle is the limit, and when trackers run out every
@@ -1376,8 +1383,11 @@ gives the figures of both designs.
 These are the figures that ``make dv-read_bw_warm-s1``,
 ``dv-read_bw_cold-s1``, ``dv-read_bw_evict_clean-s1`` and
 ``dv-read_bw_evict_dirty-s1`` print (``METRIC`` lines, the hold as
-``_d1_hold``). The bank rows are this tree, with its two-block fill buffer
-and the fill-queue skip.
+``_d1_hold``). The bank rows are the tree with the two-block fill buffer
+and the fill-queue skip but without the read ahead on a directory miss.
+With the read ahead, the cold test gives 1.000 read-data cycles with a
+beat (0.501 of them line beats) and a D1 hold in 0.5% of its cycles, and
+the warm test 0.875 and 0.0%.
 The other rows are the tree just before the banks, run with its testbench
 given the same hold count. With the banks, stall rule 2 holds D1 in 0.1% of
 the cycles of each eviction mix and in less than 0.05% of the warm and cold
