@@ -20,8 +20,13 @@ class hn_test_ahead extends hn_test_errors;
   // Line reads issued for cold requests that were not served from memory
   int dropped_reads;
   int dropped_cases;
-  // Fills of its block during the last run_cold
+  // Fills of its block during the last run_cold, and whether its line was
+  // read while that fill was still out
   int last_fills;
+  bit last_early;
+  // Cold requests served from memory whose line was read during the fill
+  int early_reads;
+  int early_cases;
 
   function new(hn_cfg c, hn_env e, virtual hn_tb_if v, string name, longint unsigned s);
     super.new(c, e, v, name, s);
@@ -111,6 +116,7 @@ class hn_test_ahead extends hn_test_errors;
     f0 = fills_of(op.line);
     line_held = 0;
     fill_held = 0;
+    last_early = 0;
     env.push(op);
     t0 = env.now;
     while (!op.done && env.now - t0 < longint'(cfg.watchdog) + 1000) begin
@@ -119,6 +125,7 @@ class hn_test_ahead extends hn_test_errors;
         if (!line_held && env.mem.rds[i].addr == la) begin
           env.mem.rds[i].due += longint'(line_extra);
           line_held = 1;
+          foreach (env.mem.rds[j]) if (env.mem.rds[j].addr == fa) last_early = 1;
         end
         if (!fill_held && env.mem.rds[i].addr == fa) begin
           env.mem.rds[i].due += longint'(fill_extra);
@@ -153,6 +160,18 @@ class hn_test_ahead extends hn_test_errors;
         n++;
     end
     return n;
+  endfunction
+
+  // A request served from memory that read its line exactly once
+  function void note_used(int reads);
+    if (reads != 1) return;
+    early_cases++;
+    if (last_early) early_reads++;
+  endfunction
+
+  function void report_early(string name);
+    $display("METRIC %s_early_reads=%0d", name, early_reads);
+    $display("METRIC %s_early_cases=%0d", name, early_cases);
   endfunction
 
   function void report_dropped(string name);
@@ -236,7 +255,8 @@ class hn_test_ahead extends hn_test_errors;
   // a line in S and an UPGRADE from a sharer, each with the line read or
   // the fill held in some rounds. Every request that takes memory data
   // reads the line exactly once. An UPGRADE answered with UPG_ACK reads
-  // nothing, and in the coarse build, where it gets DATA_E, once.
+  // nothing, and in the coarse build, where it gets DATA_E, once and only
+  // after its fill.
   task test_ahead_cold_getx_s();
     cfg.place_carveout(4096);
     bring_up();
@@ -272,6 +292,7 @@ class hn_test_ahead extends hn_test_errors;
       expect_that(op.acks == getx_acks(req, s1, s2), $sformatf(
                   "%s: %0d acks, want %0d", what, op.acks, getx_acks(req, s1, s2)));
       expect_that(reads == 1, $sformatf("%s: %0d reads of the line, want 1", what, reads));
+      note_used(reads);
       expect_state(s1, x, CS_I, what);
       expect_state(s2, x, CS_I, what);
       wait_idle();
@@ -283,12 +304,14 @@ class hn_test_ahead extends hn_test_errors;
       what = $sformatf("round %0d: cold GET_INSTR to a line in I", r);
       expect_op(op, "DATA_S", CS_S, what);
       expect_that(reads == 1, $sformatf("%s: %0d reads of the line, want 1", what, reads));
+      note_used(reads);
       wait_idle();
       op = mk(AOP_LOAD, s2, bl(500 + longint'(r), 7));
       run_cold(op, line_extra, fill_extra, 0, reads);
       what = $sformatf("round %0d: cold GETS to a line in I", r);
       expect_op(op, "DATA_E", CS_E, what);
       expect_that(reads == 1, $sformatf("%s: %0d reads of the line, want 1", what, reads));
+      note_used(reads);
       wait_idle();
 
       // GET_INSTR on S, from another group in the coarse build, so that
@@ -299,6 +322,7 @@ class hn_test_ahead extends hn_test_errors;
       what = $sformatf("round %0d: cold GET_INSTR to a line in S", r);
       expect_op(op, "DATA_S", CS_S, what);
       expect_that(reads == 1, $sformatf("%s: %0d reads of the line, want 1", what, reads));
+      note_used(reads);
       wait_idle();
 
       // UPGRADE from a sharer
@@ -311,12 +335,14 @@ class hn_test_ahead extends hn_test_errors;
       if (cfg.coarse()) begin
         expect_op(op, "DATA_E", CS_M, what);
         expect_that(reads == 1, $sformatf("%s: %0d reads of the line, want 1", what, reads));
+        expect_that(!last_early, $sformatf("%s: the line was read during the fill", what));
       end else begin
         expect_op(op, "UPG_ACK", CS_M, what);
         expect_that(reads == 0, $sformatf("%s: %0d reads of the line, want none", what, reads));
       end
       wait_idle();
     end
+    report_early("ahead_cold_getx_s");
     check_no_error_logged("cold requests from memory");
     finish_test();
   endtask
@@ -360,12 +386,14 @@ class hn_test_ahead extends hn_test_errors;
       expect_op(op, "DATA_E", CS_E, what);
       expect_that(op.poison, $sformatf("%s: DATA_E marked as poisoned", what));
       expect_that(reads == 1, $sformatf("%s: %0d reads of the line, want 1", what, reads));
+      note_used(reads);
       wait_idle();
       n = poisoned_reads_of(x) - p0;
       expect_count(ERR_POISON, n, n, what);
       expect_status(bit_of(ERR_POISON), bit_of(ERR_POISON), what);
       clear_log();
     end
+    report_early("ahead_poison");
 
     for (int r = 0; r < 6; r++) begin
       hn_op op;
