@@ -327,7 +327,7 @@ open. The line read that the home may issue during that fill is optional,
 so the tests pass on a design that never issues it. They report the reads
 issued for requests that were not served from memory as
 ``ahead_<test>_dropped_reads``, and the requests served from memory whose
-line was read while their fill was still out as
+line was read before their fill was in as
 ``ahead_<test>_early_reads``. Both are zero on such a design.
 
 64-agent build

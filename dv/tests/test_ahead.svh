@@ -21,7 +21,7 @@ class hn_test_ahead extends hn_test_errors;
   int dropped_reads;
   int dropped_cases;
   // Fills of its block during the last run_cold, and whether its line was
-  // read while that fill was still out
+  // read before that fill was in
   int last_fills;
   bit last_early;
   // Cold requests served from memory whose line was read during the fill
@@ -109,6 +109,7 @@ class hn_test_ahead extends hn_test_errors;
     int f0;
     bit line_held;
     bit fill_held;
+    bit fill_in;
     longint t0;
     la = line_byte_addr(op.line);
     fa = fill_addr(op.line);
@@ -116,16 +117,22 @@ class hn_test_ahead extends hn_test_errors;
     f0 = fills_of(op.line);
     line_held = 0;
     fill_held = 0;
+    fill_in = 0;
     last_early = 0;
     env.push(op);
     t0 = env.now;
     while (!op.done && env.now - t0 < longint'(cfg.watchdog) + 1000) begin
       @(negedge vif.clk);
+      // the fill is in once the memory has taken it and sent its last beat
+      if (fill_held && !fill_in) begin
+        fill_in = 1;
+        foreach (env.mem.rds[i]) if (env.mem.rds[i].addr == fa) fill_in = 0;
+      end
       foreach (env.mem.rds[i]) begin
         if (!line_held && env.mem.rds[i].addr == la) begin
           env.mem.rds[i].due += longint'(line_extra);
-          line_held = 1;
-          foreach (env.mem.rds[j]) if (env.mem.rds[j].addr == fa) last_early = 1;
+          line_held  = 1;
+          last_early = !fill_in;
         end
         if (!fill_held && env.mem.rds[i].addr == fa) begin
           env.mem.rds[i].due += longint'(fill_extra);
