@@ -38,10 +38,14 @@ class hn_sram_inject;
   // Rows holding a flip the design has not yet rewritten
   bit latent[longint];
 
-  // Flip the next row written in one macro, right after the write
+  // Flip the next row written in one macro, right after the write. With an
+  // operation given, only a write to the slot of the home tracker that its
+  // DBID named counts, because a slot row is the tracker id and other
+  // trackers may write the macro first (a line read ahead, for example).
   int arm_kind = -1;
   int arm_unit;
   bit arm_dbl;
+  hn_op arm_op;
   int arm_row = -1;  // row whose write was seen, flipped at the next step
   int armed_hit = -1;  // row flipped by the last armed injection
 
@@ -137,12 +141,25 @@ class hn_sram_inject;
     return 1;
   endfunction
 
-  function void arm(int kind, int unit, bit two);
+  function void arm(int kind, int unit, bit two, hn_op op = null);
     arm_kind  = kind;
     arm_unit  = unit;
     arm_dbl   = two;
+    arm_op    = op;
     arm_row   = -1;
     armed_hit = -1;
+  endfunction
+
+  function void disarm();
+    arm_kind  = -1;
+    arm_op    = null;
+    arm_row   = -1;
+    armed_hit = -1;
+  endfunction
+
+  function bit arm_takes(int kind, int unit, int addr);
+    if (arm_kind != kind || arm_unit != unit || arm_row >= 0) return 0;
+    return arm_op == null || (arm_op.trk >= 0 && addr == arm_op.trk);
   endfunction
 
   // One cycle, at the falling edge: the strobes shown are those of the
@@ -153,6 +170,7 @@ class hn_sram_inject;
       armed_hit = arm_row;
       arm_row   = -1;
       arm_kind  = -1;
+      arm_op    = null;
     end
     for (int kind = 0; kind < KINDS; kind++) begin
       for (int unit = 0; unit < vif.unit_count(kind); unit++) begin
@@ -162,7 +180,7 @@ class hn_sram_inject;
         wa = vif.waddr(kind, unit);
         if (w) begin
           latent.delete(key(kind, unit, wa));
-          if (arm_kind == kind && arm_unit == unit && arm_row < 0) arm_row = wa;
+          if (arm_takes(kind, unit, wa)) arm_row = wa;
         end
         if (vif.rd(kind, unit)) begin
           int ra;

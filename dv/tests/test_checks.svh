@@ -304,11 +304,14 @@ class hn_test_checks extends hn_test_errors;
     inj.flip_now(KIND_TAG, 0, site_tag_row, chunk * TAG_CW_W + (b0 + 1) % TAG_CW_W);
     env.flip_bits(beat_addr(entry_addr(mem_line)), entry_mask(mem_line, b0, b1));
 
+    // The flip waits for the write-back's own slot, because the memory
+    // site's cold load reads its line ahead and may write bank 0 first.
+    inj.disarm();
+
     // Each site is used so that its read lands on a common cycle, by the
     // delay from launch to read measured in the rounds before, and a small
     // random skew on top. The first round launches the write-back, and the
     // loads a few cycles later.
-    inj.arm(KIND_DBUF, 0, 1);
     foreach (site_names[i]) begin
       string site;
       site = site_names[i];
@@ -333,7 +336,11 @@ class hn_test_checks extends hn_test_errors;
           "entry": ops.push_back(start(AOP_LOAD, ag(2), entry_line));
           "tag": ops.push_back(start(AOP_LOAD, ag(4), tag_line));
           "memory": ops.push_back(start(AOP_LOAD, ag(5), mem_line));
-          default: ops.push_back(start(AOP_EVICT, ag(6), buffer_line));
+          default: begin
+            op = start(AOP_EVICT, ag(6), buffer_line);
+            inj.arm(KIND_DBUF, 0, 1, op);
+            ops.push_back(op);
+          end
         endcase
       end
       @(negedge vif.clk);
@@ -341,6 +348,8 @@ class hn_test_checks extends hn_test_errors;
     wait_ops(ops);
     wait_idle();
     site_watch = 0;
+    expect_that(inj.armed_hit >= 0, $sformatf(
+                "round %0d: the flip landed in the write-back's slot", round));
     foreach (ops[i]) begin
       expect_that(ops[i].done && !ops[i].error, $sformatf("round %0d: operation %0d done", round, i
                   ));
@@ -368,6 +377,7 @@ class hn_test_checks extends hn_test_errors;
         expect_count(t, 0, 0, $sformatf("round %0d: four uncorrectable errors", round));
     end
     expect_lost($sformatf("round %0d", round));
+    inj.disarm();
   endtask
 
   // ERR_FIRST and ERR_LOST cleared with nothing in flight
