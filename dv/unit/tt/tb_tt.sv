@@ -1020,6 +1020,7 @@ module tb_tt;
 
   task automatic drive();
     bit wake_now;
+    int with_beat_rsp;
     int wk;
     int ws;
     int ww;
@@ -1131,10 +1132,21 @@ module tb_tt;
       end
     end
 
+    // A clean reply due with its agent's first beat goes out now, the oldest
+    // first, and keeps DATA in free for that beat. Waiting behind other
+    // replies and beats would let the agent's second beat overtake the held
+    // first one, and the reply would no longer come with a beat.
+    with_beat_rsp = -1;
+    for (int i = 0; i < rsp_q.size(); i++) begin
+      if (rsp_q[i].with_beat && rsp_q[i].at <= cycle &&
+          (with_beat_rsp < 0 || rsp_q[i].at < rsp_q[with_beat_rsp].at))
+        with_beat_rsp = i;
+    end
+
     // One WB_DATA beat, the oldest due. The top raises the tracker's events
     // only for a beat that the tracker takes from its agent.
     beat_on = 0;
-    begin
+    if (with_beat_rsp < 0) begin
       int oldest;
       oldest = -1;
       for (int i = 0; i < beat_q.size(); i++) begin
@@ -1160,18 +1172,15 @@ module tb_tt;
     end
     if ($urandom_range(99) < 2) vcrd_free = 1;
 
-    // One RSP in: the oldest due reply, or a stray one
+    // One RSP in: the reply with a beat, the oldest due reply, or a stray one
     begin
       int chosen;
-      chosen = -1;
-      for (int i = 0; i < rsp_q.size(); i++) begin
-        // A clean reply meant to follow its agent's first beat waits for
-        // it, and one meant to come with it waits for a cycle with DATA in
-        // free
-        if (rsp_q[i].with_beat) begin
-          if (beat_on) continue;
-        end else if (rsp_q[i].msg.op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} &&
-                     first_beat_pending(int'(rsp_q[i].msg.trk), int'(rsp_q[i].msg.src))) begin
+      chosen = with_beat_rsp;
+      for (int i = 0; i < rsp_q.size() && with_beat_rsp < 0; i++) begin
+        // A clean reply meant to follow its agent's first beat waits for it
+        if (!rsp_q[i].with_beat &&
+            rsp_q[i].msg.op inside {RSP_ACCEPTS, RSP_EJECT, RSP_RECALL_ACK} &&
+            first_beat_pending(int'(rsp_q[i].msg.trk), int'(rsp_q[i].msg.src))) begin
           continue;
         end
         if (rsp_q[i].at <= cycle && (chosen < 0 || rsp_q[i].at < rsp_q[chosen].at)) chosen = i;
