@@ -166,12 +166,16 @@ While i_rst_n is low every valid, ready and credit output is low, no port
 accepts a transfer, and every tracker, credit counter, queue and register
 returns to its reset value. i_rst_n must be held low for at least two
 cycles, at power-up and at every later reset. A reset discards every
-transaction in flight, so the agents, the memory and the I/O masters must be
-reset with the home, and the carve-out must be swept again before enable.
+transaction in flight, so the agents, the memory, the I/O masters and the
+APB master must be reset with the home, and the carve-out must be swept
+again before enable.
 
 The valid, ready and credit outputs are gated with i_rst_n itself, so they
 are low from the cycle in which reset is asserted, and at power-up before the
-first clock edge. o_prdata, o_pslverr and o_irq take their reset values at
+first clock edge. The gate's timing from i_rst_n to these outputs is checked
+for setup only, so a neighbour may see them low already at the edge that
+launches the reset. The transfers of that edge are then lost on one side,
+which the reset of both sides discards. o_prdata, o_pslverr and o_irq take their reset values at
 the first clock edge of the reset, and the other outputs (payloads) at the
 second.
 
