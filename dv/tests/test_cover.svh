@@ -9,7 +9,8 @@ class hn_test_cover extends hn_test_errors;
   localparam int CH_IO_W = 4;
   localparam int CH_IO_AR = 5;
   localparam int CH_IO_B = 6;
-  localparam int RESET_CHANNELS = 7;
+  localparam int CH_MEM_AW = 7;
+  localparam int RESET_CHANNELS = 8;
   localparam int RESET_ROUNDS = 4;
 
   // Cycles a reset round waits for every wanted channel at once
@@ -301,6 +302,7 @@ class hn_test_cover extends hn_test_errors;
       CH_MEM_W: return "memory W";
       CH_IO_W: return "I/O W";
       CH_IO_AR: return "I/O AR";
+      CH_MEM_AW: return "memory AW";
       default: return "I/O B";
     endcase
   endfunction
@@ -319,6 +321,7 @@ class hn_test_cover extends hn_test_errors;
     v[CH_FWD] = env.seen.fwd_valid;
     v[CH_RSP_OUT] = env.seen.rsp_out_valid;
     v[CH_MEM_W] = env.seen.mem.wvalid;
+    v[CH_MEM_AW] = env.seen.mem.awvalid;
     v[CH_IO_W] = env.d.io.wvalid;
     v[CH_IO_AR] = env.d.io.arvalid;
     v[CH_IO_B] = io_write_open();
@@ -329,14 +332,16 @@ class hn_test_cover extends hn_test_errors;
     cfg.fwd_ready_pct = on ? 0 : 100;
     cfg.rsp_out_ready_pct = on ? 0 : 100;
     env.mem.w_ready_pct = on ? 0 : 100;
+    env.mem.aw_ready_pct = on ? 0 : 100;
     env.io.r_ready_pct = on ? 0 : 100;
     env.io.b_ready_pct = on ? 0 : 100;
   endfunction
 
   // Channels whose valid the testbench can hold up by keeping ready low
-  localparam int HELD_CHANNELS = (1 << CH_FWD) | (1 << CH_RSP_OUT) | (1 << CH_MEM_W);
+  localparam int HELD_CHANNELS = (1 << CH_FWD) | (1 << CH_RSP_OUT) | (1 << CH_MEM_W) |
+      (1 << CH_MEM_AW);
 
-  // With held set: a write-back stopped at memory W, and forwards and
+  // With held set: a write-back stopped at memory AW and W, and forwards and
   // responses stopped at the agents. Then agent traffic and I/O writes and
   // reads, which with the readies held fill the trackers and the I/O port.
   task load_channels(hn_rng r, int round, bit held);
@@ -347,6 +352,7 @@ class hn_test_cover extends hn_test_errors;
       x = ln(2100 + round);
       store(ag(0), x, op);
       env.mem.w_ready_pct = 0;
+      env.mem.aw_ready_pct = 0;
       evict(ag(0), x, op);
       expect_op(op, "DBID", CS_I, "PUTX whose memory write is held");
       stall_outbound(1);
