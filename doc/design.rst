@@ -1472,8 +1472,8 @@ When the 15 agents read the lines of one warm block at about the same time,
 block after block (``dv-read_bw_walk``), every pass of the block goes to
 one set. D0 takes a pass of a set only once the set's previous pass has
 left D3, and pvh_tt offers one candidate at a time, so a candidate that
-waits for its set holds back the passes of every other set. About 0.32
-requests a cycle get in, and the test measures 0.60 to 0.64 beats a cycle,
+waits for its set holds back the passes of every other set. About 0.28 to
+0.38 requests a cycle get in, and the test measures 0.565 to 0.756 beats a cycle,
 below the target.
 
 The read-bandwidth tests warm the directory by reading one line of every

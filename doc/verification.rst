@@ -1781,8 +1781,12 @@ test_granted_other_source_slow_memory, test_recall_ack_with_beat and
 test_flush_ack_with_beat, which failed in all three builds before the
 intake checked a granted resend against its own source's grants and a
 beat beside its agent's clean reply was dropped by source.
-test_read_bw_one_class_cold (0.843 on seeds 1 to 3) and test_read_bw_walk
-(0.582 to 0.649 on seeds 1 to 6) miss the read-bandwidth target and are
+test_read_bw_one_class_cold missed the read-bandwidth target (0.843 on
+seeds 1 to 3) until a read that misses the directory cache read its line
+ahead, and passes now (1.000 on seeds 1 to 8). test_err_count and the
+trackers' unit bench were aimed again at what they test, because the read
+ahead moved their timing. test_read_bw_walk (0.565 to 0.756 on seeds 1 to
+8) and test_read_bw_walk_all (0.514 to 0.674) miss the target and are
 listed there.
 
 Directed tests from the model findings
