@@ -328,8 +328,9 @@ module pvh_top
   logic dat_in_is_operand;
 
   // Core reset, not reset itself because it is the reset. The units but
-  // pvh_ras take it, so the pin drives only this register, pvh_ras and the
-  // output gate, and hold repair can delay the pin at no setup cost.
+  // pvh_ras take it, so their reset tree starts at a register instead of
+  // the pin's late input delay, and the pin drives only this register,
+  // pvh_ras and the output gate.
   logic core_rst_n_r;
 
   always_ff @(posedge i_clk) begin
