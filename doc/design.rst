@@ -2639,10 +2639,11 @@ Reset and initialization
 In reset no port accepts a transfer and no credit is issued. pvh_ras takes
 its reset from i_rst_n, because APB must work from the first cycle after
 reset. Every other unit takes it from core_rst_n_r, a register in pvh_top
-that follows i_rst_n a cycle later. The reset pin then drives only that
-register, pvh_ras and the output gate, so the layout can add hold delay on
-the short path from the pin to the outputs without slowing the setup paths
-through the large reset tree of the units.
+that follows i_rst_n a cycle later. The large reset tree of the units then
+starts at a register, not at the pin's 500 ps input delay, and the pin
+drives only that register, pvh_ras and the output gate. The gate's paths
+from the pin to the outputs run from port to port, and the constraints
+check them for setup only (see the interface's reset section).
 
 The units' valid, ready and credit registers take their reset value only at
 a clock edge, and a cycle late, so pvh_top gates each of these outputs with
@@ -2660,8 +2661,8 @@ After reset software programs DIR_BASE, DIR_BLOCKS, SLICE, the HASH masks and th
 reservations, starts the sweep, which writes every directory block with I
 entries, waits for it, and sets enable. Only then does the home grant its
 inbound credits and accept I/O transfers. A reset in mid-traffic discards
-every transaction, so the agents and memory are reset with the home, and the
-carve-out must be swept again.
+every transaction, so the agents, memory and the I/O and APB masters are
+reset with the home, and the carve-out must be swept again.
 
 Stashing
 --------
