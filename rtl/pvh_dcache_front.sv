@@ -1,8 +1,10 @@
 // Front of the directory-cache pipeline. D0 takes the tracker pass, or else a
-// scrub pass, when its set has nothing in D1 to D3 or in a write buffer, and
-// reads the tags and the way state. D1 compares copy A's raw tags, picks the
-// hit or a victim, and reads the data word from the hit way's bank. D1 holds
-// for a cycle when a D3 write or the fill path needs the bank it reads.
+// scrub pass, when its set has nothing in D1 to D3, and reads the tags and
+// the way state. A scrub pass also waits for a write of its set in a write
+// buffer. D1 compares copy A's raw tags, picks the hit or a victim, and
+// reads the data word from the hit way's bank. D1 holds for a cycle when a
+// D3 write or the fill path needs the bank it reads, and while a write of
+// its own set is still buffered.
 module pvh_dcache_front
   import pvh_pkg::*;
 #(
@@ -98,6 +100,7 @@ module pvh_dcache_front
   dset_t scrub_set;
   logic pass_busy;
   logic scrub_busy;
+  bank_vec_t pass_buffered;
   logic hold;
   logic hold_early;
   data_bank_t d3_bank;
@@ -118,6 +121,8 @@ module pvh_dcache_front
   dset_t d0_set;
 
   // D1
+  bank_vec_t d1_buffered_r;
+  logic hold_buffered;
   logic d1_valid_r;
   logic d1_scrub_r;
   logic d1_first_r;
@@ -136,6 +141,7 @@ module pvh_dcache_front
   logic [1:0][PLRU_W-1:0] d1_snap_plru_r;
   way_vec_t d1_valid_ways;
   way_vec_t d1_dirty;
+  way_vec_t d1_dirty_late;
   way_vec_t d1_pending;
   way_vec_t d1_evicting;
   way_vec_t d1_protected;
@@ -212,7 +218,11 @@ module pvh_dcache_front
     d3_set_copy_r <= d2_set_copy_r;
   end
 
-  // Stall rule 1
+  // Stall rule 1. A tracker pass does not wait for a write of its set in a
+  // write buffer. The buffer nearly always drains in the cycle of the take,
+  // and D1 holds in the rare case that it has not, so one set takes a pass
+  // every four cycles rather than five. The buffer compare only goes into
+  // a register. A scrub pass still waits for the buffer.
   always_comb begin
     pass_busy = (d1_valid_r && (d1_set_r == pass_set)) ||
         (i_d2_valid && (d2_set_copy_r == pass_set)) || (i_d3_valid && (d3_set_copy_r == pass_set));
@@ -220,7 +230,7 @@ module pvh_dcache_front
         (i_d2_valid && (d2_set_copy_r == scrub_set)) ||
         (i_d3_valid && (d3_set_copy_r == scrub_set));
     for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
-      pass_busy  = pass_busy || (i_wb_full[bank] && (i_wb_set[bank] == pass_set));
+      pass_buffered[bank] = i_wb_full[bank] && (i_wb_set[bank] == pass_set);
       scrub_busy = scrub_busy || (i_wb_full[bank] && (i_wb_set[bank] == scrub_set));
     end
   end
@@ -230,12 +240,17 @@ module pvh_dcache_front
   assign d3_bank = data_bank(set_t'(i_d3_set), i_d3_way);
   assign write_blocked = i_d3_may_write && i_wb_full[d3_bank];
   assign hold_write = write_blocked && rd_want_bank[d3_bank];
-  assign hold = d1_valid_r && (hold_write || i_data_hold_req);
+  assign hold = d1_valid_r && (hold_write || i_data_hold_req || hold_buffered);
+
+  // D1 also holds while a write of its own set is still buffered, so it
+  // never reads a word older than that write
+  assign hold_buffered = ((d1_buffered_r & i_wb_full) != '0);
 
   // Early hold for D0. It assumes that a tracker pass hits in any valid way
   // that is not pending, so it covers the hold without the tag compare.
   // When it is set and D1 goes on after all, D0 takes nothing for a cycle.
-  assign hold_early = d1_valid_r && ((write_blocked && rd_may_bank[d3_bank]) || i_data_hold_req);
+  assign hold_early = d1_valid_r &&
+      ((write_blocked && rd_may_bank[d3_bank]) || i_data_hold_req || hold_buffered);
 
   // Every pass in flight may queue one error record
   assign err_room = (32'(i_err_count) + 32'(d1_valid_r) + 32'(i_d2_valid) + 32'(i_d3_valid)) <
@@ -285,16 +300,18 @@ module pvh_dcache_front
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      d1_valid_r <= 1'b0;
-      d1_scrub_r <= 1'b0;
-      d1_first_r <= 1'b0;
-      d1_kill_r  <= 1'b0;
+      d1_valid_r    <= 1'b0;
+      d1_scrub_r    <= 1'b0;
+      d1_first_r    <= 1'b0;
+      d1_kill_r     <= 1'b0;
+      d1_buffered_r <= '0;
     end else begin
       d1_valid_r <= take || hold;
       d1_first_r <= take_pass;
       d1_kill_r  <= hold && d1_dead;
       if (!hold) begin
-        d1_scrub_r <= take_scrub;
+        d1_scrub_r    <= take_scrub;
+        d1_buffered_r <= pass_pick ? pass_buffered : '0;
       end
     end
   end
@@ -340,19 +357,32 @@ module pvh_dcache_front
   // ---------------------------------------------------------------------
 
   assign d1_valid_ways = d1_snap_valid_r[d1_scrub_r];
-  assign d1_dirty      = d1_snap_dirty_r[d1_scrub_r];
+  assign d1_dirty      = d1_snap_dirty_r[d1_scrub_r] | d1_dirty_late;
   assign d1_pending    = d1_snap_pending_r[d1_scrub_r];
   assign d1_evicting   = d1_snap_evicting_r[d1_scrub_r];
   assign d1_protected  = d1_snap_protected_r[d1_scrub_r];
   assign d1_plru       = d1_snap_plru_r[d1_scrub_r];
 
-  assign o_tag_valid   = d1_valid_ways;
-  assign o_tag         = d1_tag_r;
+  // A write of the set still buffered at the take may come from the D3 pass
+  // of the cycle before, whose dirty flag reaches the way state a cycle late,
+  // after the snapshot. The buffer's bank names the way, so D1 marks it
+  // dirty itself. A scrub pass waits for the buffer and never needs this.
+  always_comb begin
+    d1_dirty_late = '0;
+    for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
+      if (d1_buffered_r[bank]) begin
+        d1_dirty_late[WAY_W'(bank>>1)^d1_key_r] = 1'b1;
+      end
+    end
+  end
+
+  assign o_tag_valid = d1_valid_ways;
+  assign o_tag       = d1_tag_r;
 
   // The kill and the bad address flag name the tracker pass taken in the
   // cycle before
-  assign d1_kill_now   = d1_first_r && i_pass_kill;
-  assign d1_dead       = d1_kill_r || d1_kill_now;
+  assign d1_kill_now = d1_first_r && i_pass_kill;
+  assign d1_dead     = d1_kill_r || d1_kill_now;
 
   always_comb begin
     d1_pass = d1_pass_r;
@@ -388,7 +418,7 @@ module pvh_dcache_front
     assign rd_want_bank[bank] = (d1_set_r[0] == BANK[0]) && rd_want[BANK[DATA_BANK_W-1:1]^d1_key_r];
     assign rd_may_bank[bank] = (d1_set_r[0] == BANK[0]) &&
         rd_may_want[BANK[DATA_BANK_W-1:1]^d1_key_r];
-    assign rd_en[bank] = rd_want_bank[bank] && !i_data_hold_req &&
+    assign rd_en[bank] = rd_want_bank[bank] && !i_data_hold_req && !hold_buffered &&
         !(write_blocked && (d3_bank == BANK));
   end
 

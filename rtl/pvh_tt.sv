@@ -201,7 +201,8 @@ module pvh_tt
   tvec_t cand_hold;
 
   pvh_tt_pass #(
-      .TRACKERS(TRACKERS)
+      .TRACKERS(TRACKERS),
+      .SETS    (SETS)
   ) u_pass (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -1,16 +1,18 @@
 // Pass scheduling. Trackers that want a pass are arbitrated round robin into
-// a registered pick, and the pick's pass is loaded into one registered
-// candidate for D0 when the candidate frees. When no pick waits, a new
-// tracker's first lookup is offered to D0 straight from the allocation
-// register while the candidate is empty, and otherwise goes into the
-// candidate. The compare and the address check of that lookup come in the
-// same cycle, so a chained tracker's pass is killed and a bad address is
-// flagged in the cycle after its take.
+// a registered pick, which is loaded into one registered candidate for D0,
+// and the arbiter skips trackers whose set will still be in D1 to D3 when
+// their pass gets there. A new tracker's first lookup goes to D0 straight
+// from the allocation register while the candidate is empty, or into the
+// candidate or the pick when its set is free, and otherwise asks the
+// arbiter. Its compare and address check come in the same cycle, so a
+// chained tracker's pass is killed and a bad address flagged a cycle after
+// the take.
 module pvh_tt_pass
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
 #(
-    parameter int unsigned TRACKERS = FULL_TRACKERS
+    parameter int unsigned TRACKERS = FULL_TRACKERS,
+    parameter int unsigned SETS     = FULL_SETS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,7 +29,7 @@ module pvh_tt_pass
     input logic     i_new_bad,
     input logic     i_link,
 
-    // Candidate to D0. The kill and the bad address flag apply to the pass
+    // Offer to D0. The kill and the bad address flag apply to the pass
     // taken one cycle earlier.
     output logic  o_pass_valid,
     input  logic  i_pass_ready,
@@ -41,71 +43,220 @@ module pvh_tt_pass
     output logic [TRACKERS-1:0] o_cand_hold
 );
 
-  localparam int unsigned ID_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+  // Set bits of a line address, the low bits of its block index
+  localparam int unsigned SET_LSB = HASH_W + ENT_IDX_W;
+  // A set taken into D0 is busy for the next three cycles. A pick reaches D0
+  // two cycles after it is arbitrated, and a new lookup put into the
+  // candidate one cycle after, so these many past takes still matter.
+  localparam int unsigned PICK_TOOK = 1;
+  localparam int unsigned NEW_TOOK = 2;
+  // Cycles the arbiter's head may wait for its set before new lookups queue
+  // behind it
+  localparam int unsigned HEAD_WAIT = 4;
+  localparam int unsigned HEAD_WAIT_W = $clog2(HEAD_WAIT + 1);
 
+  typedef logic [SET_W-1:0] pset_t;
+  typedef logic [TRACKERS-1:0] tvec_t;
+
+  // Offer and candidate
   logic cand_valid_r;
   pass_t cand_r;
   logic cand_doomed_r;
   logic cand_bad_r;
-  logic direct;
+  pset_t cand_set;
   logic take;
   logic take_doomed;
   logic take_bad;
   logic cand_free;
-  logic new_load;
   logic kill_r;
   logic bad_r;
+
+  // New lookup
   pass_t new_pass;
-  logic [TRACKERS-1:0] arb_req;
-  logic [TRACKERS-1:0] arb_grant;
-  logic [ID_W-1:0] arb_index;
+  pset_t new_set;
+  logic new_go;
+  logic direct;
+  logic new_busy;
+  logic new_first;
+  logic new_load;
+  logic new_park;
+  tvec_t new_onehot;
+
+  // Sets taken
+  logic [NEW_TOOK-1:0] took_valid_r;
+  pset_t [NEW_TOOK-1:0] took_set_r;
+
+  // Arbiter and pick
+  tvec_t arb_req;
+  tvec_t set_busy;
+  tvec_t arb_ok;
+  tvec_t above_r;
+  tvec_t head;
+  tvec_t arb_grant;
   logic arb_valid;
+  logic head_ok;
+  pset_t arb_set;
+  logic [HEAD_WAIT_W-1:0] head_wait_r;
+  logic [HEAD_WAIT_W-1:0] head_wait_nxt;
+  logic held_r;
   logic pick_valid_r;
-  logic [TRACKERS-1:0] pick_r;
+  tvec_t pick_r;
+  pset_t pick_set_r;
+  logic pick_yield_r;
   logic pick_load;
   logic pick_free;
   pass_t pick_pass;
 
-  // The offer to D0 is the candidate, or else the new lookup
-  assign direct      = !cand_valid_r && !pick_valid_r && i_alloc_valid;
+  assign new_set     = i_alloc.addr[SET_LSB+:SET_W];
+  assign cand_set    = cand_r.addr[SET_LSB+:SET_W];
+
+  // ---------------------------------------------------------------------
+  // Offer
+  // ---------------------------------------------------------------------
+
+  // The offer to D0 is the candidate, or else the new lookup. The new
+  // lookup stays out of the way of a pick that has already let one go
+  // first and of an arbiter head that has waited long, and only registers
+  // decide that, so nothing new reaches the D0 ready.
+  assign new_go      = i_alloc_valid && !held_r && (!pick_valid_r || !pick_yield_r);
+  assign direct      = !cand_valid_r && new_go;
   assign take        = (cand_valid_r || direct) && i_pass_ready;
   assign take_doomed = cand_valid_r ? cand_doomed_r : i_link;
   assign take_bad    = cand_valid_r ? cand_bad_r : i_new_bad;
   assign cand_free   = !cand_valid_r || take;
-  assign pick_load   = cand_free && pick_valid_r;
-  assign pick_free   = !pick_valid_r || pick_load;
-  assign new_load    = cand_free && !pick_valid_r && i_alloc_valid && !(direct && take);
-  assign o_bypass    = cand_free && !pick_valid_r && i_alloc_valid;
-  assign o_grant     = pick_load ? pick_r : '0;
 
-  // A picked tracker keeps its request until its pass is loaded, so the
-  // pick never goes stale, and the tracker loaded now is not picked again
+  // A new lookup whose set is busy a cycle from now, or that shares the
+  // pick's set, asks the arbiter instead of taking the candidate
   always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !o_grant[t];
+    new_busy = cand_valid_r && (cand_set == new_set);
+    for (int unsigned age = 0; age < NEW_TOOK; age++) begin
+      new_busy = new_busy || (took_valid_r[age] && (took_set_r[age] == new_set));
     end
   end
 
-  pvh_arb_rr #(
-      .N(TRACKERS)
-  ) u_pass_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (arb_req),
-      .i_advance(pick_free),
-      .o_grant  (arb_grant),
-      .o_index  (arb_index),
-      .o_valid  (arb_valid)
-  );
+  assign new_first = new_go && !new_busy && (!pick_valid_r || (new_set != pick_set_r));
+  assign new_load = cand_free && new_first && !(direct && take);
+  assign pick_load = cand_free && pick_valid_r && !new_load;
+  assign pick_free = !pick_valid_r || pick_load;
+  assign o_bypass = (direct && take) || new_load;
+  assign o_grant = pick_load ? pick_r : '0;
 
-  // The pick is registered to keep the arbiter apart from the wide mux
+  // Otherwise the new lookup may take a free pick when no tracker asks for a
+  // pass, if its set is free two cycles from now. Its tracker is written with the
+  // request in this cycle, so the pick finds it in the next.
+  assign new_park = pick_free && (arb_req == '0) && new_go && !o_bypass && !i_link &&
+      !(took_valid_r[0] && (took_set_r[0] == new_set)) && !(cand_valid_r && (cand_set == new_set)) &&
+      !(pick_valid_r && (pick_set_r == new_set));
+
+  always_comb begin
+    new_onehot = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      new_onehot[t] = (i_alloc_tracker == trk_t'(t));
+    end
+  end
+
+  // Sets of the last takes. A killed pass leaves the pipeline in D1 and
+  // does not count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      took_valid_r <= '0;
+      took_set_r   <= '0;
+    end else begin
+      took_valid_r[0] <= take && !take_doomed;
+      took_set_r[0]   <= cand_valid_r ? cand_set : new_set;
+      for (int unsigned age = 1; age < NEW_TOOK; age++) begin
+        took_valid_r[age] <= took_valid_r[age-1];
+        took_set_r[age]   <= took_set_r[age-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Arbiter
+  // ---------------------------------------------------------------------
+
+  // A picked tracker keeps its request until its pass is loaded, so the
+  // pick never goes stale, and it stays out of the arbiter meanwhile
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      pset_t set;
+      set = i_line[t][SET_LSB+:SET_W];
+      arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !pick_r[t];
+      set_busy[t] = (pick_valid_r && (set == pick_set_r)) ||
+          (cand_valid_r && (set == cand_set)) || (new_go && (set == new_set));
+      for (int unsigned age = 0; age < PICK_TOOK; age++) begin
+        set_busy[t] = set_busy[t] || (took_valid_r[age] && (set == took_set_r[age]));
+      end
+    end
+  end
+
+  assign arb_ok = arb_req & ~set_busy;
+
+  // Round robin from the pointer. The first request from the pointer is the
+  // head, and the pointer stays on a head whose set is busy while trackers
+  // of free sets go ahead of it. No later tracker of the head's set can go
+  // first, so the head is picked once its set frees.
+  assign head = TRACKERS'(round_robin_onehot(PICK_W'(arb_req), PICK_W'(above_r)));
+  assign arb_grant = TRACKERS'(round_robin_onehot(PICK_W'(arb_ok), PICK_W'(above_r)));
+  assign arb_valid = (arb_ok != '0);
+  assign head_ok = ((head & arb_ok) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      above_r <= '1;
+    end else if (pick_free && (arb_req != '0)) begin
+      above_r <= head_ok ? TRACKERS'(prefix_or(PICK_W'(head)) << 1) :
+          TRACKERS'(prefix_or(PICK_W'(head)));
+    end
+  end
+
+  // Head's wait. New lookups can keep the head's set busy, so after
+  // HEAD_WAIT cycles they ask the arbiter until the head is picked.
+  always_comb begin
+    if ((arb_req == '0) || (pick_free && head_ok)) begin
+      head_wait_nxt = '0;
+    end else if (head_wait_r == HEAD_WAIT_W'(HEAD_WAIT)) begin
+      head_wait_nxt = head_wait_r;
+    end else begin
+      head_wait_nxt = head_wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_wait_r <= '0;
+      held_r <= 1'b0;
+    end else begin
+      head_wait_r <= head_wait_nxt;
+      held_r <= (head_wait_nxt == HEAD_WAIT_W'(HEAD_WAIT));
+    end
+  end
+
+  always_comb begin
+    arb_set = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (arb_grant[t]) begin
+        arb_set = arb_set | i_line[t][SET_LSB+:SET_W];
+      end
+    end
+  end
+
+  // The pick is registered to keep the arbiter apart from the wide mux. It
+  // lets at most one new lookup into the candidate ahead of it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       pick_r <= '0;
+      pick_set_r <= '0;
+      pick_yield_r <= 1'b0;
     end else if (pick_free) begin
-      pick_valid_r <= arb_valid;
-      pick_r <= arb_grant;
+      pick_valid_r <= arb_valid || new_park;
+      pick_r <= new_park ? new_onehot : arb_grant;
+      pick_set_r <= new_park ? new_set : arb_set;
+      pick_yield_r <= 1'b0;
+    end else if (new_load) begin
+      pick_yield_r <= 1'b1;
     end
   end
 
@@ -141,6 +292,10 @@ module pvh_tt_pass
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Candidate
+  // ---------------------------------------------------------------------
+
   // New tracker's lookup. Its bad address flag is left out of the pass and
   // follows the take by a cycle, which keeps the address check off the
   // path into D1.
@@ -161,8 +316,8 @@ module pvh_tt_pass
           ahead: 1'b0
       };
 
-  // Candidate. A new lookup that was not taken keeps its compare result
-  // and its bad address flag beside it.
+  // A new lookup that was not taken keeps its compare result and its bad
+  // address flag beside it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
@@ -175,13 +330,13 @@ module pvh_tt_pass
       kill_r <= take && take_doomed;
       bad_r  <= take && take_bad;
       if (cand_free) begin
-        cand_valid_r <= pick_valid_r || new_load;
-        cand_doomed_r <= !pick_valid_r && i_link;
-        cand_bad_r <= !pick_valid_r && i_new_bad;
-        if (pick_valid_r) begin
-          cand_r <= pick_pass;
-        end else if (new_load) begin
+        cand_valid_r <= new_load || pick_load;
+        cand_doomed_r <= new_load && i_link;
+        cand_bad_r <= new_load && i_new_bad;
+        if (new_load) begin
           cand_r <= new_pass;
+        end else if (pick_load) begin
+          cand_r <= pick_pass;
         end
       end
     end
@@ -205,14 +360,14 @@ module pvh_tt_pass
     end
   end
 
-  logic unused_arb;
-  assign unused_arb = ^{arb_index, i_alloc.qos, i_alloc.pool};
+  logic unused_alloc;
+  assign unused_alloc = ^{i_alloc.qos, i_alloc.pool};
 
   // ---------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [TRACKERS-1:0] arb_live;
+  tvec_t arb_live;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
@@ -220,10 +375,12 @@ module pvh_tt_pass
     end
   end
 
+  // The candidate is held until D0 takes it. A new lookup offered straight
+  // from the allocation register is offered for that cycle only.
   a_pass_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pass_valid && !i_pass_ready |=> o_pass_valid && $stable(
-      o_pass
+      cand_valid_r && !i_pass_ready |=> cand_valid_r && $stable(
+      cand_r
   ));
   a_kill_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_kill |-> $past(
@@ -240,6 +397,22 @@ module pvh_tt_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_bad |-> $past(
       o_pass_valid && i_pass_ready
   ));
+  // The pick and the candidate are of different sets, and the pick's set
+  // follows its tracker's line
+  a_pick_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r && cand_valid_r |-> (pick_set_r != cand_set));
+  a_pick_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> (pick_set_r == pick_pass.addr[SET_LSB+:SET_W]));
+  a_grant_free_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (arb_grant & set_busy) == '0);
+  // A pick lets one new lookup go first, and none goes ahead of a head
+  // that has waited long
+  a_yield_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_yield_r |-> !new_load);
+  a_held_no_bypass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !o_bypass);
 `endif
 
 endmodule
