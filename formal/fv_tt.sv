@@ -52,10 +52,12 @@ module fv_tt
 );
 
   localparam int unsigned ID_W = $clog2(TRACKERS);
-  localparam int unsigned WAIT_W = 4;
-  // Cycles with D0 ready within which a tracker at the head of its line is
-  // offered as a pass
-  localparam int unsigned OFFER_BOUND = TRACKERS + 2;
+  localparam int unsigned WAIT_W = 6;
+  // Cycles with D0 ready within which a tracker at the head of its line, or
+  // any pass request, is offered to D0. HEAD_WAIT is pvh_tt_pass's. Every
+  // pass of the harness is in one set, the worst case for the set masks.
+  localparam int unsigned HEAD_WAIT = 4;
+  localparam int unsigned OFFER_BOUND = TRACKERS * (HEAD_WAIT + 4) + 3;
 
   typedef logic [ID_W-1:0] id_t;
   typedef logic [TRACKERS-1:0] tvec_t;

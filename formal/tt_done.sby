@@ -1,10 +1,11 @@
 # pvh_tt at 4 trackers on two lines: once every reply is in, the tracker
 # asks for its RESOLVE or RECOVER pass in the next cycle, any pass request
-# reaches D0 within TRACKERS + 2 cycles in which D0 is ready, and a tracker
-# whose needs are all met is granted completion within TRACKERS cycles
+# reaches D0 within TRACKERS * 8 + 3 cycles in which D0 is ready, and a
+# tracker whose needs are all met is granted completion within TRACKERS
+# cycles
 [options]
 mode bmc
-depth 22
+depth 48
 timeout 560
 
 [engines]

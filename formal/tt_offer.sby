@@ -1,8 +1,8 @@
 # pvh_tt at 4 trackers on two lines: a tracker at the head of its line is
-# offered to D0 within TRACKERS + 2 cycles in which D0 is ready
+# offered to D0 within TRACKERS * 8 + 3 cycles in which D0 is ready
 [options]
 mode bmc
-depth 22
+depth 48
 timeout 560
 
 [engines]

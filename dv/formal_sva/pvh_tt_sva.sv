@@ -63,7 +63,9 @@ module pvh_tt_sva
     input logic [TRACKERS-1:0] o_dat_expect
 );
 
-  localparam int unsigned OFFER_BOUND = TRACKERS + 2;
+  // HEAD_WAIT is pvh_tt_pass's
+  localparam int unsigned HEAD_WAIT = 4;
+  localparam int unsigned OFFER_BOUND = TRACKERS * (HEAD_WAIT + 4) + 3;
   localparam int unsigned ID_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
 
   typedef logic [TRACKERS-1:0] tvec_t;
