@@ -267,7 +267,11 @@ module tb_tt;
   int exp_to_rec = -1;
   int first_take = -1;
   bit exp_bypass = 0;
+  bit exp_no_bypass = 0;
   int exp_bypass_trk = 0;
+  // Sets of the passes taken one and two cycles ago that D1 did not kill
+  bit took_v[2];
+  int took_set[2];
   int first_presented                                                                [TRACKERS];
   bit exp_pass_bad = 0;
   int direct_take = -1;
@@ -280,6 +284,7 @@ module tb_tt;
   int n_doomed = 0;
   int n_bypass = 0;
   int n_direct = 0;
+  int n_new_busy = 0;  // new lookups kept out of the candidate by a busy set
   int n_back_to_back = 0;
   int n_bad_alone = 0;
   int n_park = 0;
@@ -358,6 +363,11 @@ module tb_tt;
     mem  = idx * 64;
     base = longint'(cfg.dir_base);
     return (mem >= base) && (mem < base + longint'(cfg.dir_blocks) * 64);
+  endfunction
+
+  // Set of a line in the directory cache, the low bits of its block index
+  function automatic int set_of(line_addr_t a);
+    return int'((longint'(a) >> (HASH_W + ENT_IDX_W)) % longint'(SETS));
   endfunction
 
   function automatic bit met_of(int k);
@@ -485,6 +495,8 @@ module tb_tt;
     exp_rsp_rec = 0;
     exp_kill = 0;
     exp_bypass = 0;
+    exp_no_bypass = 0;
+    took_v = '{0, 0};
     exp_pass_bad = 0;
     direct_take = -1;
     exp_to_count = 0;
@@ -1534,6 +1546,7 @@ module tb_tt;
     if (first_take >= 0 && m[first_take].wait_pred) exp_kill = 1;
     first_take = -1;
     if (pass_kill != exp_kill) fail($sformatf("kill %0d, expected %0d", pass_kill, exp_kill));
+    if (pass_kill) took_v[0] = 0;
     if (pass_bad != exp_pass_bad) begin
       fail($sformatf("bad address flag %0d, expected %0d", pass_bad, exp_pass_bad));
     end
@@ -1620,28 +1633,40 @@ module tb_tt;
       to_pend = lowest;
     end
 
-    // D. The new tracker's lookup went straight to the candidate
+    // D. The new tracker's lookup went straight to the candidate, or its set
+    // was busy and it did not
     if (exp_bypass) begin
       if (!pass_valid || int'(pass.trk) != exp_bypass_trk || pass.kind != PASS_LOOKUP) begin
         fail($sformatf("lookup of new tracker %0d not offered the next cycle", exp_bypass_trk));
       end else n_bypass++;
     end
+    if (exp_no_bypass) begin
+      if (pass_valid && int'(pass.trk) == exp_bypass_trk) begin
+        fail($sformatf("lookup of new tracker %0d offered the next cycle while its set was busy",
+                       exp_bypass_trk));
+      end else n_new_busy++;
+    end
 
     // E. Inputs of this cycle, in the order the rules apply them. The new
     // lookup is offered straight from the allocation register when the
-    // candidate is empty, and goes into the candidate when it frees.
+    // candidate is empty, and goes into the candidate when it frees unless
+    // its set will still be busy in the next cycle: taken in one of the last
+    // two cycles, or the candidate's own set.
     begin
       bit cand_valid;
       bit direct;
       bit competing;
+      bit busy;
+      bit to_cand;
       direct = alloc_valid && pass_valid && pass.trk == alloc_tracker;
       cand_valid = pass_valid && !direct;
       competing = 0;
       for (int k = 0; k < TRACKERS; k++) begin
-        if (m[k].live && m[k].due && m[k].due_from <= t && m[k].alloc_cycle != t - 1 &&
+        if (m[k].live && m[k].due && m[k].due_from <= t &&
             !(pass_valid && int'(pass.trk) == k && !m[k].doomed)) begin
           // A doomed first lookup in the candidate does not stand for the
-          // lookup its tracker asks for after its wake-up
+          // lookup its tracker asks for after its wake-up. A tracker written
+          // in the cycle before may already hold the pick.
           competing = 1;
         end
       end
@@ -1650,8 +1675,13 @@ module tb_tt;
                        alloc_tracker));
       end
       if (direct) n_direct++;
-      exp_bypass = alloc_valid &&
-          ((direct && !pass_ready) || (!direct && cand_valid && pass_ready && !competing));
+      busy = (took_v[0] && took_set[0] == set_of(alloc.addr)) ||
+          (took_v[1] && took_set[1] == set_of(alloc.addr)) ||
+          (cand_valid && set_of(pass.addr) == set_of(alloc.addr));
+      to_cand = alloc_valid && !competing &&
+          ((direct && !pass_ready) || (!direct && cand_valid && pass_ready));
+      exp_bypass = to_cand && !busy;
+      exp_no_bypass = to_cand && busy;
       exp_bypass_trk = int'(alloc_tracker);
     end
 
@@ -1786,6 +1816,10 @@ module tb_tt;
 
     // Pass taken into D0
     direct_take = -1;
+    took_v[1] = took_v[0];
+    took_set[1] = took_set[0];
+    took_v[0] = pass_valid && pass_ready;
+    took_set[0] = set_of(pass.addr);
     if (pass_valid && pass_ready && alloc_valid && pass.trk == alloc_tracker) begin
       // Straight from the allocation register, before its compare decides.
       // The tracker is written at the end of this cycle.
@@ -2091,7 +2125,9 @@ module tb_tt;
   endfunction
 
   initial begin
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
+    // At 64 agents a beat dropped while other agents still owe data is rare
+    // enough that 40,000 cycles often miss it
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = COARSE ? 80000 : 40000;
     rst_n = 0;
     cfg = '0;
     cfg.enable = 1;
@@ -2159,7 +2195,7 @@ module tb_tt;
         n_beat_drop_owner == 0 || n_beat_drop_recall == 0 || n_beat_drop_owed == 0 ||
         n_beat_with_kept == 0 ||
         n_stray_not_owed == 0 || n_stray_not_owner == 0 ||
-        n_direct == 0 || n_back_to_back == 0 || n_bad_alone == 0 || n_stash_final == 0 ||
+        n_direct == 0 || n_new_busy == 0 || n_back_to_back == 0 || n_bad_alone == 0 || n_stash_final == 0 ||
         n_stash_kept == 0 || n_stash_dropped == 0 || n_stash_cancel == 0 ||
         n_stash_wrong_agent == 0 || n_stash_not_waiting == 0 || n_stash_wrong_trk == 0 ||
         n_stash_second == 0 ||
@@ -2181,6 +2217,7 @@ module tb_tt;
              n_amo, n_io, n_rsp_err, n_bad, n_relook, n_relook_kept);
     $display("lookups offered from the allocation register %0d, same line back to back %0d",
              n_direct, n_back_to_back);
+    $display("new lookups kept out of the candidate by a busy set %0d", n_new_busy);
     $display("bad lines checked beside a live tracker of the same line %0d", n_bad_alone);
     $display("timeouts counted %0d (several in a cycle %0d times) recorded %0d", n_timeout_count,
              n_timeout_multi, n_timeout);
