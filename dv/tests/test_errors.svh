@@ -30,9 +30,10 @@ class hn_test_errors extends hn_test_base;
   localparam int SCRUB_BOUND = 400000;
   localparam int SCRUB_SETTLE = 20000;
   // Refused cycles after which a scrub pass goes ahead of the tracker pass,
-  // and the most a scrub pass may be refused behind a stream to one set
+  // and the most a scrub pass may be refused behind a stream of passes
   localparam int SCRUB_TURN_WAIT = 16;
   localparam int SCRUB_TURN_BOUND = 24;
+  localparam int STREAM_SETS = 6;
   localparam int OWNER_REPLY_DELAY = 30000;
 
   logic [31:0] cnt_base[ERR_TYPES];
@@ -799,10 +800,12 @@ class hn_test_errors extends hn_test_base;
   // Scrubber
   // ---------------------------------------------------------------------
 
-  // Traffic on the 8 blocks of one set keeps a tracker pass waiting at D0
-  // for its set in nearly every cycle. Every scrub pass must still be taken
-  // within SCRUB_TURN_BOUND refused cycles, and some must have waited
-  // SCRUB_TURN_WAIT cycles beside a tracker pass, or the case was not met.
+  // Traffic on the 8 blocks of each of STREAM_SETS sets keeps a tracker
+  // pass on offer at D0 in nearly every cycle. One set alone cannot fill D0,
+  // because the pass scheduler only offers passes of free sets. Every scrub
+  // pass must still be taken within SCRUB_TURN_BOUND refused cycles, and
+  // some must have waited SCRUB_TURN_WAIT cycles beside a tracker pass, or
+  // the case was not met.
   task scrub_behind_stream();
     hn_rng r;
     hn_op ops[$];
@@ -814,7 +817,9 @@ class hn_test_errors extends hn_test_base;
     int crowded;
     int taken;
     r = new(seed * 61 + 5);
-    for (int k = 0; k < WAYS; k++) blks.push_back(3 + longint'(k) * cfg.sets);
+    for (int set_index = 0; set_index < STREAM_SETS; set_index++) begin
+      for (int k = 0; k < WAYS; k++) blks.push_back(3 + set_index + longint'(k) * cfg.sets);
+    end
     foreach (blks[k]) begin
       hn_op op;
       op = mk(AOP_LOAD, k % cfg.agents, bl(blks[k], 0));
@@ -831,7 +836,7 @@ class hn_test_errors extends hn_test_base;
         int   p;
         p  = int'(r.below(100));
         op = mk(p < 50 ? AOP_LOAD : (p < 80 ? AOP_STORE : AOP_EVICT), a,
-                bl(blks[r.below(WAYS)], int'(r.below(16))));
+                bl(blks[r.below(blks.size())], int'(r.below(16))));
         op.dword = dword_idx_t'(r.below(8));
         env.push(op);
         ops.push_back(op);
