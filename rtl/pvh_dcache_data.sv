@@ -279,7 +279,8 @@ module pvh_dcache_data
   a_one_engine_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(vrd_gnt) && $onehot0(fwr_gnt));
 
-  // Stall rule 1 keeps a set with a buffered write out of D1
+  // No read of a set with a buffered write. D1's set gets no new write,
+  // and D1 holds while a write buffered before its take is still there.
   for (genvar bank = 0; bank < DATA_BANKS; bank++) begin : g_a_bank
     a_read_not_buffered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -248,8 +248,9 @@ module pvh_dcache_state
             end
           end
 
-          // Written back one cycle after D3, still ahead of the next pass of
-          // the set, which waits for the write buffer
+          // Marked one cycle after D3, after the snapshot of a pass of the
+          // set taken in that cycle. That pass's D1 marks the way itself
+          // from the write buffer.
           if (dirty_upd_r && (SET_W'(set) == dirty_set_r) && (dirty_way_r == WAY_W'(way))) begin
             dirty_r[set][way] <= 1'b1;
           end
