@@ -707,8 +707,8 @@ parallel, pvh_tt writes the tracker from that register, pvh_data clears the
 slot, the line is compared with the tail of every chain, the line is
 checked against the slice hash and the directory range, and the first
 LOOKUP goes to D0. The lookup is offered to D0 straight from the register
-when the pass candidate is empty and no pick waits, and otherwise goes into
-the candidate or to the pass arbiter.
+when the pass candidate is empty, and otherwise goes into the candidate, the
+pick register or the pass arbiter (see "Pass scheduling" below).
 
 The slot clear is the one path that still starts from the pick, which
 pvh_data registers on entry, so the clear lands in the same cycle as the
@@ -842,7 +842,8 @@ pvh_tt keeps together with its update.
      - free list, line and request registers, and the bad-address check and
        the line compare of the allocation register
    * - pvh_tt_pass
-     - pass arbiter and the registered candidate, its bypass and kill
+     - pass arbiter with its set masks, the pick and the registered
+       candidate, the new lookup's bypass and kill
    * - pvh_tt_done
      - reply checking, readiness, the look-up after a recovery, and the
        completion, atomic and I/O arbiters with their output registers
@@ -874,8 +875,7 @@ into the candidate. The pass arbiter therefore writes a registered pick,
 and the pick's pass is loaded into the candidate when the candidate is free,
 which keeps the 64-way choice and the wide pass multiplexer in separate
 cycles. A woken lookup, a replay or a RESOLVE pass reaches D0 one cycle
-later than it would with a single stage. A new tracker's first lookup still
-goes straight into the candidate whenever no pick is waiting.
+later than it would with a single stage.
 
 The reply that ends a reply phase is found without reducing the pending
 set behind RSP in. From registers alone, each tracker works out whether its
@@ -918,14 +918,70 @@ counted in the cycle after RSP in and recorded a cycle after its count,
 because its details are registered before the record. The error counts
 therefore hold every event, and the record may miss some.
 
+Pass scheduling
+~~~~~~~~~~~~~~~
+
+D0 takes a tracker pass only when its set has no pass in D1 to D3, so one
+set takes at most one pass every four cycles. The candidate waits at D0
+until D0 takes it, and a candidate whose set is busy would hold back the
+passes of every other set. The scheduler therefore tries to offer only
+passes whose set will be free when they reach D0.
+
+The arbiter skips every tracker whose set is that of the pick, of the
+candidate, of the new lookup in the allocation register or of the pass
+taken in the cycle before. A pick reaches D0 two cycles after it is made,
+and these are exactly the sets that are then still in D1 to D3. The set
+compares run on registers (the line registers, the pick's set register,
+the candidate and a register of the last take's set), so they stay off the
+D0 ready. As a result the pick and the candidate are always of different
+sets (``a_pick_apart``). A killed pass leaves the pipeline in D1 and is not
+counted.
+
+The round robin keeps a head, the first request from its pointer. While
+the head's set is busy the pointer stays on it, and trackers of free sets
+are picked meanwhile. A later tracker of the head's set is masked whenever
+the head is, so it cannot go first, and the head is picked as soon as its
+set frees.
+
+A new tracker's first lookup is offered to D0 straight from the allocation
+register when the candidate is empty. It is taken into the
+candidate ahead of the pick when its set is free a cycle later (not the
+candidate's, nor that of a take in the last two cycles) and differs from
+the pick's set. A refused direct lookup goes into the candidate by the same
+rule. A pick lets at most one new lookup go ahead of it. When no tracker
+asks for a pass, a lookup that could not go into the candidate takes the
+free pick register if its set is free two cycles later, and otherwise its
+tracker asks the arbiter. A direct lookup is offered for its own cycle
+only, so the candidate is the one offer that D0 sees again until it takes
+it.
+
+New lookups could keep the head's set busy for ever, so once the head has
+waited HEAD_WAIT = 4 cycles without being picked, new lookups ask the
+arbiter until it is. Only registers decide whether a new lookup may go
+first, so nothing new reaches D0's ready.
+
+Every pass request is therefore offered to D0 within TRACKERS × (HEAD_WAIT
++ 4) + 3 = 8 × TRACKERS + 3 cycles in which D0 is ready, 515 cycles at 64
+trackers. At most TRACKERS - 1 trackers are heads before a given one. A
+head waits at most HEAD_WAIT cycles before new lookups stop, then at most
+two cycles for the one pass of its set in the pick or the candidate, one
+cycle for that pass's take to leave the mask and one for the pick to free,
+which is HEAD_WAIT + 4 cycles to its pick. The last head then needs up to
+three cycles from the pick to the candidate, one of them for a new lookup
+that goes ahead of the pick. The tt_offer and tt_done proofs show the bound
+at 4 trackers (35 cycles) with every pass in one set, the worst case for
+the set masks. With the bound lowered to 24 cycles tt_done finds a
+counterexample at step 38. At 25 it does not finish within the proof's
+time limit, so the smallest bound that holds at 4 trackers is not known.
+
 Home pipeline
 -------------
 
 Every event that reads or writes a directory entry is a pass through one
 four-stage pipeline, one pass a cycle. The clients are new and woken
 lookups, replays after a park, RESOLVE and RECOVER passes, and scrub passes.
-pvh_tt offers one registered candidate a cycle, so D0 only chooses among a
-few client classes.
+pvh_tt offers one pass a cycle, the registered candidate or a new lookup
+(see "Pass scheduling"), so D0 only chooses among a few client classes.
 
 .. list-table::
    :header-rows: 1
@@ -973,9 +1029,17 @@ and reads it without an extra stage.
 
 Two stall rules are the only hazard mechanisms, and there are no bypasses.
 First, D0 does not issue a pass for a set while an older pass for that set
-is in D1, D2 or D3 or has a write waiting in a write buffer. That makes
-every read-modify-write of a word, every PLRU update and every victim choice
-atomic. Second, a bank is single-ported, so the D3 write goes into the
+is in D1, D2 or D3. A scrub pass also waits while its set has a write in a
+write buffer. A tracker pass does not, because that write nearly always
+drains in the cycle of the take. D0 instead registers which buffers held a
+write of the pass's set, and D1 holds while one of them is still full, so
+D1 never reads a word older than the set's last write. The way state
+marks a written way dirty one cycle after D3, too late for a pass that D0
+takes in the next cycle, so D1 marks the way of each registered buffer
+dirty in its own copy of the flags. The buffer compare thus goes into a
+register rather than into D0's ready, and one set takes a pass every four
+cycles instead of five. The rule makes every read-modify-write of a word,
+every PLRU update and every victim choice atomic. Second, a bank is single-ported, so the D3 write goes into the
 bank's one-entry write buffer and drains in a later cycle in which D1 does
 not read that bank. When D3 writes a bank whose buffer is still full and D1
 reads the same bank in that cycle, D1 holds for one cycle and the buffer
@@ -1470,11 +1534,50 @@ apart from these targets.
 
 When the 15 agents read the lines of one warm block at about the same time,
 block after block (``dv-read_bw_walk``), every pass of the block goes to
-one set. D0 takes a pass of a set only once the set's previous pass has
-left D3, and pvh_tt offers one candidate at a time, so a candidate that
-waits for its set holds back the passes of every other set. About 0.28 to
-0.38 requests a cycle get in, and the test measures 0.565 to 0.756 beats a cycle,
-below the target.
+one set, and one set takes at most one pass every four cycles. The pass
+scheduler keeps D0 on passes of free sets (see "Pass scheduling"). Seeds 1
+to 8 measure 0.851, 0.849, 0.845, 0.848, 0.851, 0.850, 0.847 and 0.843
+beats a cycle, so only seeds 1 and 5 reach the target (seed 6 prints 0.850
+but lies below it). With all 16 agents reading every line of each block
+(``dv-read_bw_walk_all``) seeds 1 to 8 measure 0.849, 0.853, 0.853, 0.853,
+0.847, 0.854, 0.849 and 0.853. As in the one-class test, class 0's 60
+trackers limit the reads, so a read's life and gap must stay within 141
+cycles. In ``dv-read_bw_walk-s1`` each read holds a class-0 tracker for
+141.1 cycles, against 141.2 at the target, split as in the table below.
+D0 takes a tracker pass in 0.425 of the cycles and has no pass on offer
+with no tracker asking in 0.321, so the pass scheduler is no longer the
+limit. In the other cycles the pick is on its way to the candidate
+(0.078), every tracker that asks waits for a busy set (0.062), or a new
+lookup offered straight from the allocation register finds its set busy
+(0.111). We counted these figures with counters added for that
+measurement only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Part of a read's tracker use (``dv-read_bw_walk-s1``)
+     - Cycles
+   * - Wait for the D0 take after the allocation cycle
+     - 1.1
+   * - D0 take to the D3 decision
+     - 3.0
+   * - D3 decision to the line's AR
+     - 1.0
+   * - AR to the first R beat
+     - 121.8
+   * - First to last R beat
+     - 1.0
+   * - Last R beat to the last DATA out beat
+     - 3.0
+   * - Last DATA out beat to COMP_ACK
+     - 1.0
+   * - COMP_ACK to the free
+     - 2.0
+   * - Free to the next allocation, that cycle included
+     - 7.2
+   * - Total
+     - 141.1
 
 The read-bandwidth tests warm the directory by reading one line of every
 block in address order. The misses fill way 0 of all 128 sets, then way 1
@@ -2620,18 +2723,21 @@ recovery operation, whose line address it rebuilds from L.
 
 D0 refuses a scrub pass whenever a tracker pass is on offer, even one that
 waits for its set, so the scrub pass's ready does not wait for the
-tracker's set compare. A stream of tracker passes to one busy set could
-then hold a scrub pass off for as long as the stream lasts. A scrub pass
-that has been refused for 16 cycles in a row therefore has its turn. A
+tracker's set compare. A stream of tracker passes that keeps a pass on
+offer in every cycle could then hold a scrub pass off for as long as the
+stream lasts. A scrub pass that has been refused for 16 cycles in a row
+therefore has its turn. A
 register is set in the next cycle, and from then on D0 refuses the tracker
 pass until it takes the scrub pass. The scrub pass then waits only for its
 own checks (its set free, D1 not held, room in the error queue, no scrub
 report in progress), and no new tracker pass can enter ahead of it, so
 without errors it is taken at most a few cycles after its turn. For
-example, a scrub pass for the stream's own set waits until the one pass of
-that set in D1 to D3 has left them and its write buffer has drained.
-``dv-scrub-s1`` drives such a stream on the 8 blocks of one set and
-requires every scrub pass to be taken within 24 refused cycles.
+example, a scrub pass for the set of a pass just taken waits until that
+pass has left D1 to D3 and its write buffer has drained. The pass scheduler
+offers passes of free sets, so passes of one set alone cannot fill D0.
+``dv-scrub-s1`` therefore drives its stream on the 8 blocks of each of six
+sets and requires every scrub pass to be taken within 24 refused cycles,
+and some of them to be refused 16 cycles beside a tracker pass.
 
 Reset and initialization
 ------------------------

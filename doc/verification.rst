@@ -1086,16 +1086,16 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
    * - tt_offer
      - as tt
      - a tracker at the head of its line is offered to D0 within
-       TRACKERS + 2 cycles in which D0 is ready
-     - bounded, depth 22
-     - pass, 7 s
+       8 × TRACKERS + 3 cycles in which D0 is ready (35 at 4 trackers)
+     - bounded, depth 48
+     - pass, 55 s
    * - tt_done
      - as tt
-     - any pass request is offered to D0 within TRACKERS + 2 cycles in which
-       D0 is ready; a tracker whose needs are all met is granted completion
-       within TRACKERS cycles and freed in the next
-     - bounded, depth 22
-     - pass, 4 s
+     - any pass request is offered to D0 within 8 × TRACKERS + 3 cycles in
+       which D0 is ready; a tracker whose needs are all met is granted
+       completion within TRACKERS cycles and freed in the next
+     - bounded, depth 48
+     - pass, 70 s
    * - tt_cover
      - as tt
      - a chained tracker served, a killed pass, a reused tracker, a woken
@@ -1262,7 +1262,8 @@ that is not pending.
 
 The bound on a request is composed of the steps above. Once the last
 expected reply is in, the tracker asks for its RESOLVE pass in the next
-cycle, reaches D0 within TRACKERS + 2 cycles in which D0 is ready, and,
+cycle, reaches D0 within 8 × TRACKERS + 3 cycles in which D0 is ready
+(see "Pass scheduling" in the design), and,
 once the jobs that the decision armed are done, completes within TRACKERS
 cycles. How long the memory, the forwards and the agents take is not
 bounded by the proofs. The way-free wake-up picks the lowest marked set
@@ -1350,7 +1351,7 @@ counts twice.
      - all, unbounded
    * - tt_offer, tt_done
      - 4 (``a_head_offered``) and 8 (``a_done_*``) harness assertions
-     - all, to depth 22
+     - all, to depth 48
    * - proto
      - 18 harness assertions and 24 of pvh_proto (12 in each instance)
      - all, unbounded
@@ -1378,7 +1379,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 ``formal/faults.tsv`` lists one-line faults, at least one for each
-property the proof runs check (112 rows), and ``formal/faults.py`` plants
+property the proof runs check (120 rows), and ``formal/faults.py`` plants
 each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
 the named proof once, two at a time (``make formal-faults``, or the script
 with row ids or run names). A fault passes the check when its proof fails,
@@ -1460,6 +1461,14 @@ their cap on a trace from reset.
 
 T20, added with ``a_beat_drop_unwaited``, was run on its own and ends the
 tt proof undecided at that assertion.
+
+The set-aware pass scheduler moved T14 to the arbiter's new request line,
+and T25 lets new lookups go ahead of a head that has waited HEAD_WAIT
+cycles. All 25 tracker rows were then run again (``python3
+formal/faults.py --jobs 1 tt tt_offer tt_done``, 979 s in all). T13, T14, T15
+and T25 fail their proof at the row property, and the other 21 end the tt
+proof undecided, so every one stops its proof. T05 ends it at ``h_cand``,
+as it did before the change.
 
 The coarse mode rewrote the lines of six transition-table rows (P02, P03,
 P05, P09, P10 and P21), and the registered FIFO head moved F03's line. Each
@@ -1785,9 +1794,11 @@ test_read_bw_one_class_cold missed the read-bandwidth target (0.843 on
 seeds 1 to 3) until a read that misses the directory cache read its line
 ahead, and passes now (1.000 on seeds 1 to 8). test_err_count and the
 trackers' unit bench were aimed again at what they test, because the read
-ahead moved their timing. test_read_bw_walk (0.565 to 0.756 on seeds 1 to
-8) and test_read_bw_walk_all (0.514 to 0.674) miss the target and are
-listed there.
+ahead moved their timing. With the set-aware pass scheduler
+test_read_bw_walk measures 0.843 to 0.851 on seeds 1 to 8 and
+test_read_bw_walk_all 0.847 to 0.854, at the target. Seeds 1 and 5 of the
+first and seeds 2, 3, 4, 6 and 8 of the second pass, and the other seeds
+are listed there.
 
 Directed tests from the model findings
 --------------------------------------
