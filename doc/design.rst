@@ -455,247 +455,83 @@ the full build.
 Grant bound
 ~~~~~~~~~~~
 
-Entries enter a wait queue at the back, and at most one entry is pushed a
-cycle, so every waiting entry has an age of its own. We call a cycle a
-grant opportunity of a class when that class's pool has room for one more
-claim (for atomics the operand store as well), no write-back at a queue head
-can take a tracker, no due I/O or RAS request holds the grants back (see
-below), the response queue has room and the home is enabled. A grant is
-made in every such cycle.
+A cycle is a grant opportunity of a class when its pool has room for one
+more claim (for atomics the operand store as well), no write-back at a
+queue head can take a tracker, no due I/O or RAS request holds the grants
+back, the response queue has room and the home is enabled. A grant is made
+in every such cycle. Entries are pushed at most one a cycle, and once an
+entry has waited AGE_LIMIT cycles, counted from its RETRY decision or from
+its last grant if it went to the back again, every grant opportunity of its
+class goes to it or to an entry pushed before it. Each queue holds a source
+once, so the source has its CRD_GRANT by the N-th such opportunity, with
+N = 4 × AGENTS while atomics wait and 3 × AGENTS otherwise.
 
-Take an entry that has waited AGE_LIMIT cycles, counted from the cycle its
-RETRY was decided, or from its previous grant if it went to the back
-again. In every grant opportunity of its class from then on, the grant goes
-to it or to an entry pushed before it. The oldest head past the limit wins,
-and the entry, or the older head of its own queue, is among the
-candidates. Entries pushed later never get ahead of it, and a source that is
-granted and goes to the back again is behind it. Each queue holds a source
-at most once, so at most 4 × AGENTS - 1 entries can be ahead. A retried
-source therefore has its CRD_GRANT no later than the 4 × AGENTS-th grant
-opportunity of its class after it has waited AGE_LIMIT cycles.
+In cycles the bound rests on the terms below, with an example for 16 agents,
+64 trackers, 128 sets and 64 reads in flight. The RTL bounds are estimates
+read from the design, and none was measured. W_off is counted in cycles in
+which D0 is ready (HEAD_WAIT = 4), and the bounded proofs ``tt_offer`` and
+``tt_done`` show it and the completion grant at 4 trackers. B counts the
+trackers that write-backs beyond their reservation, RESERVE raises and new
+requests while the response queue is full take while the source waits.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
+======== ======= ======================================== ======= =================================
+Term     Source  Upper bound                              Example What waits
+======== ======= ======================================== ======= =================================
+L_mem    memory  none                                     120     AR to the last R beat, or AW to B
+A_mem    memory  none                                     0       ARREADY, AWREADY or WREADY low
+L_agent  agents  none                                     4       an agent's reply or resend
+L_crd    agents  none                                     4       a message out, for credits
+n_w, n_v traffic none                                     2, 3    parks on PARK_WAY, PARK_VCRD
+W_rl     traffic none                                     4,096   the look-up after a recovery
+B        traffic none                                     0       trackers taken ahead of a source
+S_D0     RTL     94, or 26 without ECC errors             94      refusals of an offer in a row
+W_off    proof   TRACKERS × (HEAD_WAIT + 4) + 3           515     a pass request to its offer
+W_D0     RTL     (W_off + 1) × (S_D0 + 1)                 49,020  a pass request to its take at D0
+W_pass   RTL     W_D0 + 4                                 49,024  a pass request to its D3 decision
+W_rsp    RTL     L_crd + 2                                6       the response queue staying full
+Q_rd     RTL     2 × TRACKERS × (A_mem + 1)               370     a read in pvh_axim to ARVALID
+                 + ⌈2 × TRACKERS / AXI_READS⌉ × L_mem + 2
+Q_wr     RTL     Q_rd + 5 × (L_mem + 2 × A_mem + 4)       990     a write's push to its AW and W
+W_push   RTL     2 × (Q_rd + L_mem + 2 × A_mem + 5)       990     a push into the write-data FIFO
+W_lw     RTL     TRACKERS × (W_push + 2)                  63,488  a ready line write to its push
+W_lr     RTL     Q_wr + Q_rd + 2 × L_mem                  1,600   a line read, D3 to its last beat
+W_dmem   RTL     Q_wr + L_mem + 8 × (W_push + 2)          9,046   a pvh_dmem entry to pvh_axim
+W_fill   RTL     2 × L_mem + W_dmem + Q_wr + Q_rd         11,910  a miss in D3 to its install
+                 + 18 × TRACKERS + 112
+W_free   RTL     2 × (SETS + TRACKERS + 2)                388     a way-free mark to its wake-up
+W_way    RTL     W_fill + W_pass + W_free + 5             61,327  a PARK_WAY to a wake-up
+W_vcrd   RTL     Q_wr + L_mem + W_push + 16               2,116   a PARK_VCRD to a victim credit
+======== ======= ======================================== ======= =================================
 
-   * - Grant opportunities after AGE_LIMIT, at most
-     - 4 agents
-     - 16 agents
-     - 64 agents
-   * - Atomics waiting too
-     - 16
-     - 64
-     - 256
-   * - No atomic waiting
-     - 12
-     - 48
-     - 192
-
-In cycles this depends on how fast trackers come back. Let H be the longest
-a tracker stays claimed, from the grant or allocation that claims it to its
-free, and R the sum of the three reservations in RESERVE (4 at reset). A
-request therefore completes within H cycles of its allocation, and a
-retried one within its grant bound below plus H. The bound is written in
-these latencies of the home's surroundings:
-
-- L_mem, the longest the memory takes from ARVALID to the last R beat or
-  from AWVALID to B, and A_mem, the longest it keeps ARREADY, AWREADY or
-  WREADY low
-- L_agent, the longest an agent takes to answer the home (a forward's reply
-  and its beats, the OPERAND after DBID, COMP_ACK, a granted resend)
-- L_crd, the longest a message on FWD, RSP out or DATA out waits for its
-  targets' credits and the channel's ready, which also depends on the other
-  messages to the same agents
-
-At most TRACKERS - 1 operations can be chained ahead of a tracker on its
-line, so H ≤ 2 × L_crd + 4 + L_agent + 2 + TRACKERS × T, with T the longest
-an operation holds its line. The CRD_GRANT that claims a tracker goes out on
-RSP out within 2 × L_crd + 4 cycles, because each message in the two-entry
-response queue leaves within L_crd + 2 cycles of reaching its head, taking
-turns with pvh_fwd's response candidate. A granted resend then reaches its
-tracker 2 cycles after its REQ handshake.
-
-The slowest operation is an atomic whose look-up misses the directory
-cache, finds its line in need of recovery and misses again on its second
-look-up. Its five passes are the two look-ups, the replay after each fill
-and the RECOVER pass. Each look-up can also park on PARK_WAY and on
-PARK_VCRD, and the RECOVER pass on PARK_VCRD, each time with one pass more.
-With n_w and n_v the operation's parks on PARK_WAY and on PARK_VCRD and the
-waits of the table below,
+The slowest operation is an atomic that misses the directory cache, needs
+a recovery and misses again, in five passes and one more per park. It
+holds its line for at most T cycles, and a tracker stays claimed for at
+most H. With R the reservations in RESERVE (4 at reset) and K =
+INT_PASS_GRANTS = 4 × AGENTS, a retried source has its tracker within
+G_wait cycles and a waiting I/O or RAS request within G_int:
 
 .. code-block:: text
 
    T = 3 × L_agent + 3 × L_crd + AGENTS + (5 + n_w + n_v) × W_pass
        + 2 × W_fill + n_w × W_way + n_v × W_vcrd + W_lr + 2 × W_lw
-       + 8 × TRACKERS + 65
+       + W_rl + 7 × TRACKERS + 65
+   H = 2 × W_rsp + L_agent + 2 + TRACKERS × T
+   G_wait = AGE_LIMIT + ⌈(N + 2 × ⌊N / K⌋ + 2 + B) / (TRACKERS - R)⌉ × H + W_rsp + 1
+   G_int = ⌈(4 × AGENTS + 3 + B) / (TRACKERS - R)⌉ × H + 1
 
-The three L_agent are the recall replies, the OPERAND and COMP_ACK, the
-three L_crd are the RECALL, the DBID and ATOMIC_RESULT, and the recall
-replies take AGENTS cycles on RSP in. The two line writes are the recalled
-dirty line and the atomic's new line. A message whose targets hold credits
-leaves within TRACKERS + 3 cycles on FWD and within 2 × TRACKERS + 4 on RSP
-out and DATA out, because each job table picks round robin among the jobs
-that can send, RSP out alternates with the response queue and a DATA out
-send takes two beats. A split multicast is picked twice. The 8 × TRACKERS +
-65 cycles are these picks for the three messages (6 × TRACKERS + 14), the
-look-up after the recovery, which goes to the lowest ready tracker first
-(TRACKERS), the completion grant (TRACKERS + 1), the atomic's start among
-at most AMO_CAP atomics (8), 12 cycles for the recovery's forward, dirty
-beats and look-up after recovery, and 30 for the atomic's read beats, ALU,
-ATOMIC_RESULT and completion.
+In the example T = 776,287, H = 49,682,386, G_wait = 99,365,035 with
+atomics waiting and G_int = 99,364,773.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 30 60
-
-   * - Wait
-     - Bound
-     - Mechanism
-   * - W_D0
-     - (TRACKERS + 3) × (S_D0 + 1)
-     - From a pass request to its take at D0. A request is offered within
-       TRACKERS + 2 cycles in which D0 is ready (``tt_offer``,
-       ``tt_done``) and taken in the next, and D0 refuses an offered pass
-       for at most S_D0 cycles in a row. This is the figure of the current
-       pass scheduler, in which every pass waits behind the one candidate,
-       and it is 6,365 cycles in the full build.
-   * - S_D0
-     - 94, or 26 without ECC errors
-     - The set's one older pass leaves D1 to D3 within 9 cycles, with at
-       most 6 D1 holds in a row, and its write buffer within 3 more,
-       because a buffer denied its drain twice holds D1. A scrub pass on
-       its turn keeps tracker passes out until it is taken and can then
-       hold the set for 12 cycles, and a D1 hold stops D0 for up to 6.
-       Room in the error log takes up to 17 cycles for each of its 4
-       records.
-   * - W_pass
-     - W_D0 + 4
-     - From a pass request to its decision in D3.
-   * - Q_rd
-     - 2 × TRACKERS × (A_mem + 1) + ⌈2 × TRACKERS / AXI_READS⌉ × L_mem + 2
-     - From a read's arrival in pvh_axim to ARVALID when it waits for no
-       write. The read table holds at most 2 × TRACKERS reads, picks them
-       round robin and keeps AXI_READS in flight.
-   * - Q_wr
-     - Q_rd + 5 × (L_mem + 2 × A_mem + 4)
-     - From a write's push to its AW and W. It waits for the older reads of
-       its address and, in push order, for at most four older writes of
-       one address, each after the B of the one before. Its own B follows
-       within L_mem.
-   * - W_push
-     - 2 × (Q_rd + L_mem + 2 × A_mem + 5)
-     - A push waits for the oldest FIFO entry to leave or for a write
-       slot's B, and the line and block writers alternate.
-   * - W_lw
-     - TRACKERS × (W_push + 2)
-     - A line write from its ready slot to its push, behind the other ready
-       slots of the round-robin line writer.
-   * - W_lr
-     - Q_wr + Q_rd + 2 × L_mem
-     - A line read from D3 to its last beat, behind a pushed write of the
-       line such as the recalled dirty data.
-   * - W_dmem
-     - Q_wr + L_mem + 8 × (W_push + 2)
-     - A pvh_dmem buffer entry until pvh_axim takes it. The 8 entries share
-       one write register round robin, and a busy write id frees with its
-       B.
-   * - W_fill
-     - 2 × L_mem + W_dmem + Q_wr + Q_rd + 18 × TRACKERS + 112
-     - From a miss in D3 to its install, which ends every PARK_FILL on the
-       way, another line's included. The fill waits while pvh_dmem holds a
-       write of its block (W_dmem), for the round-robin fill pick that
-       issues one read every two cycles (2 × TRACKERS), and in pvh_axim for
-       that write's B and for AR (Q_wr + L_mem + Q_rd). Completed blocks
-       wait for the fill buffer in order and each is installed within 16
-       cycles, and the way's victim is read out within 88 cycles behind at
-       most 7 others. The other 24 cycles are the fetch at zero load.
-   * - W_free
-     - 2 × (SETS + TRACKERS + 2)
-     - From a set's way-free mark to its wake-up. Wake-ups go to the lowest
-       marked set, one a cycle. Marks come from installs, at most one every
-       two cycles, and from protection releases, at most one for each
-       protected way, so a marked set is woken within this many cycles.
-   * - W_way
-     - W_fill + W_pass + W_free + 5
-     - A PARK_WAY to the next wake-up of its set. Each way of the set is
-       pending, and installed within W_fill, or protected, which ends once
-       the passes that its install released have been through D3.
-   * - W_vcrd
-     - Q_wr + L_mem + W_push + 16
-     - A PARK_VCRD to the next credit return. One of the 8 entries is ready
-       within 13 cycles (the oldest victim is read out within 11 and its
-       entry settles for 2), a busy write id frees with its B, pvh_axim
-       takes the entry within W_push and the credit returns 2 cycles later.
-
-The bounds in the table are estimates read from the RTL. None of them has
-been measured, and of their parts only the offer to D0 and the completion
-grant are proved. Some waits have no bound in the home at all. A pass woken
-from PARK_WAY or PARK_VCRD has no claim on the way or credit that woke it,
-so a newer pass can take it first and the woken pass parks again, as in
-case 10 of the model findings, for as long as other misses come, so n_w
-and n_v have no bound. The look-up after a recovery, and an I/O
-write's look-up, wait for a cycle without an allocation, and the intake can
-allocate in every cycle while trackers free as fast. L_crd rests on the
-agents. No cycle bound on H therefore holds for every legal input.
-
-For an example we let each look-up park at most once on each of PARK_WAY
-and PARK_VCRD and the RECOVER pass once on PARK_VCRD (n_w = 2 and n_v =
-3), and we let a cycle without an allocation come within TRACKERS cycles.
-With a 120-cycle memory that is always ready, agents that answer and
-return credits within 4 cycles, 16 agents, 64 trackers, 128 sets and 64
-reads in flight, W_D0 = 6,365, W_fill = 11,910, W_way = 18,672, W_vcrd =
-2,116 and W_lw = 63,488, so T = 260,395 and H ≤ 16,665,298. The 20,000
-cycles that
-the testbench allows every request (Coarse sharer vector) are the tests'
-figure for their own traffic.
-
-Take a saturated slice. Every tracker outside the reservations that frees
-then gives the class one grant opportunity in the next cycle or goes to a
-due I/O or RAS request, because a new request and an I/O or RAS request
-that is not due need room for two in a cycle with a grant. Two kinds of
-request can take it instead. A write-back beyond its pool's reservation
-goes ahead of every grant, and while the response queue is full no grant
-is decided, so a new request with room is allocated. A class 1 or 2
-shortfall takes nothing, because the reserved tracker whose free opens it
-brings its own room, but a RESERVE write that raises a reservation while
-the source waits takes up to the raise. Let B count the trackers taken in
-these three ways while the source waits. An internal request only becomes
-due after K = INT_PASS_GRANTS = 4 × AGENTS grants, as many as there can be
-wait-queue entries ahead of a source, and its count starts again with the
-source's next request. While N grants are made each of the two internal
-sources therefore takes at most ⌊N / K⌋ + 1 trackers ahead of them, and at
-most N + 2 × (⌊N / K⌋ + 1) + B trackers free before the source's grant.
-At least TRACKERS - R such trackers free in any H cycles, so a retried
-source waits at most
-AGE_LIMIT + ⌈(N + 2 × ⌊N / K⌋ + 2 + B) / (TRACKERS - R)⌉ × H + 1 cycles
-for its grant, with N the opportunities of the table, and L_crd + 2 more
-if the response queue is full when its last tracker frees. The home does
-not bound B, which rests on the agents' write-backs and on how fast they
-take RSP out messages. With B = 0, at 64 agents with the reset values and
-no atomics that is AGE_LIMIT + 4 × H + 1, for example 857 cycles with
-H = 150, and with atomics waiting AGE_LIMIT + 5 × H + 1. At 16 agents it
-is AGE_LIMIT + H + 1 without atomics and AGE_LIMIT + 2 × H + 1 with them.
-
-I/O and RAS requests are never retried and sit in no wait queue, so the
-intake counts for each of them the grants made while its request waits.
-Once K grants have been made it is due, and in the next cycle it holds back
-every grant that would take shared room, as long as it is below its cap. A
-class 1 or 2 grant that its own reservation covers still goes, because it
-leaves the shared room as it was. The due request also takes the pick from
-the heads, after the write-backs, so it is allocated in the first cycle in
-which its pool has room for one claim and no write-back can take a tracker.
-When both are due, I/O goes first. In the saturated slice above, an I/O
-request therefore waits for at most K grants, one allocation of a due RAS
-request and its own, that is K + 2 freed trackers outside the reservations,
-and the B trackers that write-backs, RESERVE raises and new requests while
-the response queue is full take meanwhile. A RAS request can also see an
-I/O request go first twice, once due when the RAS request arrives and once
-more after the K grants, so it waits for at most K + 3 + B. Either
-therefore waits at most ⌈(4 × AGENTS + 3 + B) / (TRACKERS - R)⌉ × H + 1
-cycles, which with B = 0 is 2 × H + 1 in the reduced and the full build and
-5 × H + 1 at 64 agents with the reset values. When no source waits for a
-grant, neither is held back by grants, and both take their turns in the
-round robin with the heads.
+The terms without a bound are set by the memory, the agents and the traffic,
+so no cycle bound holds for every legal input. A pass woken from PARK_WAY or
+PARK_VCRD has no claim on the way or credit that woke it, so a newer pass
+can take it and the woken pass parks again for as long as other misses come
+(case 10 of the model findings). The look-ups after a recovery go lowest
+tracker first, one in each cycle without an allocation, and the intake can
+allocate in every cycle while trackers free as fast. The example's W_rl lets
+every lower tracker go first once, each after up to 63 cycles with an
+allocation. The formulas hold for every legal input with these terms taken
+from its run, and so give a cycle bound whenever those terms are finite.
 
 Trackers and serialization
 --------------------------
