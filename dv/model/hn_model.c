@@ -345,6 +345,27 @@ int hn_write_ready(const txn_t *x) {
   }
 }
 
+static void unlink_floating(line_t *ln, mread_t *m);
+
+/* A request that completes has settled every read on its tracker since it
+ * arrived */
+static void unaccounted_ahead(txn_t *x) {
+  mread_t *next;
+
+  for (mread_t *m = x->ln->floating; m; m = next) {
+    next = m->float_next;
+    if (m->cycle <= x->t_in || (m->id & (TRK_MAX - 1)) != x->trk) continue;
+    hn_err(x, x->lidx,
+           "read (id 0x%02x, cycle %lld) on tracker %d still unaccounted when "
+           "its request completed",
+           m->id, m->cycle, x->trk);
+    unlink_floating(x->ln, m);
+    m->dropped = 1;
+    m->dropped_for = x->serial;
+    m->released = 1;
+  }
+}
+
 void hn_check_done(txn_t *x) {
   if (x->phase != PH_BOUND) return;
   if (x->kind == OP_IO_WRITE) hn_stash_data_check(x);
@@ -352,6 +373,7 @@ void hn_check_done(txn_t *x) {
   if (outputs_left(x) || hn_inputs_left(x)) return;
   x->phase = PH_DONE;
   x->t_done = hn.now;
+  if (x->trk >= 0 && x->ln && x->kind <= OP_UPGRADE) unaccounted_ahead(x);
   hn_unlink_line(x);
   release_amap(x);
   if (x->trk >= 0 && hn.trk_map[x->trk] == x) hn.trk_map[x->trk] = NULL;
@@ -811,11 +833,12 @@ static void plan_str(const plan_t *p, char *buf, size_t n) {
 /* ------------------------------------------------------------------ */
 /* Binding a request to the directory */
 
-/* A read issued before the request arrived cannot be its read, and a
- * weak read ahead goes only to a request on its own tracker */
+/* A read issued before the request arrived cannot be its read, and one
+ * put to a request answered with ERROR goes only to a request on its own
+ * tracker */
 static int takeable(const mread_t *f, const txn_t *x, int trk) {
   if (f->cycle <= x->t_in) return 0;
-  if (f->weak && (trk < 0 || (f->id & (TRK_MAX - 1)) != trk)) return 0;
+  if (f->err_for >= 0 && (trk < 0 || (f->id & (TRK_MAX - 1)) != trk)) return 0;
   return 1;
 }
 
@@ -883,42 +906,155 @@ static void drop_read(line_t *ln, mread_t *m, int serial) {
   TRACE("read ahead id 0x%02x of cycle %lld dropped", m->id, m->cycle);
 }
 
-/* The decision of read request x is known, and trk is the tracker its
- * evidence names. A decision that reads memory has taken its read, and
- * another read of the request on that tracker is a second one. Any other
- * decision discards the read ahead on the tracker it names. With no
- * tracker named, every read that may be the request's stays for a request
- * on its own tracker alone. */
+/* A fill's last beat may come this long before the install that ends a
+ * PARK_FILL on it, because every fill in flight can be ahead of it in the
+ * fill buffer and each installs within 16 cycles */
+static long long install_slack(void) { return 16LL * (hn.trackers + 1); }
+
+/* A fill of the read's block that the look-up of a request that arrived at
+ * t_in may have parked on, with its data in by t_dec. With a fill lag set,
+ * the fill was also issued at most that long after the read, because its
+ * way was allocated before the read left. */
+static int parked_fill(const mread_t *m, long long t_in, long long t_dec) {
+  const bfill_t *f = hn_fills(hn_block_of(m->lidx));
+
+  for (int i = 0; f && i < f->n; i++) {
+    if (f->done[i] < 0 || f->done[i] > t_dec) continue;
+    if (f->done[i] < t_in - install_slack()) continue;
+    if (hn.fill_lag > 0 && f->ar[i] > m->cycle + hn.fill_lag) continue;
+    return 1;
+  }
+  return 0;
+}
+
+/* A read issued before a fill of its block that came in before the
+ * decision: only a read ahead goes out before its block is known */
+static int read_before_fill(const mread_t *m, long long t_dec) {
+  const bfill_t *f = hn_fills(hn_block_of(m->lidx));
+
+  for (int i = 0; f && i < f->n; i++)
+    if (f->ar[i] > m->cycle && f->done[i] >= 0 && f->done[i] <= t_dec) return 1;
+  return 0;
+}
+
+static void report_no_fill(const txn_t *x, const mread_t *m) {
+  if (hn.fill_lag > 0)
+    hn_err(x, m->lidx,
+           "read ahead (id 0x%02x, cycle %lld) with no fill of its directory "
+           "block issued within %d cycles of it and in before the decision",
+           m->id, m->cycle, hn.fill_lag);
+  else
+    hn_err(x, m->lidx,
+           "read ahead (id 0x%02x, cycle %lld) with no fill of its directory "
+           "block in flight for the look-up",
+           m->id, m->cycle);
+}
+
+/* A decision that discards a read ahead comes after the read's last beat,
+ * and the look-up that issued it parked on a fill of its block */
+static void check_dropped(const txn_t *x, const mread_t *m, long long t_in,
+                          long long t_dec) {
+  if (!m->done) {
+    hn_err(x, m->lidx,
+           "decision seen while its read ahead (id 0x%02x, cycle %lld) was "
+           "still outstanding",
+           m->id, m->cycle);
+    return;
+  }
+  if (t_in >= 0 && !parked_fill(m, t_in, t_dec)) report_no_fill(x, m);
+}
+
+/* The decision of request x is known, and trk is the tracker its evidence
+ * names. Every read of x's line on that tracker since x arrived is x's. A
+ * decision that reads memory has taken one, and any other is a second
+ * read. Any other decision of a GETS, GET_INSTR or GETX discards its one
+ * read ahead, and an UPGRADE never reads ahead. */
 static void settle_ahead(line_t *ln, txn_t *x, const plan_t *p, int trk) {
+  int own = x->mr ? (x->mr->id & (TRK_MAX - 1)) : trk;
+  int kept = 0;
   mread_t *next;
 
+  if (own < 0) return;
+  if (p->mem_rd && x->mr && x->mr->cycle > x->t_in && hn.fill_lag > 0 &&
+      read_before_fill(x->mr, hn.now) && !parked_fill(x->mr, x->t_in, hn.now))
+    report_no_fill(x, x->mr);
   for (mread_t *m = ln->floating; m; m = next) {
-    int on = m->id & (TRK_MAX - 1);
     next = m->float_next;
-    if (!m->ahead || m->cycle <= x->t_in) continue;
+    if (m->cycle <= x->t_in || (m->id & (TRK_MAX - 1)) != own) continue;
     if (p->mem_rd) {
-      int own = x->mr ? (x->mr->id & (TRK_MAX - 1)) : trk;
-      if (m->weak || own < 0 || on != own) continue;
       hn_err(x, x->lidx,
              "second memory read (id 0x%02x, cycle %lld) for one request",
              m->id, m->cycle);
-      drop_read(ln, m, x->serial);
-    } else if (trk < 0) {
-      m->weak = 1;
-    } else if (on == trk) {
-      drop_read(ln, m, x->serial);
+    } else if (!hn_reads_ahead(x->kind)) {
+      hn_err(x, x->lidx,
+             "memory read (id 0x%02x, cycle %lld) on the tracker of a request "
+             "that reads nothing and never reads ahead",
+             m->id, m->cycle);
+    } else if (kept++) {
+      hn_err(x, x->lidx,
+             "second read ahead (id 0x%02x, cycle %lld) on tracker %d for one "
+             "request",
+             m->id, m->cycle, own);
+    } else {
+      check_dropped(x, m, x->t_in, hn.now);
     }
+    drop_read(ln, m, x->serial);
+  }
+}
+
+/* A read request answered with ERROR names no tracker. Its read ahead, if
+ * it issued one, left after it arrived and was in before the decision. Each
+ * such read is put to it, and is its read unless an older request of the
+ * line takes the read on its own tracker. */
+static void put_to_error(line_t *ln, txn_t *x) {
+  for (mread_t *m = ln->floating; m; m = m->float_next) {
+    if (m->err_for >= 0 || !m->ahead || !m->done || m->cycle <= x->t_in) continue;
+    m->err_for = x->serial;
+    m->err_in = x->t_in;
+    m->err_t = hn.now;
+  }
+}
+
+/* A request that may still take the read by its tracker */
+static int read_claimable(const line_t *ln, const mread_t *m) {
+  for (const txn_t *t = ln->head; t; t = t->lnext)
+    if (t->phase == PH_PENDING && !t->bad && t->t_in < m->cycle &&
+        t->serial != m->err_for)
+      return 1;
+  return 0;
+}
+
+/* Reads put to a request answered with ERROR that nobody else can take any
+ * more become its read ahead, one at most. At the end every one is
+ * settled. */
+void hn_settle_error_reads(line_t *ln, int at_end) {
+  mread_t *next;
+
+  for (mread_t *m = ln->floating; m; m = next) {
+    next = m->float_next;
+    if (m->err_for < 0 || (!at_end && read_claimable(ln, m))) continue;
+    if (ln->err_ahead == m->err_for)
+      hn_err(NULL, m->lidx,
+             "second read ahead (id 0x%02x, cycle %lld) for #%d, which was "
+             "answered with ERROR",
+             m->id, m->cycle, m->err_for);
+    else
+      check_dropped(NULL, m, m->err_in, m->err_t);
+    ln->err_ahead = m->err_for;
+    drop_read(ln, m, m->err_for);
   }
 }
 
 /* A recovery runs on the tracker of the request that found the entry, and
- * discards that request's read ahead */
-static void recovery_drops_ahead(line_t *ln, int trk) {
+ * discards that request's read ahead, whose data is in by then */
+static void recovery_drops_ahead(line_t *ln, txn_t *r, int trk) {
   mread_t *next;
 
   for (mread_t *m = ln->floating; m; m = next) {
     next = m->float_next;
-    if (m->ahead && (m->id & (TRK_MAX - 1)) == trk) drop_read(ln, m, -1);
+    if (!m->ahead || (m->id & (TRK_MAX - 1)) != trk) continue;
+    check_dropped(r, m, -1, hn.now);
+    drop_read(ln, m, -1);
   }
 }
 
@@ -1007,8 +1143,14 @@ static void commit(line_t *ln, txn_t *x, const plan_t *p, mread_t *want,
     mread_t *m = take_floating(ln, want, trk, x);
     if (m) hn_attach_mread(x, m);
   }
-  if (ln && !x->bad && hn_reads_ahead(x->kind)) settle_ahead(ln, x, p, trk);
-  if (ln && x->kind == OP_RECOVER && trk >= 0) recovery_drops_ahead(ln, trk);
+  if (ln && !x->bad && x->kind <= OP_UPGRADE) {
+    if (hn_reads_ahead(x->kind) && p->rsp_op == HN_RSP_ERROR)
+      put_to_error(ln, x);
+    else
+      settle_ahead(ln, x, p, trk);
+  }
+  if (ln && x->kind == OP_RECOVER && trk >= 0) recovery_drops_ahead(ln, x, trk);
+  if (ln) hn_settle_error_reads(ln, 0);
   TRACE("bind #%d %s line 0x%llx -> %s", x->serial, hn_kind_name(x->kind),
         (unsigned long long)x->lidx, ln ? NAME(state_name, ln->st.state) : "-");
 }
@@ -1028,7 +1170,7 @@ static void attribute_io_reads(line_t *ln, const txn_t *x, const plan_t *px,
     for (m = ln->floating; m; m = m->float_next) {
       int mine = trk >= 0 && (m->id & (TRK_MAX - 1)) == trk;
       n++;
-      if (m->done && !mine && !m->weak && !oldest_done) oldest_done = m;
+      if (m->done && !mine && m->err_for < 0 && !oldest_done) oldest_done = m;
     }
     if (!oldest_done) return;
     if (px->mem_rd && n == 1 && trk < 0) return;
@@ -1293,6 +1435,9 @@ void hn_model_set_option(int option, int value) {
       break;
     case HN_OPT_POISON:
       hn.opt_poison = value;
+      break;
+    case HN_OPT_FILL_LAG:
+      hn.fill_lag = value;
       break;
     default:
       hn_err(NULL, 0, "unknown option %d", option);

@@ -145,9 +145,13 @@ enum {
   HN_OPT_FREE_SLACK = 4,     /* cycles a finished request may still hold
                                 its tracker (default 16) */
   HN_OPT_TRACE = 5,          /* 1: print every call (default 0) */
-  HN_OPT_POISON = 6          /* 1: memory poison or errors are injected, so
+  HN_OPT_POISON = 6,         /* 1: memory poison or errors are injected, so
                                 an I/O SLVERR or a poisoned beat is
                                 accepted (default 0) */
+  HN_OPT_FILL_LAG = 7        /* n > 0: a read ahead's directory block must
+                                have its fill issued at most n cycles after
+                                the line read, as with a memory that is
+                                always ready (default 0, not checked) */
 };
 
 /* Setup */

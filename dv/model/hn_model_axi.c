@@ -34,7 +34,80 @@ static void free_beats(wbeat_t **head, wbeat_t **tail) {
   *tail = NULL;
 }
 
+/* ------------------------------------------------------------------ */
+/* Directory block fills */
+
+static uint64_t block_hash(uint64_t blk) {
+  blk ^= blk >> 31;
+  blk *= 0x9e3779b97f4a7c15ULL;
+  return blk ^ (blk >> 29);
+}
+
+/* A line's entry sits at DIR_BASE + L x 4, so its block is L / 16 */
+uint64_t hn_block_of(uint64_t lidx) { return lidx >> 4; }
+
+static bfill_t *fill_rec(uint64_t blk, int create) {
+  bfill_t *f;
+  uint64_t h;
+
+  if (!hn.n_bfill_buckets) {
+    if (!create) return NULL;
+    hn.n_bfill_buckets = 8192;
+    hn.bfills = (bfill_t **)calloc((size_t)hn.n_bfill_buckets, sizeof *hn.bfills);
+  }
+  h = block_hash(blk) % (uint64_t)hn.n_bfill_buckets;
+  for (f = hn.bfills[h]; f; f = f->next)
+    if (f->blk == blk) return f;
+  if (!create) return NULL;
+  f = (bfill_t *)calloc(1, sizeof *f);
+  f->blk = blk;
+  f->next = hn.bfills[h];
+  hn.bfills[h] = f;
+  return f;
+}
+
+const bfill_t *hn_fills(uint64_t blk) { return fill_rec(blk, 0); }
+
+static void fill_issued(uint64_t blk) {
+  bfill_t *f = fill_rec(blk, 1);
+
+  if (f->n == FILL_HIST) {
+    memmove(f->ar, f->ar + 1, (FILL_HIST - 1) * sizeof f->ar[0]);
+    memmove(f->done, f->done + 1, (FILL_HIST - 1) * sizeof f->done[0]);
+    f->n--;
+  }
+  f->ar[f->n] = hn.now;
+  f->done[f->n] = -1;
+  f->n++;
+}
+
+/* Fills of one block return in order */
+static void fill_returned(uint64_t blk) {
+  bfill_t *f = fill_rec(blk, 0);
+
+  for (int i = 0; f && i < f->n; i++) {
+    if (f->done[i] < 0) {
+      f->done[i] = hn.now;
+      return;
+    }
+  }
+}
+
+static void free_fills(void) {
+  for (int i = 0; i < hn.n_bfill_buckets; i++) {
+    while (hn.bfills[i]) {
+      bfill_t *next = hn.bfills[i]->next;
+      free(hn.bfills[i]);
+      hn.bfills[i] = next;
+    }
+  }
+  free(hn.bfills);
+  hn.bfills = NULL;
+  hn.n_bfill_buckets = 0;
+}
+
 void hn_axi_reset(void) {
+  free_fills();
   while (hn.mreads) {
     mread_t *next = hn.mreads->all_next;
     free(hn.mreads);
@@ -139,6 +212,7 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
   m->id = id & (AXI_IDS - 1);
   m->lidx = a >> 6;
   m->cycle = hn.now;
+  m->err_for = -1;
   m->len = len;
   m->all_next = hn.mreads;
   hn.mreads = m;
@@ -149,6 +223,7 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
   if (kind == ID_KIND_DIR) {
     m->dir = 1;
     check_dir_addr("read", a);
+    if (in_carveout(a)) fill_issued((a - hn.dir_base) >> 6);
     return;
   }
   if (kind != ID_KIND_LINE) {
@@ -186,7 +261,10 @@ void hn_model_m_ar(long long cycle, int id, long long addr, int len, int size,
              "memory read on tracker %d after the decision of its request, "
              "which %s",
              id & (TRK_MAX - 1), y->mr ? "has its read already" : "reads nothing");
-      reported = 1;
+      m->dropped = 1;
+      m->dropped_for = y->serial;
+      m->released = 1;
+      return;
     }
   }
 
@@ -250,6 +328,9 @@ void hn_model_m_r(long long cycle, int id, int resp, int last, int user) {
            id, last);
   if (m->beats >= m->len + 1) {
     m->done = 1;
+    m->done_t = hn.now;
+    if (m->dir && in_carveout(m->lidx << 6))
+      fill_returned(((m->lidx << 6) - hn.dir_base) >> 6);
     hn.ar_by_id[m->id] = m->id_next;
     m->id_next = NULL;
     if (m->owner) hn_check_done(m->owner);
@@ -569,7 +650,7 @@ void hn_model_s_ar(long long cycle, int id, long long addr, int len, int size,
 
 static mread_t *oldest_done_floating(const txn_t *x) {
   for (mread_t *m = x->ln ? x->ln->floating : NULL; m; m = m->float_next)
-    if (m->done && !m->weak && m->cycle > x->t_in) return m;
+    if (m->done && m->err_for < 0 && m->cycle > x->t_in) return m;
   return NULL;
 }
 
@@ -703,12 +784,14 @@ void hn_model_maint_done(long long cycle) {
 /* End of test */
 
 void hn_axi_finish(void) {
-  for (int i = 0; i < hn.n_buckets; i++)
-    for (line_t *ln = hn.lines[i]; ln; ln = ln->hnext)
+  for (int i = 0; i < hn.n_buckets; i++) {
+    for (line_t *ln = hn.lines[i]; ln; ln = ln->hnext) {
+      hn_settle_error_reads(ln, 1);
       for (mread_t *m = ln->floating; m; m = m->float_next)
-        if (!m->weak)
-          hn_err(NULL, ln->lidx, "memory read (id 0x%02x, cycle %lld) that no "
-                 "request needed", m->id, m->cycle);
+        hn_err(NULL, ln->lidx, "memory read (id 0x%02x, cycle %lld) that no "
+               "request needed", m->id, m->cycle);
+    }
+  }
   for (int id = 0; id < AXI_IDS; id++)
     if (hn.ar_by_id[id])
       hn_err(hn.ar_by_id[id]->owner, hn.ar_by_id[id]->lidx,

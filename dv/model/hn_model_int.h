@@ -96,12 +96,16 @@ typedef struct mread {
   int done;
   int dir;
   int released;
+  long long done_t;
   /* Issued with no claimant while a read request waited for its decision
    * on the line, so it may be that request's read ahead */
   int ahead;
-  /* A read request was answered with no tracker named after the read was
-   * issued, so only a request on the read's own tracker may take it */
-  int weak;
+  /* A request answered with ERROR, which names no tracker, after this
+   * read's data was in. The read is that request's read ahead unless an
+   * older request on the line takes it by its tracker. */
+  int err_for;
+  long long err_in;
+  long long err_t;
   /* A read ahead that a decision discarded, and the serial of the request
    * it was discarded for (-1 for a recovery, whose request is not known) */
   int dropped;
@@ -243,8 +247,20 @@ struct line {
   long long t_left_i;
   txn_t *head;
   mread_t *floating;
+  /* the last request answered with ERROR that a read ahead was put to */
+  int err_ahead;
   line_t *hnext;
 };
+
+/* The last fills of one directory block, oldest first */
+#define FILL_HIST 4
+typedef struct bfill {
+  uint64_t blk;
+  int n;
+  long long ar[FILL_HIST];
+  long long done[FILL_HIST]; /* -1 while outstanding */
+  struct bfill *next;
+} bfill_t;
 
 /* Master W beats wait here until their AW is known */
 typedef struct wexp {
@@ -304,6 +320,7 @@ typedef struct {
   int free_slack;
   int trace;
   int opt_poison;
+  int fill_lag;
 
   /* stashing registers, with the values before the last change */
   int stash_en;
@@ -333,6 +350,8 @@ typedef struct {
   txn_t *trk_map[TRK_MAX];
   mread_t *ar_by_id[AXI_IDS];
   mread_t *mreads;
+  bfill_t **bfills;
+  int n_bfill_buckets;
   int aw_open[AXI_IDS];
   wexp_t *w_head;
   wexp_t *w_tail;
@@ -374,6 +393,7 @@ txn_t *hn_io_write_waiting(const line_t *ln);
 void hn_attach_mread(txn_t *x, mread_t *m);
 int hn_reads_ahead(int kind);
 int hn_ahead_possible(const line_t *ln);
+void hn_settle_error_reads(line_t *ln, int at_end);
 void hn_unlink_line(txn_t *x);
 int hn_plan(const dstate_t *st, const txn_t *x, plan_t *p);
 void hn_check_done(txn_t *x);
@@ -412,6 +432,8 @@ txn_t *hn_stash_reader(const line_t *ln, int trk);
 /* hn_model_axi.c */
 void hn_axi_reset(void);
 void hn_axi_finish(void);
+uint64_t hn_block_of(uint64_t lidx);
+const bfill_t *hn_fills(uint64_t blk);
 int hn_io_bytes(uint64_t addr, int len, int size, int beat, uint64_t strb,
                 uint64_t *mask);
 int hn_io_crosses(uint64_t addr, int len, int size);

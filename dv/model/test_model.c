@@ -2346,6 +2346,22 @@ static void mem_r(int trk, int poison) {
   tick(1);
 }
 
+/* The fill of line n's directory block, on fill slot idx */
+#define DIR_ID(idx) (0x40 | (idx))
+#define BLOCK(n) ((1LL << 40) + ((long long)(n) >> 4) * 64)
+
+static void fill_ar(int idx, long long n) {
+  hn_model_m_ar(cyc, DIR_ID(idx), BLOCK(n), 1, 5, 1);
+  tick(1);
+}
+
+static void fill_r(int idx) {
+  hn_model_m_r(cyc, DIR_ID(idx), 0, 0, 0);
+  tick(1);
+  hn_model_m_r(cyc, DIR_ID(idx), 0, 1, 0);
+  tick(1);
+}
+
 /* A read request from agent 2 to line n in P(1) reads ahead on trk, the
  * memory poisoning the beats in poison, and is then forwarded to the
  * owner, which answers with reply */
@@ -2356,8 +2372,10 @@ static void ahead_on_p(int op, int reply, long long n, int trk, int poison) {
   gets_on_i(1, 5, 3, n);
   req(op, 2, 9, LN(n));
   mem_ar(trk, n);
+  fill_ar(0, n);
   tick(2);
   mem_r(trk, poison);
+  fill_r(0);
   hn_model_fwd(cyc, fwd, 0x2, 0, 2, 9, trk, LN(n));
   tick(3);
   if (op != HN_REQ_GETX) {
@@ -2417,8 +2435,10 @@ static void test_ahead_before_putx(void) {
   req(HN_REQ_PUTX, 1, 6, LN(0x404));
   req(HN_REQ_GETS, 2, 9, LN(0x404));
   mem_ar(4, 0x404);
+  fill_ar(0, 0x404);
   tick(2);
   mem_r(4, 0);
+  fill_r(0);
   hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x404));
   tick(3);
   rsp_in(HN_RSP_PUTX, 1, 4);
@@ -2589,7 +2609,9 @@ static void test_ahead_error(void) {
   setup(4, 16);
   gets_on_i(1, 5, 3, 0x428);
   req(HN_REQ_GETX, 1, 6, LN(0x428));
+  fill_ar(0, 0x428);
   mem_read(7, 0x428);
+  fill_r(0);
   hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
   tick(1);
   req(HN_REQ_GETS, 2, 7, LN(0x428));
@@ -2600,20 +2622,25 @@ static void test_ahead_error(void) {
   CHECK(finish() == 0, "read ahead of a request answered with ERROR");
 }
 
-/* The tracker of a dropped read ahead is not reused before the read's data
- * is in */
+/* A decision that discards a read ahead comes after the read's data, so
+ * its tracker is never reused under it. Both faults are reported. */
 static void test_ahead_tracker_reuse(void) {
   setup(4, 16);
   gets_on_i(1, 5, 3, 0x430);
   req(HN_REQ_GETS, 2, 9, LN(0x430));
+  fill_ar(0, 0x430);
   mem_ar(4, 0x430);
+  fill_r(0);
   hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x430));
-  tick(3);
+  tick(1);
+  CHECK(hn_model_errors() == 1, "forward before the read ahead's data: %d errors",
+        hn_model_errors());
+  tick(2);
   rsp_in(HN_RSP_ACCEPTS, 1, 4);
   rsp_in(HN_RSP_COMP_ACK, 2, 4);
   req(HN_REQ_GETX, 3, 2, LN(0x431));
   mem_ar(4, 0x431);
-  CHECK(hn_model_errors() == 1, "read on a tracker under its read ahead: %d errors",
+  CHECK(hn_model_errors() == 2, "read on a tracker under its read ahead: %d errors",
         hn_model_errors());
 
   /* the forward of a new request on the tracker */
@@ -2621,7 +2648,9 @@ static void test_ahead_tracker_reuse(void) {
   gets_on_i(1, 5, 3, 0x430);
   gets_on_i(2, 5, 5, 0x431);
   req(HN_REQ_GETS, 3, 9, LN(0x430));
+  fill_ar(0, 0x430);
   mem_ar(4, 0x430);
+  fill_r(0);
   hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 3, 9, 4, LN(0x430));
   tick(3);
   rsp_in(HN_RSP_ACCEPTS, 1, 4);
@@ -2629,11 +2658,216 @@ static void test_ahead_tracker_reuse(void) {
   req(HN_REQ_GETX, 0, 2, LN(0x431));
   hn_model_fwd(cyc, HN_FWD_GETX, 0x4, 0, 0, 2, 4, LN(0x431));
   tick(1);
-  CHECK(hn_model_errors() == 1, "tracker reused under its read ahead: %d errors",
+  CHECK(hn_model_errors() == 2, "tracker reused under its read ahead: %d errors",
         hn_model_errors());
   mem_r(4, 0);
   rsp_in(HN_RSP_COMP_ACK, 0, 4);
-  CHECK(finish() == 1, "errors");
+  CHECK(finish() == 2, "errors");
+}
+
+/* The owner's own read request gets ERROR, which names no tracker, so its
+ * read ahead is placed by arrival, data and the other requests' trackers */
+static void owner_error_ahead(int op, long long n, int trk) {
+  setup(4, 16);
+  gets_on_i(1, 5, 3, n);
+  req(op, 1, 6, LN(n));
+  fill_ar(0, n);
+  mem_ar(trk, n);
+  tick(2);
+  mem_r(trk, 0);
+  fill_r(0);
+}
+
+static void test_ahead_error_placed(void) {
+  /* ERROR before the read ahead's data: the read is nobody's */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x440);
+  req(HN_REQ_GETS, 1, 6, LN(0x440));
+  fill_ar(0, 0x440);
+  mem_ar(7, 0x440);
+  hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  mem_r(7, 0);
+  fill_r(0);
+  CHECK(finish() == 1, "ERROR before the data of its read ahead not flagged");
+
+  /* two reads ahead for one request answered with ERROR */
+  owner_error_ahead(HN_REQ_GET_INSTR, 0x441, 7);
+  mem_read(7, 0x441);
+  hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  CHECK(finish() == 1, "second read ahead of an ERROR request not flagged");
+
+  /* the owner's request hit its block: no read ahead */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x442);
+  req(HN_REQ_GETS, 1, 6, LN(0x442));
+  mem_read(7, 0x442);
+  hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  CHECK(finish() == 1, "read ahead of an ERROR request without a fill not flagged");
+
+  /* an UPGRADE never reads ahead, also when it gets ERROR */
+  owner_error_ahead(HN_REQ_UPGRADE, 0x443, 7);
+  hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  CHECK(finish() == 1, "read ahead of an UPGRADE answered with ERROR not flagged");
+
+  /* another agent's GETS waits on the line too. The ERROR comes first, and
+   * the forward names the read's tracker, so the read is the GETS's. */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x444);
+  req(HN_REQ_GETX, 1, 6, LN(0x444));
+  req(HN_REQ_GETS, 2, 9, LN(0x444));
+  fill_ar(0, 0x444);
+  mem_ar(8, 0x444);
+  tick(2);
+  mem_r(8, 0);
+  fill_r(0);
+  hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 8, LN(0x444));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 8);
+  rsp_in(HN_RSP_COMP_ACK, 2, 8);
+  CHECK(finish() == 0, "read ahead of the forwarded GETS taken for the ERROR");
+
+  /* the same, but the forward names another tracker: the read is the
+   * owner's, and nothing is wrong */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x445);
+  req(HN_REQ_GETX, 1, 6, LN(0x445));
+  req(HN_REQ_GETS, 2, 9, LN(0x445));
+  fill_ar(0, 0x445);
+  mem_ar(8, 0x445);
+  tick(2);
+  mem_r(8, 0);
+  fill_r(0);
+  hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 9, LN(0x445));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 9);
+  rsp_in(HN_RSP_COMP_ACK, 2, 9);
+  CHECK(finish() == 0, "read ahead of the ERROR request with a GETS behind it");
+
+  /* both read ahead, one each: the one left over is the owner's */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x446);
+  req(HN_REQ_GETX, 1, 6, LN(0x446));
+  req(HN_REQ_GETS, 2, 9, LN(0x446));
+  fill_ar(0, 0x446);
+  mem_ar(8, 0x446);
+  tick(2);
+  mem_r(8, 0);
+  fill_r(0);
+  hn_model_rsp_out(cyc, HN_RSP_ERROR, HOME, 1, 6, 0, 0, 0, 0);
+  tick(1);
+  fill_ar(1, 0x446);
+  mem_ar(9, 0x446);
+  tick(2);
+  mem_r(9, 0);
+  fill_r(1);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 9, LN(0x446));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 9);
+  rsp_in(HN_RSP_COMP_ACK, 2, 9);
+  CHECK(finish() == 0, "a read ahead each for the ERROR request and the GETS");
+}
+
+/* Once per tracker until a served decision, and only on a fill */
+static void test_ahead_once(void) {
+  /* two reads ahead discarded by one forward */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x450);
+  req(HN_REQ_GETS, 2, 9, LN(0x450));
+  fill_ar(0, 0x450);
+  mem_read(4, 0x450);
+  mem_read(4, 0x450);
+  fill_r(0);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x450));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(finish() == 1, "second read ahead on one tracker not flagged");
+
+  /* a look-up that hit its block reads nothing ahead */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x451);
+  req(HN_REQ_GETS, 2, 9, LN(0x451));
+  mem_read(4, 0x451);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x451));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(finish() == 1, "read ahead without a fill of its block not flagged");
+
+  /* a fill that returned long before the request came is no excuse */
+  setup(4, 16);
+  fill_ar(0, 0x452);
+  fill_r(0);
+  gets_on_i(1, 5, 3, 0x452);
+  tick(2000);
+  req(HN_REQ_GETS, 2, 9, LN(0x452));
+  mem_read(4, 0x452);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x452));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(finish() == 1, "read ahead on an old fill not flagged");
+
+  /* the look-up found the way pending for an older fill */
+  setup(4, 16);
+  gets_on_i(1, 5, 3, 0x453);
+  fill_ar(0, 0x453);
+  req(HN_REQ_GETS, 2, 9, LN(0x453));
+  mem_ar(4, 0x453);
+  fill_r(0);
+  mem_r(4, 0);
+  hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x453));
+  tick(3);
+  rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+  CHECK(finish() == 0, "read ahead on another tracker's fill");
+}
+
+/* With a fill lag set, the block's fill follows the read ahead closely,
+ * because the way was allocated before the read left. A read that waited
+ * for a way (PARK_WAY) is issued long before it. */
+static void ahead_fill_late(int lag, int gap, int used) {
+  setup(4, 16);
+  hn_model_set_option(HN_OPT_FILL_LAG, lag);
+  if (!used) gets_on_i(1, 5, 3, 0x460);
+  req(HN_REQ_GETS, 2, 9, LN(0x460));
+  mem_ar(4, 0x460);
+  tick(2);
+  mem_r(4, 0);
+  tick(gap);
+  fill_ar(0, 0x460);
+  tick(5);
+  fill_r(0);
+  tick(3);
+  if (used) {
+    data_out(HN_DAT_DATA_E, 2, 9, 4, 0);
+  } else {
+    hn_model_fwd(cyc, HN_FWD_GETS, 0x2, 0, 2, 9, 4, LN(0x460));
+    tick(3);
+    rsp_in(HN_RSP_ACCEPTS, 1, 4);
+  }
+  rsp_in(HN_RSP_COMP_ACK, 2, 4);
+}
+
+static void test_ahead_fill_lag(void) {
+  ahead_fill_late(40, 10, 0);
+  CHECK(finish() == 0, "dropped read ahead with its fill 10 cycles later");
+  ahead_fill_late(40, 10, 1);
+  CHECK(finish() == 0, "used read ahead with its fill 10 cycles later");
+  ahead_fill_late(40, 200, 0);
+  CHECK(finish() == 1, "dropped read ahead 200 cycles before its fill not flagged");
+  ahead_fill_late(40, 200, 1);
+  CHECK(finish() == 1, "used read ahead 200 cycles before its fill not flagged");
+  ahead_fill_late(0, 200, 0);
+  CHECK(finish() == 0, "fill lag checked while off");
 }
 
 int main(void) {
@@ -2708,6 +2942,9 @@ int main(void) {
   test_ahead_recovery();
   test_ahead_error();
   test_ahead_tracker_reuse();
+  test_ahead_error_placed();
+  test_ahead_once();
+  test_ahead_fill_lag();
   printf("test_model: %d checks passed, %d failed\n", passes, fails);
   return fails ? 1 : 0;
 }
