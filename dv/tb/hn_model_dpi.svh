@@ -213,3 +213,4 @@ localparam int HN_OPT_RETRY_CHECK = 3;
 localparam int HN_OPT_FREE_SLACK = 4;
 localparam int HN_OPT_TRACE = 5;
 localparam int HN_OPT_POISON = 6;
+localparam int HN_OPT_FILL_LAG = 7;
