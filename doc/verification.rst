@@ -329,6 +329,18 @@ Tests
      - resets with missing GETS to 24 lines in P and in I in flight, first
        with every read held and then once one line read has returned, and
        every line read again from memory after a new bring-up
+   * - test_model_ahead_error
+     - the owner of a line in M or E sends GETS, GET_INSTR or GETX for it
+       after its directory block was evicted, alone or with another agent's
+       GETS two cycles behind, and with the line read held in some rounds.
+       The owner gets ERROR and keeps the line, and the model must tie any
+       read ahead to the request answered with ERROR or to the other GETS
+   * - test_model_ahead_park_way
+     - one more GETS to never-used lines than there are ways, all to
+       blocks of one set, with memory answering in 800 cycles, so the last
+       look-up waits on PARK_WAY. Every request reads its line once, the
+       last fill leaves only after an install, and the model checks that
+       no read ahead left long before its block's fill
 
 In the test_ahead tests every request must miss its directory block, which
 the testbench sees as exactly one fill of the block while the request is
@@ -338,6 +350,28 @@ issued for requests that were not served from memory as
 ``ahead_<test>_dropped_reads``, and the requests served from memory whose
 line was read before their fill was in as
 ``ahead_<test>_early_reads``. Both are zero on such a design.
+
+The reference model places every read ahead. A request that names its
+tracker (in a forward, a data beat, DBID or UPG_ACK) owns each read of its
+line on that tracker since it arrived. A decision that reads memory uses
+one of them, and any other read is a second one. A GETS, GET_INSTR or GETX
+that is forwarded drops at most one, whose data must be in before the
+forward, and an UPGRADE owns none. A recovery drops the read on its
+tracker, whose data must be in by the RECALL. A read still on a tracker when its
+request completes is an error. ERROR names no tracker, so a request
+answered with ERROR gets the reads of its line that left after it arrived
+and were in before the answer, once no older request of the line can take
+them on its own tracker, and only one of them may be its read ahead. A
+read ahead that a forward or ERROR drops also needs a fill of its block
+whose data came in before
+the decision and at most 16 × (TRACKERS + 1) cycles before the request
+arrived, because each fill in flight installs within 16 cycles. The
+test_model_ahead tests also give the model a fill lag of 2 × TRACKERS + 64
+cycles (``HN_OPT_FILL_LAG``). A read ahead then needs its block's fill to
+leave within that many cycles of it, which a read from a look-up parked on
+PARK_WAY does not, because that fill waits for a free way. The lag holds
+only while memory takes every AR at once, so the other tests run without
+it.
 
 64-agent build
 --------------
