@@ -62,8 +62,12 @@ class hn_test_model_ahead extends hn_test_ahead;
       expect_op(op, "DATA_E", dirty ? CS_M : CS_E, "owner's request");
       evict_cold(blk, ag(r + 1), 2);
 
-      what = $sformatf("round %0d: %s from the owner to a cold block%s", r,
-                       owner_reads[r%3].name(), with_other ? " beside a GETS" : "");
+      what = $sformatf(
+          "round %0d: %s from the owner to a cold block%s",
+          r,
+          owner_reads[r%3].name(),
+          with_other ? " beside a GETS" : ""
+      );
       r0 = reads_of(x);
       f0 = fills_of(x);
       op = mk(AOP_RAW, owner, x);
@@ -131,7 +135,7 @@ class hn_test_model_ahead extends hn_test_ahead;
       longint t0;
       bit all_done;
       for (int k = 0; k <= WAYS; k++) begin
-        lines[k] = bl(longint'(800 + r * 3) + longint'(k) * cfg.sets, 2 + k);
+        lines[k]   = bl(longint'(800 + r * 3) + longint'(k) * cfg.sets, 2 + k);
         line_ar[k] = -1;
         fill_ar[k] = -1;
       end
@@ -152,7 +156,7 @@ class hn_test_model_ahead extends hn_test_ahead;
       end
       wait_ops(ops);
       first_fill = -1;
-      last_fill = -1;
+      last_fill  = -1;
       for (int k = 0; k <= WAYS; k++) begin
         string what;
         what = $sformatf("round %0d: GETS %0d of %0d to one set", r, k, WAYS + 1);
@@ -168,8 +172,11 @@ class hn_test_model_ahead extends hn_test_ahead;
       end
       // the last fill waited for an install, so a look-up did wait for a way
       expect_that(last_fill - first_fill > longint'(SLOW_MEMORY) / 2, $sformatf(
-                  "round %0d: fills from %0d to %0d, so no look-up waited for a way", r, first_fill,
-                  last_fill));
+                  "round %0d: fills from %0d to %0d, so no look-up waited for a way",
+                  r,
+                  first_fill,
+                  last_fill
+                  ));
       wait_idle();
     end
     env.mem.rd_lat_min = NORMAL_LATENCY;
