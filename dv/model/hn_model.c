@@ -997,6 +997,7 @@ static void settle_ahead(line_t *ln, txn_t *x, const plan_t *p, int trk) {
              m->id, m->cycle, own);
     } else {
       check_dropped(x, m, x->t_in, hn.now);
+      hn.ahead_dropped++;
     }
     drop_read(ln, m, x->serial);
   }
@@ -1040,6 +1041,8 @@ void hn_settle_error_reads(line_t *ln, int at_end) {
              m->id, m->cycle, m->err_for);
     else
       check_dropped(NULL, m, m->err_in, m->err_t);
+    hn.ahead_dropped++;
+    hn.ahead_error++;
     ln->err_ahead = m->err_for;
     drop_read(ln, m, m->err_for);
   }
@@ -1054,6 +1057,7 @@ static void recovery_drops_ahead(line_t *ln, txn_t *r, int trk) {
     next = m->float_next;
     if (!m->ahead || (m->id & (TRK_MAX - 1)) != trk) continue;
     check_dropped(r, m, -1, hn.now);
+    hn.ahead_dropped++;
     drop_read(ln, m, -1);
   }
 }
@@ -2142,6 +2146,9 @@ int hn_model_finish(long long cycle) {
   }
   printf("hn_model: %d error(s), %d dropped input(s), %d retries, %d lines\n",
          hn.errors, hn.bad_inputs, hn.retries, hn.n_lines);
+  if (hn.ahead_dropped)
+    printf("hn_model: %d reads ahead dropped, %d of them for ERROR\n",
+           hn.ahead_dropped, hn.ahead_error);
   if (hn.stash_sent || hn.stash_kept || hn.stash_dropped)
     printf("hn_model: %d stashes sent, %d kept, %d dropped\n", hn.stash_sent,
            hn.stash_kept, hn.stash_dropped);

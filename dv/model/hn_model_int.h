@@ -338,6 +338,8 @@ typedef struct {
   int stash_kept;
   int stash_dropped;
   int stash_sent;
+  int ahead_dropped; /* reads ahead discarded, with those of ERROR requests */
+  int ahead_error;
   long long now;
   int serial;
 
