@@ -1009,7 +1009,11 @@ static void settle_ahead(line_t *ln, txn_t *x, const plan_t *p, int trk) {
  * line takes the read on its own tracker. */
 static void put_to_error(line_t *ln, txn_t *x) {
   for (mread_t *m = ln->floating; m; m = m->float_next) {
-    if (m->err_for >= 0 || !m->ahead || !m->done || m->cycle <= x->t_in) continue;
+    if (m->err_for >= 0 || !m->ahead || m->cycle <= x->t_in) continue;
+    if (!m->done) {
+      m->err_early = x->serial;
+      continue;
+    }
     m->err_for = x->serial;
     m->err_in = x->t_in;
     m->err_t = hn.now;

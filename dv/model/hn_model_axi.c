@@ -787,9 +787,15 @@ void hn_axi_finish(void) {
   for (int i = 0; i < hn.n_buckets; i++) {
     for (line_t *ln = hn.lines[i]; ln; ln = ln->hnext) {
       hn_settle_error_reads(ln, 1);
-      for (mread_t *m = ln->floating; m; m = m->float_next)
-        hn_err(NULL, ln->lidx, "memory read (id 0x%02x, cycle %lld) that no "
-               "request needed", m->id, m->cycle);
+      for (mread_t *m = ln->floating; m; m = m->float_next) {
+        if (m->err_early)
+          hn_err(NULL, ln->lidx, "memory read (id 0x%02x, cycle %lld) that no "
+                 "request needed, whose data came after #%d was answered "
+                 "with ERROR", m->id, m->cycle, m->err_early);
+        else
+          hn_err(NULL, ln->lidx, "memory read (id 0x%02x, cycle %lld) that no "
+                 "request needed", m->id, m->cycle);
+      }
     }
   }
   for (int id = 0; id < AXI_IDS; id++)

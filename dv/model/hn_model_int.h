@@ -106,6 +106,9 @@ typedef struct mread {
   int err_for;
   long long err_in;
   long long err_t;
+  /* A request answered with ERROR before this read's data was in, which
+   * could not wait for it */
+  int err_early;
   /* A read ahead that a decision discarded, and the serial of the request
    * it was discarded for (-1 for a recovery, whose request is not known) */
   int dropped;
