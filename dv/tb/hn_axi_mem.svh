@@ -78,6 +78,16 @@ class hn_axi_mem;
   // stall_period, 0 for none
   int stall_period = 0;
   int stall_len = 0;
+  // R storms. While r_hold is set no R beat starts. With r_beat0_first the
+  // first beat of every due read goes out before any second beat. With
+  // r_batch above 0, R waits until that many reads are due or the oldest
+  // of them has been due for r_batch_wait cycles, then every due read is
+  // sent, first beats first, before R waits again.
+  bit r_hold;
+  bit r_beat0_first;
+  int r_batch = 0;
+  int r_batch_wait = 200;
+  bit r_draining;
 
   // Contents, per 32-byte beat, with the poison written alongside
   beat_t mem[axi_addr_t];
@@ -134,6 +144,7 @@ class hn_axi_mem;
     w_last.delete();
     w_user.delete();
     cur_rd = null;
+    r_draining = 0;
     o = '{default: '0};
     prev = '{default: '0};
     prev_o = '{default: '0};
@@ -303,6 +314,7 @@ class hn_axi_mem;
   function hn_mem_rd pick_read();
     hn_mem_rd cand[$];
     bit seen[int];
+    if (r_hold) return null;
     if (!interleave && cur_rd != null) return cur_rd;
     foreach (rds[i]) begin
       if (!seen.exists(rds[i].id)) begin
@@ -310,9 +322,31 @@ class hn_axi_mem;
         if (rds[i].due <= now) cand.push_back(rds[i]);
       end
     end
-    if (cand.size() == 0) return null;
+    if (cand.size() == 0) begin
+      r_draining = 0;
+      return null;
+    end
+    if (r_batch > 0 && !r_draining) begin
+      longint oldest;
+      oldest = now;
+      foreach (cand[i]) if (cand[i].due < oldest) oldest = cand[i].due;
+      if (cand.size() < r_batch && now - oldest < longint'(r_batch_wait)) return null;
+      r_draining = 1;
+    end
+    if (r_beat0_first || r_batch > 0) begin
+      foreach (cand[i]) if (cand[i].sent == 0) return cand[i];
+      return cand[0];
+    end
     if (!interleave) return cand[0];
     return cand[rng.below(cand.size())];
+  endfunction
+
+  // Reads whose data could go out now
+  function int reads_due();
+    int n;
+    n = 0;
+    foreach (rds[i]) if (rds[i].due <= now) n++;
+    return n;
   endfunction
 
   function axi_rsp_t step(axi_req_t s, longint t, bit in_reset);

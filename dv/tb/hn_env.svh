@@ -72,6 +72,7 @@ class hn_env;
   int req_sel;
   int rsp_sel;
   int dat_sel;
+  int dat_idx;  // entry of dat_sel's DATA queue on the channel
   int req_rr;
   int rsp_rr;
   int dat_rr;
@@ -154,6 +155,33 @@ class hn_env;
   longint n_rsp_out;
   longint n_dat_out;
 
+  // DATA in storms. While dat_hold is set no agent presents DATA. With
+  // dat_beat0_first a WB_DATA beat 0 that is ready anywhere in an agent's
+  // queue goes ahead of every other beat. With dat_batch above 0, DATA in
+  // waits until that many beats are ready or the oldest of them has waited
+  // dat_batch_wait cycles, then sends every ready beat, beat 0s first,
+  // before it waits again.
+  bit dat_hold;
+  bit dat_beat0_first;
+  int dat_batch = 0;
+  int dat_batch_wait = 200;
+  bit dat_draining;
+
+  // Line beats into each data-buffer bank (beat index) per cycle, from R,
+  // from DATA in (WB_DATA) and from I/O W, and the backlog they would leave
+  // if each bank took one write a cycle
+  longint bank_r_beats[BEATS];
+  longint bank_dat_beats[BEATS];
+  longint bank_io_beats[BEATS];
+  int bank_peak_in;  // most R and DATA in beats into one bank in a cycle
+  longint bank_double_cycles;  // cycles with an R and a DATA in beat for one bank
+  int bank_double_run;  // longest run of such cycles for one bank
+  int bank_double_run_now[BEATS];
+  int bank_backlog[BEATS];  // R and DATA in beats above one a cycle
+  int bank_peak_backlog;
+  int bank_backlog_io[BEATS];  // the same with I/O beats added
+  int bank_peak_backlog_io;
+
   function new(hn_cfg c, longint unsigned seed);
     cfg = c;
     chk = new(c);
@@ -180,6 +208,13 @@ class hn_env;
     req_sel = -1;
     rsp_sel = -1;
     dat_sel = -1;
+    dat_idx = 0;
+    dat_draining = 0;
+    foreach (bank_backlog[b]) begin
+      bank_backlog[b] = 0;
+      bank_backlog_io[b] = 0;
+      bank_double_run_now[b] = 0;
+    end
     d = idle_drive();
     putx_req_t.delete();
     putx_dbid_t.delete();
@@ -229,6 +264,54 @@ class hn_env;
 
   function void push(hn_op op);
     ag[op.agent].push(op);
+  endfunction
+
+  // Agent with a ready WB_DATA beat 0 anywhere in its DATA queue, round
+  // robin; sets dat_idx to that entry
+  function int pick_beat0(int rr);
+    for (int k = 0; k < cfg.agents; k++) begin
+      int i;
+      hn_agent a;
+      i = (rr + k) % cfg.agents;
+      a = ag[i];
+      if (a.crd_dat == 0) continue;
+      foreach (a.dat_q[j]) begin
+        if (a.dat_q_t[j] <= now && a.dat_q[j].op == DAT_WB_DATA && a.dat_q[j].beat == 1'b0) begin
+          dat_idx = j;
+          return i;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // DATA in beats ready at the agents, and the cycle the oldest was queued
+  function int dat_ready(output longint oldest);
+    int n;
+    n = 0;
+    oldest = now;
+    foreach (ag[i]) begin
+      foreach (ag[i].dat_q_t[j]) begin
+        if (ag[i].dat_q_t[j] <= now) begin
+          n++;
+          if (ag[i].dat_q_t[j] < oldest) oldest = ag[i].dat_q_t[j];
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // Whether DATA in may carry a beat next cycle
+  function bit dat_open();
+    int n;
+    longint oldest;
+    if (dat_hold) return 0;
+    if (dat_batch == 0) return 1;
+    n = dat_ready(oldest);
+    if (n == 0) dat_draining = 0;
+    else if (!dat_draining && (n >= dat_batch || now - oldest >= longint'(dat_batch_wait)))
+      dat_draining = 1;
+    return dat_draining;
   endfunction
 
   // Agent with a message ready for the home on a channel, round robin
@@ -350,10 +433,11 @@ class hn_env;
         dat_in_log.push_back(d.dat_in);
         dat_in_log_t.push_back(now);
       end
-      void'(ag[dat_sel].dat_q.pop_front());
-      void'(ag[dat_sel].dat_q_t.pop_front());
+      ag[dat_sel].dat_q.delete(dat_idx);
+      ag[dat_sel].dat_q_t.delete(dat_idx);
       ag[dat_sel].crd_dat--;
       dat_sel = -1;
+      dat_idx = 0;
     end
 
     // handshakes out of the home
@@ -419,8 +503,13 @@ class hn_env;
       rsp_sel = pick(1, rsp_rr);
       if (rsp_sel >= 0) rsp_rr = (rsp_sel + 1) % cfg.agents;
     end
-    if (dat_sel < 0) begin
-      dat_sel = pick(2, dat_rr);
+    if (dat_sel < 0 && dat_open()) begin
+      dat_idx = 0;
+      if (dat_beat0_first || dat_batch > 0) dat_sel = pick_beat0(dat_rr);
+      if (dat_sel < 0) begin
+        dat_idx = 0;
+        dat_sel = pick(2, dat_rr);
+      end
       if (dat_sel >= 0) dat_rr = (dat_sel + 1) % cfg.agents;
     end
     d.req_valid = (req_sel >= 0);
@@ -428,7 +517,7 @@ class hn_env;
     d.rsp_in_valid = (rsp_sel >= 0);
     d.rsp_in = (rsp_sel >= 0) ? ag[rsp_sel].rsp_q[0] : '0;
     d.dat_in_valid = (dat_sel >= 0);
-    d.dat_in = (dat_sel >= 0) ? ag[dat_sel].dat_q[0] : '0;
+    d.dat_in = (dat_sel >= 0) ? ag[dat_sel].dat_q[dat_idx] : '0;
 
     // ready and credits back to the home
     d.fwd_ready = rng.pct(cfg.fwd_ready_pct);
@@ -613,7 +702,47 @@ class hn_env;
       if (d.req_valid && s.req_ready) meas_req_hs++;
       if (s.rsp_out_valid && d.rsp_out_ready && s.rsp_out.op == RSP_RETRY) meas_retries++;
     end
+    count_bank_beats(s);
     time_evictions(s);
+  endfunction
+
+  // Line beats handed to the home in the cycle that just ended, by bank
+  function void count_bank_beats(hn_sample_t s);
+    int from_r  [BEATS];
+    int from_dat[BEATS];
+    int from_io [BEATS];
+    foreach (from_r[b]) begin
+      from_r[b]   = 0;
+      from_dat[b] = 0;
+      from_io[b]  = 0;
+    end
+    if (d.mem.rvalid && s.mem.rready && d.mem.rid[AXI_ID_W-1:AXI_ID_W-2] == 2'b00 &&
+        mem.cur_rd != null) begin
+      from_r[(int'(mem.cur_rd.addr[5])+mem.cur_rd.sent)%BEATS]++;
+    end
+    if (d.dat_in_valid && s.dat_in_ready && d.dat_in.op == DAT_WB_DATA) from_dat[d.dat_in.beat]++;
+    if (d.io.wvalid && s.io.wready && io.w_q.size() > 0)
+      from_io[(int'(io.w_q[0].addr[5])+io.w_q[0].w_sent)%BEATS]++;
+    for (int b = 0; b < BEATS; b++) begin
+      int n;
+      n = from_r[b] + from_dat[b];
+      bank_r_beats[b] += from_r[b];
+      bank_dat_beats[b] += from_dat[b];
+      bank_io_beats[b] += from_io[b];
+      if (n > bank_peak_in) bank_peak_in = n;
+      if (from_r[b] > 0 && from_dat[b] > 0) begin
+        bank_double_cycles++;
+        bank_double_run_now[b]++;
+        if (bank_double_run_now[b] > bank_double_run) bank_double_run = bank_double_run_now[b];
+      end else begin
+        bank_double_run_now[b] = 0;
+      end
+      bank_backlog[b] = bank_backlog[b] + n > 0 ? bank_backlog[b] + n - 1 : 0;
+      if (bank_backlog[b] > bank_peak_backlog) bank_peak_backlog = bank_backlog[b];
+      n += from_io[b];
+      bank_backlog_io[b] = bank_backlog_io[b] + n > 0 ? bank_backlog_io[b] + n - 1 : 0;
+      if (bank_backlog_io[b] > bank_peak_backlog_io) bank_peak_backlog_io = bank_backlog_io[b];
+    end
   endfunction
 
   // The request behind an RSP out message, null when none is in flight

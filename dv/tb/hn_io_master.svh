@@ -195,6 +195,13 @@ class hn_io_master;
       o.awvalid = 0;
     end
     if (o.wvalid && s.wready) begin
+      chk.note($sformatf(
+               "I/O W id %0d addr %h beat %0d strobes %h",
+               w_q[0].id,
+               w_q[0].addr,
+               int'(w_q[0].addr[5]) + w_q[0].w_sent,
+               o.wstrb
+               ));
       w_q[0].w_sent++;
       if (w_q[0].w_sent == w_q[0].beats) void'(w_q.pop_front());
       o.wvalid = 0;
