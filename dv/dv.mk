@@ -60,7 +60,8 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   recall_ack_with_beat:1 flush_ack_with_beat:1 \
   ahead_owner:1 ahead_owner:2 ahead_cold_getx_s:1 ahead_cold_getx_s:2 ahead_poison:1 \
   ahead_poison:2 ahead_recovery:1 ahead_recovery:2 ahead_behind_write:1 ahead_behind_write:2 \
-  ahead_reset:1 ahead_reset:2
+  ahead_reset:1 ahead_reset:2 storm_burst:1 storm_burst:2 storm_mix:1 storm_mix:2 \
+  storm_evict_dirty:1 storm_evict_dirty:2
 # test:seed, reduced build
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
   reset_mid:1 ecc_single:1 ecc_double:1 ecc_neighbour:1 \
@@ -72,7 +73,8 @@ DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conf
   io_ras_wait:1 granted_without_grant:1 reserve_in_traffic:1 granted_other_source:1 \
   granted_other_source_atomic:1 granted_other_source_slow_memory:1 recall_ack_with_beat:1 \
   flush_ack_with_beat:1 ahead_owner:1 ahead_owner:2 ahead_cold_getx_s:1 ahead_poison:1 \
-  ahead_recovery:1 ahead_behind_write:1 ahead_reset:1
+  ahead_recovery:1 ahead_behind_write:1 ahead_reset:1 storm_burst:1 storm_burst:2 storm_mix:1 \
+  storm_mix:2
 # test:seed, 64-agent build
 DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic_sharer:1 \
   coarse_gets_then_readers:1 coarse_getx_all_groups:1 coarse_flush_all_groups:1 coarse_recovery:1 \
@@ -80,7 +82,8 @@ DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic
   coarse_random:2 coarse_random:3 random_amo_io:1 reset_mid:1 ecc_double:1 timeout:1 \
   stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 granted_without_grant:1 granted_other_source:1 \
   granted_other_source_atomic:1 granted_other_source_slow_memory:1 recall_ack_with_beat:1 \
-  flush_ack_with_beat:1 ahead_owner:1 ahead_cold_getx_s:1 ahead_recovery:1
+  flush_ack_with_beat:1 ahead_owner:1 ahead_cold_getx_s:1 ahead_recovery:1 storm_burst:1 \
+  storm_burst:2 storm_mix:1 storm_mix:2
 
 dv_name = $(firstword $(subst :, ,$(1)))-s$(lastword $(subst :, ,$(1)))
 DV_FULL := $(foreach t,$(DV_LIST),dv-$(call dv_name,$(t)))
