@@ -330,11 +330,22 @@ static int outputs_left(const txn_t *x) {
   return 0;
 }
 
+/* Bytes of the line that the owner's beats received so far cover */
+static uint64_t wb_bytes(int wb_got) {
+  uint64_t m = 0;
+  if (wb_got & 1) m |= 0xffffffffULL;
+  if (wb_got & 2) m |= 0xffffffffULL << 32;
+  return m;
+}
+
 int hn_write_ready(const txn_t *x) {
   switch (x->wr_cond) {
     case WR_FULL:
+      /* A beat that the I/O write's own strobes fill needs no owner beat,
+         so a merge may be written once every byte is known */
       if (x->wr_io_merge)
-        return x->io_w_done && (x->io_mask == LINE_MASK_ALL || x->wb_got == 3);
+        return x->io_w_done &&
+               (x->io_mask | wb_bytes(x->wb_got)) == LINE_MASK_ALL;
       return x->wb_got == 3;
     case WR_IO:
       return x->io_w_done;

@@ -613,6 +613,47 @@ static void test_io_partial_write_on_m(void) {
   CHECK(finish() == 0, "errors");
 }
 
+/* A partial write that fills beat 1: the merge may be written as soon as
+   the owner's beat 0 is in, before its beat 1, but not when beat 1 still
+   lacks bytes */
+static void test_io_merge_fills_beat(void) {
+  setup(4, 16);
+  gets_on_i(3, 5, 3, 0xc2);
+  hn_model_s_aw(cyc, 1, PA(0xc2) + 32, 0, 5, 1, 0);
+  hn_model_s_w(cyc, ALL_STRB, 1);
+  tick(2);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x8, 1, 0, 0, 12, LN(0xc2));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_DATA, 3, 12);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 3, HOME, 0, 12, 0, 0);
+  tick(1);
+  hn_model_m_aw(cyc, 12, MEM(0xc2), 1, 5, 1);
+  hn_model_m_w(cyc, ALL_STRB, 0, 0);
+  tick(1);
+  hn_model_m_w(cyc, ALL_STRB, 1, 0);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 3, HOME, 0, 12, 1, 0);
+  tick(1);
+  hn_model_m_b(cyc, 12, 0);
+  tick(1);
+  hn_model_s_b(cyc, 1, 0);
+  tick(1);
+  CHECK(hn_model_dir_state(LN(0xc2)) == HN_DIR_I, "state");
+  CHECK(finish() == 0, "merge written before the owner's beat 1");
+
+  setup(4, 16);
+  gets_on_i(3, 5, 3, 0xc2);
+  hn_model_s_aw(cyc, 1, PA(0xc2) + 32, 0, 5, 1, 0);
+  hn_model_s_w(cyc, 0xffLL, 1);
+  tick(2);
+  hn_model_fwd(cyc, HN_FWD_RECALL, 0x8, 1, 0, 0, 12, LN(0xc2));
+  tick(2);
+  rsp_in(HN_RSP_RECALL_DATA, 3, 12);
+  hn_model_dat_in(cyc, HN_DAT_WB_DATA, 3, HOME, 0, 12, 0, 0);
+  tick(1);
+  hn_model_m_aw(cyc, 12, MEM(0xc2), 1, 5, 1);
+  CHECK(hn_model_errors() >= 1, "merge written with beat 1 incomplete not flagged");
+}
+
 static void test_io_write_early_b(void) {
   setup(4, 16);
   read_shared(HN_REQ_GET_INSTR, 0, 1, 2, 0xc1);
@@ -2661,6 +2702,7 @@ int main(void) {
   test_atomic_on_s_early_result();
   test_io_read();
   test_io_partial_write_on_m();
+  test_io_merge_fills_beat();
   test_io_write_early_b();
   test_io_crossing();
   test_credits();
