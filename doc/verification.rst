@@ -329,6 +329,21 @@ Tests
      - resets with missing GETS to 24 lines in P and in I in flight, first
        with every read held and then once one line read has returned, and
        every line read again from memory after a new bring-up
+   * - test_storm_burst
+     - write-backs on every tracker but the class 1 and 2 reservations get
+       their DBIDs with their data held at the agents, and as many reads
+       of lines in I wait at memory with R held. Both are let go together
+       (DATA in up to three cycles after R, by seed), beat 0s first, so
+       bank 0 of the data buffer takes an R and a DATA in beat in every
+       cycle of the burst. The reads get DATA_E, memory holds the
+       written-back lines and nothing is logged
+   * - test_storm_mix
+     - random stores, dirty evictions, owner forwards, atomics and partial
+       I/O writes with R and DATA in each sent in batches, first beats
+       first, with the memory image and an empty error log checked
+   * - test_storm_evict_dirty
+     - the dirty-eviction mix of test_read_bw_evict_dirty, every access a
+       store, with R and DATA in sent in batches
 
 In the test_ahead tests every request must miss its directory block, which
 the testbench sees as exactly one fill of the block while the request is
@@ -338,6 +353,24 @@ issued for requests that were not served from memory as
 ``ahead_<test>_dropped_reads``, and the requests served from memory whose
 line was read before their fill was in as
 ``ahead_<test>_early_reads``. Both are zero on such a design.
+
+The storm tests drive the data buffer's write queues as hard as the ports
+allow. The home cannot hold back R or DATA in, so the memory model can
+hold R and then send the first beat of every due read before any second
+beat, and the testbench fabric can hold DATA in and send beat 0 of every
+ready write-back first, taken from anywhere in an agent's queue. Either
+can also run in batches, waiting until a number of beats is ready or the
+oldest has waited a set time. These knobs are off in every other test. The
+environment counts the line beats that R, DATA in and I/O W hand to each
+bank in a cycle and the backlog they would leave if the bank wrote one
+beat a cycle. Each storm test reports, as ``storm_<test>_...`` METRIC
+lines, the beats each bank took from each source, the most R and DATA in
+beats one bank took in a cycle, the cycles with two and the longest run of
+them, and the peak backlog with and without the I/O beats. While the
+storm runs it also prints the backlog peak each time it rises, so a run
+stopped by an assertion shows how far it got. A test fails if no cycle
+brought two beats to one bank, and test_storm_burst also if the longest
+such run is shorter than half its write-backs.
 
 64-agent build
 --------------
@@ -1735,7 +1768,26 @@ before the RTL, and the model runs listed in the design document were run
 and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
 and every top-level test in ``make test-sim`` (the simulator), except those
-listed with their reason in ``dv/known_failures.txt``.
+listed with their reason in ``dv/known_failures.txt`` and the storm tests
+of the full and the 64-agent build, which fail as described next and are
+not in that list.
+
+Every full-build run of test_storm_burst, test_storm_mix and
+test_storm_evict_dirty (seeds 1 and 2), and every 64-agent run of
+test_storm_burst and test_storm_mix, stops on ``a_queues_no_overflow`` in
+pvh_data. In test_storm_burst-s1, 31 write-backs and 31 reads are let go
+together, and bank 0 takes an R and a DATA in beat in each of nine
+consecutive cycles before the assertion fires. The other runs stop when
+their backlog peak reaches 7 to 9 beats (the peak lines of the logs of
+``dv-storm_<test>-s<seed>`` and ``dv64-storm_<test>-s<seed>``). The
+reduced build has room for a burst of seven write-backs and seven reads
+only, and there all four runs pass, with a longest run of 7 and 6 cycles
+of two beats to one bank in test_storm_burst on seeds 1 and 2 and at most
+3 beats of backlog in test_storm_mix (``dvr-storm_burst-s1`` and so on).
+The trial design that completed trackers a cycle sooner fails
+test_storm_burst on seeds 1 and 2 and test_storm_mix and
+test_storm_evict_dirty on seed 1 at the same assertion, as it fails
+``dv-read_bw_evict_dirty-s1``.
 Of the stashing tests, test_stash, test_random_stash on seeds 2 and 3 and
 in the reduced build, and test_stash_recovery first failed. test_stash and
 the reduced test_random_stash failed in the testbench, which guessed a
