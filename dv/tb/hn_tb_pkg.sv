@@ -35,5 +35,6 @@ package hn_tb_pkg;
   `include "test_read_bw.svh"
   `include "test_ahead.svh"
   `include "test_model_ahead.svh"
+  `include "test_storm.svh"
   `include "hn_tests.svh"
 endpackage
