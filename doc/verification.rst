@@ -387,6 +387,7 @@ leave within that many cycles of it, which a read from a look-up parked on
 PARK_WAY does not, because that fill waits for a free way. The lag holds
 only while memory takes every AR at once, so the other tests run without
 it.
+
 The storm tests drive the data buffer's write queues as hard as the ports
 allow. The home cannot hold back R or DATA in, so the memory model can
 hold R and then send the first beat of every due read before any second
