@@ -34,5 +34,6 @@ package hn_tb_pkg;
   `include "test_grant_source.svh"
   `include "test_read_bw.svh"
   `include "test_ahead.svh"
+  `include "test_review.svh"
   `include "hn_tests.svh"
 endpackage

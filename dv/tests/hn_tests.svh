@@ -25,6 +25,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_grant_source t_grant_source;
   hn_test_read_bw t_read_bw;
   hn_test_ahead t_ahead;
+  hn_test_review t_review;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
   t_table = new(c, e, v, name, s);
@@ -73,6 +74,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_read_bw.knows(name)) return t_read_bw;
   t_ahead = new(c, e, v, name, s);
   if (t_ahead.knows(name)) return t_ahead;
+  t_review = new(c, e, v, name, s);
+  if (t_review.knows(name)) return t_review;
   // nobody knows it, so the base reports it and fails
   return t_basic;
 endfunction
