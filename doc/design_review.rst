@@ -9,7 +9,9 @@ intake's allocation register, by a reader who had only the requirements
 and the plan. Rows 26 to 31 come from two later reviews of the same kind,
 one of stashing and one of the directory cache's data banks and the
 line-write rate. Every fault below was fixed in the specification. Tests named
-test_* are top-level tests.
+test_* are top-level tests. Two later reviews of the same kind, of the read
+ahead on a directory miss and of the set-aware pass scheduler with D0's
+buffered-write rule, have a section of their own, whose row 36 is still open.
 
 .. list-table::
    :header-rows: 1
@@ -360,3 +362,48 @@ fault was in the testbench, and the specification was left as it was.
        busy-log phase and a reset with a detail in flight make sure that
        both cases run.
      - unit_data, which runs seed 33 among its fixed seeds
+
+Review of the read ahead and the pass scheduler
+-----------------------------------------------
+
+A reader who had only the documents and the top's ports worked cases
+through two later changes. One is the read ahead on a directory miss. The
+other is the set-aware pass scheduler with D0's buffered-write rule, whose
+text comes from the branch that carries it and is not yet in this tree.
+For the read ahead the cases were a read meeting a write-back or an I/O
+write of its line, in either order, poison, SLVERR and DECERR on a read
+that is used or dropped, the owner's own request answered with ERROR, a
+reset with reads out, an owner that evicts while its forward crosses the
+discard, a lookup that reaches the home next to the install of its block,
+and a parked lookup beside a neighbour's uncorrectable entry. For the
+scheduler they were requests for one line in consecutive cycles while
+other sets keep it busy, one hot set beside many others, scrub turns, and
+a pass taken while its set's last write still sits in a write buffer. None
+of these cases showed a fault in the text, and the test_review tests run
+the ones that no earlier test ran (``doc/verification.rst``). They pass on
+this tree. The one fault found is in a budget, and it stays open until the
+scheduler lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 36
+     - The set-aware scheduler offers a pass request to D0 within 8 ×
+       TRACKERS + 3 cycles in which D0 is ready, and at 4 trackers tt_done
+       finds a request still not offered after 24 such cycles, where
+       TRACKERS + 2 gives 6. The Grant bound still takes W_D0 = (TRACKERS
+       + 3) × (S_D0 + 1) = 6,365 as the figure of the pass scheduler, and
+       from it W_pass, W_way, T = 260,395 and H ≤ 16,665,298, which the
+       README repeats. With the scheduler these are no longer bounds.
+     - minor
+     - When the scheduler lands, W_D0 becomes (8 × TRACKERS + 4) × (S_D0 +
+       1) = 49,020 in the full build, W_pass 49,024 and W_way 61,327, so
+       the example gives T = 772,255 and H ≤ 49,424,338.
+     - formal tt_offer and tt_done on the scheduler (35 cycles at 4
+       trackers), test_review_hot_set_wait

@@ -329,6 +329,56 @@ Tests
      - resets with missing GETS to 24 lines in P and in I in flight, first
        with every read held and then once one line read has returned, and
        every line read again from memory after a new bring-up
+   * - test_review_ahead_owner_race
+     - a GETS to a line that another agent holds in M or E reaches the home
+       from 16 cycles before to 12 after the last beat of its block's
+       fetch, with every mix of owner state and a prompt or late reply near
+       the install: the owner's data for the requester and in memory, at
+       most one read of the line, and with that read held, 128 loads that
+       reuse trackers while it is out
+   * - test_review_ahead_evict_cross
+     - a missing GETS or GETX to an owned line, with its line read held and
+       the owner's PUTX or EJECT sent once the fetch is out, so the owner
+       answers the forward while evicting: the owner's data for the
+       requester, a GETS's RESOLVE writing dirty data, WB_ACK for the
+       eviction and at most one read of the line
+   * - test_review_ahead_error
+     - the owner's own GETS, GET_INSTR, GETX and UPGRADE to its line whose
+       block was evicted, with the line's next read poisoned in half the
+       rounds: ERROR and one PROTOCOL event each, one POISON event for each
+       poisoned read, and another agent then gets the owner's clean data
+   * - test_review_ahead_io_write
+     - an I/O full-line or partial write recalls a line in M while WREADY
+       (and in half the rounds AWREADY) is low, a stride evicts the block,
+       and a missing GETS must not read the line before the write reaches
+       memory: then DATA_E with the written line and one read
+   * - test_review_ahead_io_chained
+     - an I/O full-line or partial write arrives while a missing GETS of a
+       line in I waits for its held line read or fetch: DATA_E with the old
+       line, the write recalls it, memory ends with the write merged in,
+       and the line is read once
+   * - test_review_ahead_decerr
+     - the line read of a missing GETS is answered with DECERR, on a line in
+       I (DATA_E poisoned) and on an owned line (clean owner data, memory
+       clean), with one POISON event for each such read
+   * - test_review_ahead_neighbour_recovery
+     - a GETS fetches a block whose entry of a neighbouring line in M or E
+       is uncorrectable, and a GETS of that line parks on the pending way:
+       one UNCORR event, the owner's line in memory, DATA_E with it and at
+       most two reads of the line
+   * - test_review_chain_burst
+     - every agent sends a GETX and then a GETS to one warm line in one
+       cycle, beside loads and stores on warm blocks of the same set or of
+       other sets: every request completes without error, with the
+       checkers and the model watching that only one tracker serves the
+       line at a time
+   * - test_review_hot_set_wait
+     - half the agents read warm blocks of one set and half read blocks of
+       other sets, 3 requests an agent at a time: every request completes
+       within (8 × TRACKERS + 4) × 27 + 1,000 cycles, the pass offer bound
+       of the set-aware scheduler with D0's refusals without ECC errors,
+       plus the read and the send. The longest waits of both halves are
+       printed (``review_hot_set_longest``, ``review_other_sets_longest``)
 
 In the test_ahead tests every request must miss its directory block, which
 the testbench sees as exactly one fill of the block while the request is
@@ -337,7 +387,8 @@ so the tests pass on a design that never issues it. They report the reads
 issued for requests that were not served from memory as
 ``ahead_<test>_dropped_reads``, and the requests served from memory whose
 line was read before their fill was in as
-``ahead_<test>_early_reads``. Both are zero on such a design.
+``ahead_<test>_early_reads``. Both are zero on such a design. The
+test_review_ahead tests, too, accept a design that never issues the read.
 
 64-agent build
 --------------
