@@ -198,7 +198,9 @@ class hn_test_review extends hn_test_ahead;
       if (dirty) store(owner, xo, op);
       else load(owner, xo, op);
       expect_op(op, "DATA_E", dirty ? CS_M : CS_E, "owner's request");
-      evict_cold(blk, ag(k + 4), 3);
+      // a new entry each time the rounds wrap around the sets, so that the
+      // evicting agent never hits a line of an earlier round's stride
+      evict_cold(blk, ag(k + 4), 3 + k / cfg.sets);
       r0   = reads_of(xo);
       f0   = fills_of(xi);
 
@@ -599,7 +601,7 @@ class hn_test_review extends hn_test_ahead;
         end
         if (line_rd == null) begin
           line_rd = open_read(line_byte_addr(x));
-          if (line_rd != null && fill != null && is_open(fill)) io_early_reads++;
+          if (line_rd != null && (fill == null || is_open(fill))) io_early_reads++;
           if (line_rd != null && hold_line) line_rd.due += longint'(IO_READ_HOLD);
         end
         if (w == null && (line_rd != null || fill != null)) begin
