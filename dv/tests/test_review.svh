@@ -51,7 +51,7 @@ class hn_test_review extends hn_test_ahead;
     return name inside {"review_ahead_owner_race", "review_ahead_evict_cross",
                         "review_ahead_error", "review_ahead_io_write", "review_ahead_io_chained",
                         "review_ahead_decerr", "review_ahead_neighbour_recovery",
-                        "review_chain_burst", "review_hot_set_wait"};
+                        "review_chain_burst", "review_hot_set_wait", "review_victim_after_hit"};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -981,6 +981,125 @@ class hn_test_review extends hn_test_ahead;
     finish_test();
   endtask
 
+  // ---------------------------------------------------------------------
+  // Victim chosen right after a hit wrote its way
+  // ---------------------------------------------------------------------
+
+  // The entry word of line x as memory holds it
+  function dir_cw_t mem_entry(line_addr_t x);
+    axi_addr_t a;
+    beat_t b;
+    a = entry_addr(x);
+    b = env.mem.read_beat(a);
+    return dir_cw_t'(b[int'(a[4:0])*8+:ENTRY_CW_W]);
+  endfunction
+
+  // A non-owner's EJECT brings block C into an empty set without changing
+  // it, and seven GETS of other blocks of the set take the seven other
+  // ways, whose fetches are held. A GETS to line 3 of C then hits the one
+  // way that is not pending and writes its entry, and a GETS to a further
+  // block follows 0 to 7 cycles after its REQ handshake. Its pass comes as
+  // soon as the set is free and must choose C's way as the victim, which
+  // is then dirty and written back. Memory must hold line 3 of C in P with
+  // the first requester as owner, and a later GETS of the line goes to
+  // that owner.
+  task test_review_victim_after_hit();
+    cfg.place_carveout(4096);
+    bring_up();
+    for (int r = 0; r < 8; r++) begin
+      hn_op op;
+      hn_op hit;
+      hn_op miss;
+      hn_op held[$];
+      hn_mem_rd fills[$];
+      line_addr_t xc;
+      longint c;
+      longint t0;
+      int a_ej;
+      int a_fill;
+      int a_hit;
+      int a_miss;
+      int w0;
+      dir_cw_t cw;
+      string what;
+      c = 2000 + longint'(r);
+      xc = bl(c, 3);
+      a_ej = ag(r);
+      a_fill = ag(r + 1);
+      a_hit = ag(r + 2);
+      a_miss = ag(r + 3);
+      what = $sformatf("round %0d: a miss %0d cycles after a hit in a set with one free way", r, r);
+
+      op = mk(AOP_RAW, a_ej, bl(c, 15));
+      op.raw_op = REQ_EJECT;
+      do_op(op);
+      expect_that(op.done && op.how == "WB_ACK", $sformatf(
+                  "%s: a non-owner's EJECT answered with %s, want WB_ACK", what, op.how));
+      wait_idle();
+
+      // seven more blocks, their fetches held
+      for (int i = 1; i < WAYS; i++) begin
+        op = mk(AOP_LOAD, a_fill, bl(c + longint'(i) * cfg.sets, 15));
+        env.push(op);
+        held.push_back(op);
+      end
+      t0 = env.now;
+      while (fills.size() < WAYS - 1 && env.now - t0 < RACE_SETUP) begin
+        @(negedge vif.clk);
+        for (int i = 1; i < WAYS; i++) begin
+          hn_mem_rd f;
+          bit known;
+          f = open_read(fill_addr(bl(c + longint'(i) * cfg.sets, 15)));
+          known = 0;
+          foreach (fills[j]) if (fills[j] == f) known = 1;
+          if (f != null && !known) begin
+            f.due = env.now + HELD;
+            fills.push_back(f);
+          end
+        end
+      end
+      expect_that(fills.size() == WAYS - 1, $sformatf(
+                  "%s: %0d of %0d fetches held", what, fills.size(), WAYS - 1));
+      wait_cycles(RACE_LEAD);
+
+      w0  = writes_to_block(c);
+      hit = start(AOP_LOAD, a_hit, xc);
+      t0  = env.now;
+      while ((env.ag[a_hit].ops.size() != 0 || env.ag[a_hit].req_q.size() != 0) &&
+             env.now - t0 < RACE_SETUP)
+      @(negedge vif.clk);
+      repeat (r) @(negedge vif.clk);
+      miss = start(AOP_LOAD, a_miss, bl(c + longint'(WAYS) * cfg.sets, 3));
+      wait_op(hit);
+      wait_op(miss);
+      foreach (fills[i]) fills[i].due = env.now;
+      wait_all(held, 100000);
+      wait_idle();
+      expect_op(hit, "DATA_E", CS_E, $sformatf("%s: the hit", what));
+      expect_op(miss, "DATA_E", CS_E, $sformatf("%s: the miss", what));
+      expect_that(writes_to_block(c) > w0, $sformatf("%s: the victim was written back", what));
+      cw = mem_entry(xc);
+      expect_that(cw.entry.state == DIR_P && int'(cw.entry.owner) == a_hit, $sformatf(
+                  "%s: memory holds line 3 in state %0d owner %0d, want P(%0d)",
+                  what,
+                  cw.entry.state,
+                  cw.entry.owner,
+                  a_hit
+                  ));
+      load(ag(r + 4), xc, op);
+      expect_op(op, "OWNER", CS_S, $sformatf("%s: a later GETS of line 3", what));
+      wait_idle();
+    end
+    check_no_error_logged("misses right after a hit");
+    finish_test();
+  endtask
+
+  function int writes_to_block(longint blk);
+    axi_addr_t a;
+    a = cfg.dir_base + axi_addr_t'(blk) * 64;
+    return env.mem.n_aw_to.exists(a) ? env.mem.n_aw_to[a] : 0;
+  endfunction
+
   task run_named(string name);
     case (name)
       "review_ahead_owner_race": test_review_ahead_owner_race();
@@ -992,6 +1111,7 @@ class hn_test_review extends hn_test_ahead;
       "review_ahead_neighbour_recovery": test_review_ahead_neighbour_recovery();
       "review_chain_burst": test_review_chain_burst();
       "review_hot_set_wait": test_review_hot_set_wait();
+      "review_victim_after_hit": test_review_victim_after_hit();
       default: ;
     endcase
   endtask
