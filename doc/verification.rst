@@ -379,6 +379,13 @@ Tests
        of the set-aware scheduler with D0's refusals without ECC errors,
        plus the read and the send. The longest waits of both halves are
        printed (``review_hot_set_longest``, ``review_other_sets_longest``)
+   * - test_review_victim_after_hit
+     - a set holds one block that a non-owner's EJECT brought in unchanged
+       and seven held fetches, a GETS hits that block and writes its
+       entry, and a miss of the set follows 0 to 7 cycles after the hit's
+       REQ handshake, so it evicts the way just written: the written-back
+       entry in memory is P(hit's requester), and a later GETS of the line
+       is forwarded to that agent
 
 In the test_ahead tests every request must miss its directory block, which
 the testbench sees as exactly one fill of the block while the request is
