@@ -30,64 +30,73 @@ DV_BIN_64 := $(DV_BUILD_64)/Vtb_top
 DV_LOG := $(BUILD)/dv
 
 # test:seed, full build
-DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:1 \
-  putx_fwd_getx:1 putx_fwd_gets:1 upgrade_lost:1 ps_late_reply:1 atomic:1 io:1 \
-  random:1 random:2 random:3 random_amo_io:1 random_amo_io:2 random_amo_io:8 random_wstall:1 \
-  set_conflict:1 retry:1 reset_mid:1 \
-  throughput:1 throughput_large:1 read_bw_warm:1 read_bw_cold:1 \
-  ecc_single:1 ecc_double:1 ecc_neighbour:1 poison:1 scrub:1 flush:1 irq:1 timeout:1 \
-  grant_before_retry:1 grant_before_retry:2 atomic_retry:1 atomic_retry:2 \
-  eject_then_remote_write:1 eject_then_remote_write:2 park_on_installed_fill:1 \
-  park_on_installed_fill:2 posted_write_stall:1 posted_write_stall:2 saturation:1 saturation:2 \
-  fill_behind_writeback:1 fill_behind_writeback:2 read_bw_evict_clean:1 read_bw_evict_dirty:1 \
-  atomic_recovery:1 io_recovery:1 io_recovery_dirty:1 err_count:1 maint_hash:1 timeout_phase:1 \
-  resolve_error:1 cover_io:1 cover_split:1 cover_recovery:1 cover_reset:1 cover_saturation:1 \
-  clean_between_beats:1 recall_ack_after_data:1 bad_addr_chain:1 clean_with_first_beat:1 \
-  recall_ack_before_data:1 \
-  stash:1 stash_target_pending:1 stash_sharer_target:1 stash_chained_request:1 \
-  stash_dropped_then_read:1 stash_wstall:1 stash_wstall:2 stash_partial_bad_read:1 \
-  stash_recovery:1 stash_reset_mid:1 random_stash:1 random_stash:2 random_stash:3 stash_bench:1 \
-  beat_before_clean_reply:1 beat_with_clean_reply:1 beat_after_clean_reply:1 \
-  atomic_poison_dirty:1 stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 \
-  read_bw_one_class_warm:1 read_bw_one_class_cold:1 read_bw_one_class_cold:2 \
+DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:1 putx_fwd_getx:1 \
+  putx_fwd_gets:1 upgrade_lost:1 ps_late_reply:1 atomic:1 io:1 random:1 random:2 random:3 \
+  random_amo_io:1 random_amo_io:2 random_amo_io:8 random_wstall:1 set_conflict:1 retry:1 \
+  reset_mid:1 throughput:1 throughput_large:1 read_bw_warm:1 read_bw_cold:1 ecc_single:1 \
+  ecc_double:1 ecc_neighbour:1 poison:1 scrub:1 flush:1 irq:1 timeout:1 grant_before_retry:1 \
+  grant_before_retry:2 atomic_retry:1 atomic_retry:2 eject_then_remote_write:1 \
+  eject_then_remote_write:2 park_on_installed_fill:1 park_on_installed_fill:2 posted_write_stall:1 \
+  posted_write_stall:2 saturation:1 saturation:2 fill_behind_writeback:1 fill_behind_writeback:2 \
+  read_bw_evict_clean:1 read_bw_evict_dirty:1 atomic_recovery:1 io_recovery:1 io_recovery_dirty:1 \
+  err_count:1 maint_hash:1 timeout_phase:1 resolve_error:1 cover_io:1 cover_split:1 \
+  cover_recovery:1 cover_reset:1 cover_saturation:1 clean_between_beats:1 recall_ack_after_data:1 \
+  bad_addr_chain:1 clean_with_first_beat:1 recall_ack_before_data:1 stash:1 stash_target_pending:1 \
+  stash_sharer_target:1 stash_chained_request:1 stash_dropped_then_read:1 stash_wstall:1 \
+  stash_wstall:2 stash_partial_bad_read:1 stash_recovery:1 stash_reset_mid:1 random_stash:1 \
+  random_stash:2 random_stash:3 stash_bench:1 beat_before_clean_reply:1 beat_with_clean_reply:1 \
+  beat_after_clean_reply:1 atomic_poison_dirty:1 stray_operand:1 wb_data_wrong_source:1 \
+  reset_outputs:1 read_bw_one_class_warm:1 read_bw_one_class_cold:1 read_bw_one_class_cold:2 \
   read_bw_one_class_cold:3 read_bw_one_class_cold:4 read_bw_one_class_cold:5 \
-  read_bw_one_class_cold:6 read_bw_one_class_cold:7 read_bw_one_class_cold:8 \
-  read_bw_walk:1 read_bw_walk:2 read_bw_walk:3 read_bw_walk:4 read_bw_walk:5 read_bw_walk:6 \
-  read_bw_walk:7 read_bw_walk:8 read_bw_walk_all:1 read_bw_walk_all:2 read_bw_walk_all:3 \
-  read_bw_walk_all:4 read_bw_walk_all:5 read_bw_walk_all:6 read_bw_walk_all:7 \
-  read_bw_walk_all:8 read_bw_warm_random:1 read_bw_warm_random:2 granted_without_grant:1 \
-  granted_other_source:1 granted_other_source_atomic:1 granted_other_source_slow_memory:1 \
-  recall_ack_with_beat:1 flush_ack_with_beat:1 \
-  ahead_owner:1 ahead_owner:2 ahead_cold_getx_s:1 ahead_cold_getx_s:2 ahead_poison:1 \
-  ahead_poison:2 ahead_recovery:1 ahead_recovery:2 ahead_behind_write:1 ahead_behind_write:2 \
-  ahead_reset:1 ahead_reset:2 model_ahead_error:1 model_ahead_error:2 model_ahead_park_way:1 \
-  model_ahead_park_way:2 \
-  storm_burst:1 storm_burst:2 storm_mix:1 storm_mix:2 \
-  storm_evict_dirty:1 storm_evict_dirty:2
+  read_bw_one_class_cold:6 read_bw_one_class_cold:7 read_bw_one_class_cold:8 read_bw_walk:1 \
+  read_bw_walk:2 read_bw_walk:3 read_bw_walk:4 read_bw_walk:5 read_bw_walk:6 read_bw_walk:7 \
+  read_bw_walk:8 read_bw_walk_all:1 read_bw_walk_all:2 read_bw_walk_all:3 read_bw_walk_all:4 \
+  read_bw_walk_all:5 read_bw_walk_all:6 read_bw_walk_all:7 read_bw_walk_all:8 \
+  read_bw_warm_random:1 read_bw_warm_random:2 granted_without_grant:1 granted_other_source:1 \
+  granted_other_source_atomic:1 granted_other_source_slow_memory:1 recall_ack_with_beat:1 \
+  flush_ack_with_beat:1 ahead_owner:1 ahead_owner:2 ahead_cold_getx_s:1 ahead_cold_getx_s:2 \
+  ahead_poison:1 ahead_poison:2 ahead_recovery:1 ahead_recovery:2 ahead_behind_write:1 \
+  ahead_behind_write:2 ahead_reset:1 ahead_reset:2 model_ahead_error:1 model_ahead_error:2 \
+  model_ahead_park_way:1 model_ahead_park_way:2 storm_burst:1 storm_burst:2 storm_mix:1 \
+  storm_mix:2 storm_evict_dirty:1 storm_evict_dirty:2 review_ahead_owner_race:1 \
+  review_ahead_owner_race:2 review_ahead_evict_cross:1 review_ahead_evict_cross:2 \
+  review_ahead_error:1 review_ahead_error:2 review_ahead_io_write:1 review_ahead_io_write:2 \
+  review_ahead_io_chained:1 review_ahead_io_chained:2 review_ahead_decerr:1 review_ahead_decerr:2 \
+  review_ahead_neighbour_recovery:1 review_ahead_neighbour_recovery:2 review_chain_burst:1 \
+  review_chain_burst:2 review_hot_set_wait:1 review_hot_set_wait:2 review_victim_after_hit:1 \
+  review_victim_after_hit:2
 # test:seed, reduced build
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
-  reset_mid:1 ecc_single:1 ecc_double:1 ecc_neighbour:1 \
-  grant_before_retry:1 atomic_retry:1 eject_then_remote_write:1 park_on_installed_fill:1 \
-  posted_write_stall:1 fill_behind_writeback:1 random_wstall:15 clean_between_beats:1 \
-  bad_addr_chain:1 clean_with_first_beat:1 stash:1 stash_target_pending:1 stash_sharer_target:1 stash_wstall:1 \
-  random_stash:1 stash_bench:1 beat_before_clean_reply:1 beat_with_clean_reply:1 \
-  beat_after_clean_reply:1 stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 \
-  io_ras_wait:1 granted_without_grant:1 reserve_in_traffic:1 granted_other_source:1 \
-  granted_other_source_atomic:1 granted_other_source_slow_memory:1 recall_ack_with_beat:1 \
-  flush_ack_with_beat:1 ahead_owner:1 ahead_owner:2 ahead_cold_getx_s:1 ahead_poison:1 \
-  ahead_recovery:1 ahead_behind_write:1 ahead_reset:1 model_ahead_error:1 model_ahead_error:2 \
-  model_ahead_park_way:1 model_ahead_park_way:2 \
-  storm_burst:1 storm_burst:2 storm_mix:1 \
-  storm_mix:2
+  reset_mid:1 ecc_single:1 ecc_double:1 ecc_neighbour:1 grant_before_retry:1 atomic_retry:1 \
+  eject_then_remote_write:1 park_on_installed_fill:1 posted_write_stall:1 fill_behind_writeback:1 \
+  random_wstall:15 clean_between_beats:1 bad_addr_chain:1 clean_with_first_beat:1 stash:1 \
+  stash_target_pending:1 stash_sharer_target:1 stash_wstall:1 random_stash:1 stash_bench:1 \
+  beat_before_clean_reply:1 beat_with_clean_reply:1 beat_after_clean_reply:1 stray_operand:1 \
+  wb_data_wrong_source:1 reset_outputs:1 io_ras_wait:1 granted_without_grant:1 \
+  reserve_in_traffic:1 granted_other_source:1 granted_other_source_atomic:1 \
+  granted_other_source_slow_memory:1 recall_ack_with_beat:1 flush_ack_with_beat:1 ahead_owner:1 \
+  ahead_owner:2 ahead_cold_getx_s:1 ahead_poison:1 ahead_recovery:1 ahead_behind_write:1 \
+  ahead_reset:1 model_ahead_error:1 model_ahead_error:2 model_ahead_park_way:1 \
+  model_ahead_park_way:2 storm_burst:1 storm_burst:2 storm_mix:1 storm_mix:2 \
+  review_ahead_owner_race:1 review_ahead_owner_race:2 review_ahead_evict_cross:1 \
+  review_ahead_evict_cross:2 review_ahead_error:1 review_ahead_error:2 review_ahead_io_write:1 \
+  review_ahead_io_write:2 review_ahead_io_chained:1 review_ahead_io_chained:2 \
+  review_ahead_decerr:1 review_ahead_decerr:2 review_ahead_neighbour_recovery:1 \
+  review_ahead_neighbour_recovery:2 review_chain_burst:1 review_chain_burst:2 \
+  review_hot_set_wait:1 review_hot_set_wait:2 review_victim_after_hit:1 review_victim_after_hit:2
 # test:seed, 64-agent build
 DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic_sharer:1 \
   coarse_gets_then_readers:1 coarse_getx_all_groups:1 coarse_flush_all_groups:1 coarse_recovery:1 \
   coarse_stash_63:1 coarse_saturation:1 coarse_inv_after_eject:1 coarse_upgrade_regained_group:1 \
   coarse_random:2 coarse_random:3 random_amo_io:1 reset_mid:1 ecc_double:1 timeout:1 \
-  stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 granted_without_grant:1 granted_other_source:1 \
-  granted_other_source_atomic:1 granted_other_source_slow_memory:1 recall_ack_with_beat:1 \
-  flush_ack_with_beat:1 ahead_owner:1 ahead_cold_getx_s:1 ahead_recovery:1 storm_burst:1 \
-  storm_burst:2 storm_mix:1 storm_mix:2
+  stray_operand:1 wb_data_wrong_source:1 reset_outputs:1 granted_without_grant:1 \
+  granted_other_source:1 granted_other_source_atomic:1 granted_other_source_slow_memory:1 \
+  recall_ack_with_beat:1 flush_ack_with_beat:1 ahead_owner:1 ahead_cold_getx_s:1 ahead_recovery:1 \
+  storm_burst:1 storm_burst:2 storm_mix:1 storm_mix:2 review_ahead_owner_race:1 \
+  review_ahead_owner_race:2 review_ahead_evict_cross:1 review_ahead_evict_cross:2 \
+  review_ahead_error:1 review_ahead_error:2 review_ahead_neighbour_recovery:1 \
+  review_ahead_neighbour_recovery:2 review_chain_burst:1 review_chain_burst:2 \
+  review_victim_after_hit:1 review_victim_after_hit:2
 
 dv_name = $(firstword $(subst :, ,$(1)))-s$(lastword $(subst :, ,$(1)))
 DV_FULL := $(foreach t,$(DV_LIST),dv-$(call dv_name,$(t)))
