@@ -402,8 +402,8 @@ scheduler lands.
        from it W_pass, W_way, T = 260,395 and H ≤ 16,665,298, which the
        README repeats. With the scheduler these are no longer bounds.
      - minor
-     - When the scheduler lands, W_D0 becomes (8 × TRACKERS + 4) × (S_D0 +
-       1) = 49,020 in the full build, W_pass 49,024 and W_way 61,327, so
-       the example gives T = 772,255 and H ≤ 49,424,338.
+     - The Grant bound takes W_off = 8 × TRACKERS + 3 from the proofs and
+       W_D0 = (W_off + 1) × (S_D0 + 1), 49,020 in the full build, and
+       composes T and H from them.
      - formal tt_offer and tt_done on the scheduler (35 cycles at 4
        trackers), test_review_hot_set_wait
