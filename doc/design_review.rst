@@ -11,7 +11,7 @@ one of stashing and one of the directory cache's data banks and the
 line-write rate. Every fault below was fixed in the specification. Tests named
 test_* are top-level tests. Two later reviews of the same kind, of the read
 ahead on a directory miss and of the set-aware pass scheduler with D0's
-buffered-write rule, have a section of their own, whose row 36 is still open.
+buffered-write rule, have a section of their own.
 
 .. list-table::
    :header-rows: 1
@@ -368,8 +368,7 @@ Review of the read ahead and the pass scheduler
 
 A reader who had only the documents and the top's ports worked cases
 through two later changes. One is the read ahead on a directory miss. The
-other is the set-aware pass scheduler with D0's buffered-write rule, whose
-text comes from the branch that carries it and is not yet in this tree.
+other is the set-aware pass scheduler with D0's buffered-write rule.
 For the read ahead the cases were a read meeting a write-back or an I/O
 write of its line, in either order, poison, SLVERR and DECERR on a read
 that is used or dropped, the owner's own request answered with ERROR, a
@@ -380,9 +379,8 @@ scheduler they were requests for one line in consecutive cycles while
 other sets keep it busy, one hot set beside many others, scrub turns, and
 a pass taken while its set's last write still sits in a write buffer. None
 of these cases showed a fault in the text, and the test_review tests run
-the ones that no earlier test ran (``doc/verification.rst``). They pass on
-this tree. The one fault found is in a budget, and it stays open until the
-scheduler lands.
+the ones that no earlier test ran (``doc/verification.rst``). The one fault
+found is in a budget.
 
 .. list-table::
    :header-rows: 1
@@ -397,10 +395,10 @@ scheduler lands.
      - The set-aware scheduler offers a pass request to D0 within 8 ×
        TRACKERS + 3 cycles in which D0 is ready, and at 4 trackers tt_done
        finds a request still not offered after 24 such cycles, where
-       TRACKERS + 2 gives 6. The Grant bound still takes W_D0 = (TRACKERS
+       TRACKERS + 2 gives 6. The Grant bound took W_D0 = (TRACKERS
        + 3) × (S_D0 + 1) = 6,365 as the figure of the pass scheduler, and
        from it W_pass, W_way, T = 260,395 and H ≤ 16,665,298, which the
-       README repeats. With the scheduler these are no longer bounds.
+       README repeated. With the scheduler these were no longer bounds.
      - minor
      - The Grant bound takes W_off = 8 × TRACKERS + 3 from the proofs and
        W_D0 = (W_off + 1) × (S_D0 + 1), 49,020 in the full build, and
