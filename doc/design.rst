@@ -1201,8 +1201,8 @@ A write goes through each bank in these stages.
    * - Stage
      - Work
    * - Select
-     - One queue head is chosen (nearly full queues first, then memory
-       data) and registered.
+     - One queue head is chosen and registered: a nearly full I/O queue
+       first, then any nearly full queue, then memory data.
    * - Write
      - The slot's valid bytes are looked up. A stale write (its tracker was
        freed, or the slot is cleared now) or one that adds no byte is
@@ -1258,8 +1258,39 @@ Tracker allocation is also registered, so a slot is cleared in the cycle
 after allocation, and writes that arrive in that cycle already carry the new
 generation.
 
-No write source can be held off, so the depth of the write queues rests on
-the rates of their sources. The I/O port hands a write's data over after
+In one cycle a bank can be offered a memory beat, a DATA in beat, an I/O
+entry and an atomic result, and its write stage takes at most one write.
+Merges take more of it: a merge keeps later writes to its slot waiting for
+two cycles, its R2 write keeps a direct write out for one, and it waits for
+the read port while an I/O or atomic read asks for it. The sources alone
+give no depth. R may interleave beat 0 of up to 64 reads, and the agents
+may send beat 0 of many write-backs before any beat 1, so memory and DATA
+in together can offer one bank two beats a cycle for dozens of cycles.
+
+Memory beats and DATA in beats are therefore held off at their ports. A
+beat taken at either port reaches its queue one cycle later, from the
+registers of pvh_axim's R stage or from pvh_data's DATA in port register.
+Each source has a hold register, set for the next cycle when, in either
+bank, the queue's count plus the beat arriving now plus one for the beat
+the open port may take now reaches the depth of four. Pops are not counted,
+so the decision comes from registers alone. While R is held, pvh_top keeps
+RREADY low and shows pvh_axim no RVALID. While DATA in is held it keeps
+o_dat_in_ready low and shows the intake no valid, so the credit counts see
+only beats that were taken. The count, the arriving beat and an open port
+then always fit in the queue, which holds by induction from reset and is
+asserted for each of the four queues (``a_queue_fits``). A beat thus never
+meets a full queue, however long the write stage waits. For example, with
+two beats of bank 0 queued and a third arriving, the port closes for the
+next cycle, and a beat it takes in this cycle makes the fourth.
+
+We hold DATA in by its ready and not by its credits. Every agent holds
+four DATA in credits from enable, so holding back the returns would still
+let 64 beats (256 at 64 agents) arrive back to back, and queues that deep
+would not fit in flops.
+
+The I/O and atomic queues cannot be held off. The atomic queue has one
+entry per atomic that the intake admits, and each atomic writes one
+result, so it never fills. The I/O port hands a write's data over after
 the write's request is taken, as one or two beats in consecutive cycles,
 and it can make its next request only once the last beat has gone. A cycle
 without an I/O beat therefore follows every write. The beats of a write
@@ -1270,8 +1301,11 @@ any three cycles, one for each bank in the case of a two-beat write. For
 example, writes A and B with beats in cycles 1, 2, 4 and 5 push A's beat 0
 in cycle 2, its beat 1 in cycle 3 and B's beats in cycles 5 and 6.
 pvh_data asserts these rules at its port (``a_io_wr_one_slot`` and
-``a_io_wr_gap``), and a beat that still finds the queue full is counted as
-a fatal error.
+``a_io_wr_gap``). A nearly full I/O queue is served ahead of every other
+queue, because the held queues can wait. The I/O queue can still overflow
+when its head's bank waits for about six cycles in a row, for example with
+a merge that a stream of I/O and atomic reads keeps from the read port,
+and a beat that finds the queue full is counted as a fatal error.
 
 A send job waits until its slot is full and its agent holds a credit. Ready
 jobs are registered, and the pick takes one of them into the candidate

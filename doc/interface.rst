@@ -183,7 +183,8 @@ In the first cycle after reset the inbound ready outputs (o_req_ready,
 o_rsp_in_ready, o_dat_in_ready, o_s_awready, o_s_wready, o_s_arready) are
 low, and they stay low, with no inbound credit granted, until software sets
 CTRL.ENABLE. The memory master's RREADY and BREADY go high one cycle after
-reset ends and stay high. APB works from the first cycle after reset: an
+reset ends. BREADY stays high, and RREADY goes low only as the memory master
+section states. APB works from the first cycle after reset: an
 access whose setup phase falls in that cycle completes in its access phase
 with no wait state.
 
@@ -211,8 +212,11 @@ and 4 DATA in credits to every agent, over consecutive cycles. A REQ credit
 comes back when the request leaves its source queue (allocated or retried),
 and RSP in and DATA in credits come back when the message arrives. The
 home's inbound ready is high whenever it is enabled and out of reset, so RSP
-in and DATA in always sink. A transfer from an agent with no credit left is
-a protocol error: it is logged and dropped, and its credit is not returned.
+in always sinks. o_dat_in_ready alone may also go low when the home is
+enabled, while the data buffer's queues for DATA in beats are nearly full,
+and a DATA in transfer then waits as on any valid/ready channel. A transfer
+from an agent with no credit left is a protocol error: it is logged and
+dropped, and its credit is not returned.
 
 Outbound (FWD, RSP out, DATA out), the home's credit counters reset to zero
 and the agents grant credits with i_*_crd pulses. An agent may have at most
@@ -755,7 +759,9 @@ strobed) and WUSER set on a poisoned beat. Directory writes are whole blocks
 for victims and the sweep, and strobed per entry for posted writes. Read
 data of different IDs may come in any order and with beats interleaved.
 RUSER or an error RRESP marks the data poisoned, and an error BRESP logs a
-memory error. RREADY and BREADY are high except in reset. W carries the
+memory error. BREADY is high except in reset. RREADY is low in reset and
+while the data buffer's queues for read beats are nearly full, so read data
+may wait with RVALID high. W carries the
 lines in AW order and may lead its AW, as AXI4 allows.
 
 A GETS, GET_INSTR or GETX to a line whose directory block is not in the

@@ -663,7 +663,8 @@ Data-buffer unit test
 2, 3, 24, 25, 33 and 101, at the reduced size (4 agents, 16 trackers) on
 seeds 4 and 5, and with 64 agents on seeds 6 and 7. After directed phases
 for cut-through, a destination without credits, simultaneous errors and
-stashes, tracker lifetimes of every kind (reads, write-backs, I/O writes
+stashes, a flood fills bank 0 as hard as the ports allow, and then tracker
+lifetimes of every kind (reads, write-backs, I/O writes
 and reads, atomics, merges and stashing writes) run at random on the slots
 against a byte model of each slot. Two directed phases close the run, one
 that drops WB_DATA beats beside a clean reply and one that keeps the
@@ -672,6 +673,19 @@ error log and the error counts are checked, with back-pressure, bit flips
 in the banks, poison and a reset in mid-traffic. I/O write beats keep to
 the I/O port's rules, which pvh_data asserts: one slot per write, beats
 that walk up the line, and no beat in the cycle after a write's last beat.
+Memory beats and DATA in beats keep to the port holds: a memory beat comes
+only if R was open in the cycle before, and a DATA in beat only while DATA
+in is open.
+
+In the flood every slot is set up at once, as a read from memory, a
+write-back or a one-beat I/O write, and no fill beat goes until all of
+them are. Then the beats 0 go, a memory beat and a DATA in beat in every
+cycle that their ports are open and an I/O beat every second cycle, all
+for bank 0, and the beats 1 follow once every beat 0 is in. That is twice
+what the bank's write stage takes. The run fails if the flood never held
+R or DATA in. On seed 1 at the full size the 32 memory, 16 DATA in and 16
+I/O beats 0 went in 57 cycles, with R held for 26 cycles and DATA in for
+40.
 
 The error counts and the detail log are checked against the bits that the
 testbench flips. It keeps every flipped bit by bank, row and word, watches

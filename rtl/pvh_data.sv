@@ -33,19 +33,22 @@ module pvh_data
     input act_t i_act,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Memory read data
-    input logic     i_lr_valid,
-    input rd_beat_t i_lr,
+    // Memory read data, and R held off while a memory queue may fill
+    input  logic     i_lr_valid,
+    input  rd_beat_t i_lr,
+    output logic     o_lr_hold,
 
-    // DATA in, credit-checked, write-back and owner data only
-    input logic                    i_dat_in_valid,
+    // DATA in, credit-checked, write-back and owner data only. DATA in is
+    // held off while a DATA in queue may fill.
+    output logic                    o_dat_in_hold,
+    input  logic                    i_dat_in_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input dat_msg_t                i_dat_in,
+    input  dat_msg_t                i_dat_in,
     // verilator lint_on UNUSEDSIGNAL
-    input logic     [TRACKERS-1:0] i_dat_expect,
+    input  logic     [TRACKERS-1:0] i_dat_expect,
     // The beat taken in the cycle before came with the clean reply that
     // ended its tracker's wait for data
-    input logic                    i_dat_drop,
+    input  logic                    i_dat_drop,
 
     // I/O write data into a slot
     input logic  i_io_wr_valid,
@@ -323,6 +326,8 @@ module pvh_data
       .o_strb      (head_strb),
       .o_data      (head_data),
       .i_pop       (pop),
+      .o_lr_hold   (o_lr_hold),
+      .o_dat_hold  (o_dat_in_hold),
       .o_overflow  (overflow)
   );
 
@@ -1046,6 +1051,17 @@ module pvh_data
   a_alloc_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear_valid_r |-> !inflight[clear_slot_r]);
+  // A write stage claims bytes of the slot in this cycle
+  function automatic logic claimed(logic [BEATS-1:0] claim, slot_t [BEATS-1:0] claim_slot,
+                                   slot_t slot);
+    logic any;
+    any = 1'b0;
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      any = any || (claim[bank] && (claim_slot[bank] == slot));
+    end
+    return any;
+  endfunction
+
   // A slot is cut back only once its I/O beats are in and nothing else
   // writes it
   logic keep_claim;

@@ -2,7 +2,9 @@
 // bank, I/O beats are combined per slot beat and queued once, and atomic
 // results wait in their own queue. Each queue offers its head to the bank
 // it names; an empty queue passes its input straight through, except that
-// DATA in beats are registered at the port first.
+// DATA in beats are registered at the port first. Memory and DATA in beats
+// are held off at their ports by a registered hold that counts the beats
+// already taken, so their queues never fill past their depth.
 module pvh_data_in
   import pvh_pkg::*;
 #(
@@ -58,6 +60,10 @@ module pvh_data_in
     output beat_t [BEATS-1:0][3:0]                       o_data,
     input  logic  [BEATS-1:0][3:0]                       i_pop,
 
+    // Memory R and DATA in held off at their ports
+    output logic o_lr_hold,
+    output logic o_dat_hold,
+
     // A beat arrived at a full queue and was lost
     output logic [5:0] o_overflow
 );
@@ -104,6 +110,10 @@ module pvh_data_in
 
   wr_t [BEATS-1:0][3:0] head;
   logic [BANKED_SRCS-1:0] in_arrive;
+  logic [BANKED_SRCS-1:0][BEATS-1:0] in_taken;
+  logic [BANKED_SRCS-1:0][BEATS-1:0] q_near;
+  logic [BANKED_SRCS-1:0][BEATS-1:0][CNT_W-1:0] q_counts;
+  logic [BANKED_SRCS-1:0] hold_r;
   wr_t [BANKED_SRCS-1:0] in_wr;
   logic dat_valid_r;
   wr_t dat_r;
@@ -152,6 +162,13 @@ module pvh_data_in
       };
   assign in_wr[SRC_DAT] = dat_r;
 
+  // Beats taken at the ports in the cycle before, for the holds. A DATA in
+  // beat counts before its late drop, so the hold sees registers alone.
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_taken
+    assign in_taken[SRC_LR][bank]  = i_lr_valid && (i_lr_beat == (bank != 0));
+    assign in_taken[SRC_DAT][bank] = dat_valid_r && (dat_r.beat == (bank != 0));
+  end
+
   // Memory and DATA in queue per bank, so that a beat waiting for a busy
   // bank holds up none for the other
   for (genvar src = 0; src < BANKED_SRCS; src++) begin : g_src
@@ -191,8 +208,32 @@ module pvh_data_in
       assign o_urgent[bank][src] = (q_count >= CNT_W'(DEPTH - 1));
       assign o_valid[bank][src] = !q_empty || q_arrive;
       assign head[bank][src] = q_empty ? in_wr[src] : q_head;
+
+      // Entries, the beat arriving now and the one the open port may take
+      // now. The port stays open in the next cycle only if one more beat
+      // would still fit, counting no pop.
+      assign q_counts[src][bank] = q_count;
+      assign q_near[src][bank] = (32'(q_count) + 32'(in_taken[src][bank]) + 32'(!hold_r[src]))
+          >= DEPTH;
     end
   end
+
+  // Port holds. A beat taken while the port is open reaches its queue one
+  // cycle later, so the hold is decided from the count, the arriving beat
+  // and the port's own state. The bank of the next beat is not known, so
+  // either bank's queue closes the port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else begin
+      for (int unsigned src = 0; src < BANKED_SRCS; src++) begin
+        hold_r[src] <= (q_near[src] != '0);
+      end
+    end
+  end
+
+  assign o_lr_hold  = hold_r[SRC_LR];
+  assign o_dat_hold = hold_r[SRC_DAT];
 
   // ---------------------------------------------------------------------
   // I/O write combining. Narrow W beats that fill one beat of a slot merge
@@ -390,6 +431,19 @@ module pvh_data_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow == '0);
   a_drop_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dat_drop |-> dat_valid_r);
+  a_dat_taken_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dat_valid |-> !hold_r[SRC_DAT]);
+  a_lr_taken_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lr_valid |-> $past(!hold_r[SRC_LR]));
+  // The count, the arriving beat and an open port fit in the queue. This
+  // holds by induction and gives the absence of overflow.
+  for (genvar src = 0; src < BANKED_SRCS; src++) begin : g_fit
+    for (genvar bank = 0; bank < BEATS; bank++) begin : g_bank
+      a_queue_fits :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          32'(q_counts[src][bank]) + 32'(in_taken[src][bank]) + 32'(!hold_r[src]) <= DEPTH);
+    end
+  end
 `endif
 
 endmodule

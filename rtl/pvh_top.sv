@@ -163,6 +163,10 @@ module pvh_top
   logic rsp_in_fire;
   logic dat_in_fire;
 
+  // Memory R and DATA in held off while a data-buffer queue may fill
+  logic lr_hold;
+  logic dat_in_hold;
+
   // Internal sources
   logic io_req_valid;
   logic io_req_ready;
@@ -373,7 +377,7 @@ module pvh_top
       .o_rsp_in_ok    (rsp_in_ok),
       .o_rsp_in_ready (rsp_in_ready),
       .o_rsp_in_crd   (rsp_in_crd),
-      .i_dat_in_valid (i_dat_in_valid),
+      .i_dat_in_valid (i_dat_in_valid && !dat_in_hold),
       .i_dat_in_src   (i_dat_in.src),
       .o_dat_in_ok    (dat_in_ok),
       .o_dat_in_ready (dat_in_ready),
@@ -635,7 +639,7 @@ module pvh_top
       .o_arlen        (o_m_arlen),
       .o_arsize       (o_m_arsize),
       .o_arburst      (o_m_arburst),
-      .i_rvalid       (i_m_rvalid),
+      .i_rvalid       (i_m_rvalid && !lr_hold),
       .o_rready       (m_rready),
       .i_rid          (i_m_rid),
       .i_rdata        (i_m_rdata),
@@ -663,6 +667,8 @@ module pvh_top
       .i_act              (act),
       .i_lr_valid         (lr_valid),
       .i_lr               (lr),
+      .o_lr_hold          (lr_hold),
+      .o_dat_in_hold      (dat_in_hold),
       .i_dat_in_valid     (dat_in_fire && !dat_in_is_operand),
       .i_dat_in           (i_dat_in),
       .i_dat_expect       (dat_expect),
@@ -879,13 +885,13 @@ module pvh_top
   assign o_rsp_in_ready  = i_rst_n && rsp_in_ready;
   assign o_rsp_in_crd    = i_rst_n ? rsp_in_crd : '0;
   assign o_dat_out_valid = i_rst_n && dat_out_valid;
-  assign o_dat_in_ready  = i_rst_n && dat_in_ready;
+  assign o_dat_in_ready  = i_rst_n && dat_in_ready && !dat_in_hold;
   assign o_dat_in_crd    = i_rst_n ? dat_in_crd : '0;
   assign o_m_awvalid     = i_rst_n && m_awvalid;
   assign o_m_wvalid      = i_rst_n && m_wvalid;
   assign o_m_bready      = i_rst_n && m_bready;
   assign o_m_arvalid     = i_rst_n && m_arvalid;
-  assign o_m_rready      = i_rst_n && m_rready;
+  assign o_m_rready      = i_rst_n && m_rready && !lr_hold;
   assign o_s_awready     = i_rst_n && s_awready;
   assign o_s_wready      = i_rst_n && s_wready;
   assign o_s_bvalid      = i_rst_n && s_bvalid;

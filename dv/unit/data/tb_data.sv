@@ -58,6 +58,8 @@ module tb_data;
   act_t                      act;
   logic                      lr_valid;
   rd_beat_t                  lr;
+  logic                      lr_hold;
+  logic                      dat_in_hold;
   logic                      dat_in_valid;
   dat_msg_t                  dat_in;
   logic       [TRACKERS-1:0] dat_expect;
@@ -116,6 +118,8 @@ module tb_data;
       .i_act              (act),
       .i_lr_valid         (lr_valid),
       .i_lr               (lr),
+      .o_lr_hold          (lr_hold),
+      .o_dat_in_hold      (dat_in_hold),
       .i_dat_in_valid     (dat_in_valid),
       .i_dat_in           (dat_in),
       .i_dat_expect       (dat_expect),
@@ -485,6 +489,14 @@ module tb_data;
   bit   io_narrow;
   bit   check_cut_latency;
   int   max_live;
+
+  // Port holds. A memory beat reaches the unit a cycle after the R
+  // handshake, so it may come only if R was open in the cycle before. A
+  // DATA in beat comes in its handshake cycle.
+  bit   lr_open;
+  bit   lr_open_next;
+  int   n_lr_held;
+  int   n_dat_held;
   rng_t rng;
 
   task automatic fail(string what);
@@ -1307,7 +1319,15 @@ module tb_data;
     if (steps[s].size() > 0) ready_at[s] = cycle + 1 + steps[s][0].gap;
   endtask
 
+  // The flood holds every fill and I/O beat until all its slots are set
+  // up, and then every beat 1 until the beats 0 are in
+  bit flood_hold;
+  bit flood_beat0;
+
   function automatic bit step_ready(int s, step_e k);
+    if (flood_hold && (k inside {S_LR, S_DAT, S_IO_WR})) return 0;
+    if (flood_beat0 && (k inside {S_LR, S_DAT}) && steps[s].size() > 0 && steps[s][0].beat)
+      return 0;
     return live[s] && steps[s].size() > 0 && steps[s][0].kind == k && ready_at[s] <= cycle;
   endfunction
 
@@ -1373,6 +1393,9 @@ module tb_data;
     out_crd = '0;
     dat_drop = drop_due;
     drop_due = 0;
+    lr_open = lr_open_next;
+    lr_open_next = !lr_hold;
+    n_lr_held += lr_hold;
 
     // Agents grant DATA credits
     for (int a = 0; a < n_agents; a++) begin
@@ -1408,7 +1431,7 @@ module tb_data;
                                       K_IO_RACE, K_STASH_MERGE};
       advance(s);
       // A beat for the slot's last tracker in the cycle it is taken again
-      if (dat_expect[s] && rng.chance(20)) begin
+      if (dat_expect[s] && !dat_in_hold && rng.chance(20)) begin
         dat_in_valid = 1;
         dat_in.op = DAT_WB_DATA;
         dat_in.trk = trk_t'(s);
@@ -1466,10 +1489,11 @@ module tb_data;
     end
 
     // Memory read data
-    s = pick(S_LR);
+    s = lr_open ? pick(S_LR) : -1;
     if (s >= 0) begin
       step_t st = steps[s][0];
       lr_valid = 1;
+      if (phase == P_FLOOD && flood_beat0) flood_lr++;
       lr.idx = 6'(s);
       lr.beat = st.beat;
       lr.poison = st.poison;
@@ -1485,10 +1509,12 @@ module tb_data;
     end
 
     // DATA in, and refused beats
-    s = stray_dat ? -1 : pick(S_DAT);
+    s = (stray_dat || dat_in_hold) ? -1 : pick(S_DAT);
     if (stray_dat) begin
       stray_dat = 0;
       pair_due  = 0;
+    end else if (dat_in_hold) begin
+      n_dat_held++;
     end else if (pair_due) begin
       int t = int'(rng.below(TRACKERS));
       pair_due = 0;
@@ -1515,6 +1541,7 @@ module tb_data;
     end else if (s >= 0) begin
       step_t st = steps[s][0];
       dat_in_valid = 1;
+      if (phase == P_FLOOD && flood_beat0) flood_dat++;
       dat_in.op = DAT_WB_DATA;
       dat_in.trk = trk_t'(s);
       dat_in.beat = st.beat;
@@ -1552,6 +1579,7 @@ module tb_data;
     if (s >= 0) begin
       step_t st = steps[s][0];
       io_wr_valid = 1;
+      if (phase == P_FLOOD && flood_beat0) flood_io++;
       io_wr_trk   = trk_t'(s);
       io_wr_beat  = st.beat;
       io_wr_data  = st.data;
@@ -1670,6 +1698,7 @@ module tb_data;
 
     // A refused beat detected together with the bad words of the reads
     if (count_case && count_read_at > 0 && cycle == count_read_at + 1) begin
+      if (dat_in_hold) fail("DATA in held in the simultaneous error case");
       dat_in_valid = 1;
       dat_in.op = DAT_DATA_E;
       dat_in.trk = trk_t'(COUNT_IO_SLOT);
@@ -1678,6 +1707,7 @@ module tb_data;
 
     // Refused beats beside the busy-log reads, one for each I/O read slot
     if (busy_read_at > 0 && cycle > busy_read_at && cycle <= busy_read_at + BUSY_PAIRS) begin
+      if (dat_in_hold) fail("DATA in held in the busy-log case");
       dat_in_valid = 1;
       dat_in.op = DAT_DATA_E;
       dat_in.trk = trk_t'(cycle - busy_read_at - 1);
@@ -1924,6 +1954,7 @@ module tb_data;
     P_COUNT,  // simultaneous errors counted
     P_STASH,  // stashes to a target without credits, and the other cases
     P_STASH_RELEASE,
+    P_FLOOD,  // memory and DATA in beats for bank 0 at the ports' full rate
     P_RANDOM,
     P_DRAIN,
     P_DROP,  // write-back beats dropped a cycle after the port took them
@@ -1938,6 +1969,68 @@ module tb_data;
   int     reset_at;
   int     reset_left;
   int     reset_wait;
+
+  // Every slot at once: reads from memory, write-backs and one-beat I/O
+  // writes, all into beat 0 first. Both sources then offer a bank 0 beat in
+  // every cycle that their ports are open, beside an I/O beat every second
+  // cycle, which is twice what the bank's write stage takes.
+  int flood_at;
+  int flood_lr;
+  int flood_dat;
+  int flood_io;
+  int flood_lr_held;
+  int flood_dat_held;
+
+  task automatic start_flood_lives();
+    step_t st;
+    for (int s = 0; s < n_trk; s++) begin
+      kind_e k = (s % 4 == 3) ? K_IO_WR : (s % 4 == 1) ? K_PUTX : K_READ;
+      start_life(s, k);
+      steps[s].delete();
+      steps[s].push_back(mk(S_ALLOC));
+      st = mk(S_ACT);
+      st.wr = (k == K_IO_WR) ? WR_IO : (k == K_PUTX) ? WR_FULL : WR_NONE;
+      st.send = (k == K_READ);
+      steps[s].push_back(st);
+      if (k == K_IO_WR) begin
+        st = mk(S_IO_WR);
+        st.strb = random_strb();
+        st.poison = 0;
+        st.last = 1;
+        steps[s].push_back(st);
+      end else begin
+        for (int beat = 0; beat < 2; beat++) begin
+          st = mk((k == K_PUTX) ? S_DAT : S_LR);
+          st.beat = 1'(beat);
+          steps[s].push_back(st);
+        end
+      end
+      steps[s].push_back(mk((k == K_READ) ? S_WAIT_SENT : S_WAIT_WR));
+      steps[s].push_back(mk(S_END));
+    end
+    flood_hold = 1;
+    flood_beat0 = 1;
+    flood_lr = 0;
+    flood_dat = 0;
+    flood_io = 0;
+  endtask
+
+  function automatic bit flood_set_up();
+    for (int s = 0; s < n_trk; s++) begin
+      if (live[s] && !(steps[s].size() > 0 && (steps[s][0].kind inside {S_LR, S_DAT, S_IO_WR})))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit flood_beat0_left();
+    for (int s = 0; s < n_trk; s++) begin
+      if (live[s] && steps[s].size() > 0 && (steps[s][0].kind inside {S_LR, S_DAT}) &&
+          !steps[s][0].beat)
+        return 1;
+    end
+    return 0;
+  endfunction
 
   // Write-backs and owner data merged under I/O writes, whose beats the
   // port takes and the trackers may drop in the next cycle
@@ -2256,10 +2349,45 @@ module tb_data;
                  STASH_SENDS,
                  STASH_CANCELS
                  ));
+          phase = P_FLOOD;
+          phase_cycles = 0;
+          pct_out_stall = 0;
+          pct_lw_stall = 0;
+          start_flood_lives();
+        end
+      end
+      P_FLOOD: begin
+        if (flood_hold && flood_set_up()) begin
+          flood_hold = 0;
+          flood_at = cycle;
+          flood_lr_held = n_lr_held;
+          flood_dat_held = n_dat_held;
+        end else if (!flood_hold && flood_beat0 && !flood_beat0_left()) begin
+          flood_beat0 = 0;
+          $display("data: flood, %0d memory, %0d DATA in and %0d I/O beats for bank 0 in %0d cycles",
+                   flood_lr, flood_dat, flood_io, cycle - flood_at);
+          $display("data: flood, R held %0d cycles, DATA in held %0d cycles",
+                   n_lr_held - flood_lr_held, n_dat_held - flood_dat_held);
+          if (n_lr_held == flood_lr_held || n_dat_held == flood_dat_held)
+            fail("the flood never held R or DATA in");
+        end
+        if (!flood_hold && !flood_beat0 && live_count() == 0) begin
           phase = P_RANDOM;
           phase_cycles = 0;
           traffic_on = 1;
           reset_at = LIVES / 2 + int'(rng.below(LIVES / 4));
+        end else if (phase_cycles > 4000) begin
+          for (int t = 0; t < n_trk; t++) begin
+            if (live[t] && steps[t].size() > 0) begin
+              fail($sformatf("flood: slot %0d (%s) stuck before %s", t, kind[t].name(),
+                             steps[t][0].kind.name()));
+              break;
+            end
+          end
+          fail("the flood did not finish");
+          flood_hold = 0;
+          flood_beat0 = 0;
+          phase = P_DONE;
         end
       end
       P_RANDOM: begin
@@ -2365,6 +2493,7 @@ module tb_data;
     amo_res_valid = 1;
     act.valid = 1;
     dat_drop = 1;
+    lr_open_next = 1;
     #4;
     if (io_rd_ready || amo_rd_ready || amo_res_ready) fail("a read port is ready in reset");
     @(posedge clk);
@@ -2405,6 +2534,11 @@ module tb_data;
     end
     phase = P_IDLE;
     phase_cycles = 0;
+    flood_hold = 0;
+    flood_beat0 = 0;
+    n_lr_held = 0;
+    n_dat_held = 0;
+    lr_open_next = 1;
     reset_at = -1;
     reset_wait = 0;
     bank_counted_at = -1;

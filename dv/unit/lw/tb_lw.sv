@@ -87,6 +87,9 @@ module tb_lw
   logic      [           1:0] arburst;
   logic                       rvalid;
   logic                       rready;
+  logic                       axim_rready;
+  logic                       lr_hold;
+  logic                       dat_in_hold;
   logic      [  AXI_ID_W-1:0] rid;
   logic      [AXI_DATA_W-1:0] rdata;
   logic                       rlast;
@@ -106,6 +109,8 @@ module tb_lw
       .i_act              (act),
       .i_lr_valid         (lr_valid),
       .i_lr               (lr),
+      .o_lr_hold          (lr_hold),
+      .o_dat_in_hold      (dat_in_hold),
       .i_dat_in_valid     (dat_in_valid),
       .i_dat_in           (dat_in),
       .i_dat_expect       (dat_expect),
@@ -150,6 +155,9 @@ module tb_lw
       .o_err              (data_err),
       .o_err_cnt          (data_err_cnt)
   );
+
+  // R is held off as pvh_top does it
+  assign rready = axim_rready && !lr_hold;
 
   pvh_axim #(
       .TRACKERS  (TRACKERS),
@@ -202,8 +210,8 @@ module tb_lw
       .o_arlen        (arlen),
       .o_arsize       (arsize),
       .o_arburst      (arburst),
-      .i_rvalid       (rvalid),
-      .o_rready       (rready),
+      .i_rvalid       (rvalid && !lr_hold),
+      .o_rready       (axim_rready),
       .i_rid          (rid),
       .i_rdata        (rdata),
       .i_rresp        (AXI_RESP_OKAY),
@@ -576,7 +584,7 @@ module tb_lw
       P_DATA0, P_DATA1: begin
         int beat = (o.phase == P_DATA1) ? 1 : 0;
         if (o.kind == K_PUTX) begin
-          if (dat_used) return;
+          if (dat_used || dat_in_hold) return;
           dat_used = 1'b1;
           dat_in_valid = 1'b1;
           dat_in.op = DAT_WB_DATA;
