@@ -1065,13 +1065,10 @@ module pvh_data
   // A slot is cut back only once its I/O beats are in and nothing else
   // writes it
   logic keep_claim;
+  logic drop_claim;
 
-  always_comb begin
-    keep_claim = 1'b0;
-    for (int unsigned bank = 0; bank < BEATS; bank++) begin
-      keep_claim = keep_claim || (x_claim[bank] && (x_slot[bank] == keep_slot_r));
-    end
-  end
+  assign keep_claim = claimed(x_claim, x_slot, keep_slot_r);
+  assign drop_claim = claimed(x_claim, x_slot, drop_slot_r);
 
   a_clear_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1085,15 +1082,6 @@ module pvh_data
       !(clear_valid_r && (clear_slot_r == keep_slot_r)));
   // A dropped line is cleared from a slot that nothing writes or merges
   // into, and that no clear or cut-back meets
-  logic drop_claim;
-
-  always_comb begin
-    drop_claim = 1'b0;
-    for (int unsigned bank = 0; bank < BEATS; bank++) begin
-      drop_claim = drop_claim || (x_claim[bank] && (x_slot[bank] == drop_slot_r));
-    end
-  end
-
   a_drop_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drop_onehot_r == (drop_valid_r ? (TRACKERS'(1) << drop_slot_r) : '0));
