@@ -865,6 +865,16 @@ tracker, wakes its successor and frees its id. In both cases a grant takes
 effect one cycle after the tracker became ready, one cycle more than the
 needs alone would take, which is off the latency path.
 
+A read's last need is usually its COMP_ACK, which arrives in the cycle
+its slot's full event does. While no tracker waits for the completion
+arbiter, a COMP_ACK that meets every other need of its tracker (the slot
+full or filling in this cycle) loads the grant register directly, so the
+grant takes effect in the cycle after the ack. The free goes to the
+intake from the grant register, with its pool and atomic flag selected
+beside the grant, and reaches the intake's counters in the cycle the
+tracker is cleared. Together the two save a read two cycles of its
+tracker, which the read-bandwidth tests with one class measure.
+
 Every tracker checks a reply on RSP in against its own state, and the
 reply's tracker id only selects the result. Selecting the tracker's state
 by the id first put a 64-to-1 select between RSP in and the check.
@@ -1435,10 +1445,10 @@ handshake in cycle 0.
 No unit on this path adds a queue stage that is not bypassed when empty.
 
 We recomputed the throughput budgets from the figures above. A memory read
-that hits the directory holds its tracker for about 132 cycles with a
+that hits the directory holds its tracker for about 131 cycles with a
 120-cycle memory at zero load: 6 to AR, 120 to the first R beat and one
-more for the second, two to cut the data through to DATA out, and about 3
-for the agent's COMP_ACK to come back and the tracker to free. Under load
+more for the second, two to cut the data through to DATA out, and two for
+the agent's COMP_ACK to come back and the tracker to free. Under load
 the warm test measures 135 cycles, and the budgets below use that figure.
 A PUTX that completes at the push of its line holds its tracker about 17
 cycles at zero load, and a clean eviction about 8.
@@ -1990,9 +2000,13 @@ loads of the AR and FWD registers keep their one cycle.
        cycle after that of a beat refused at the port.
    * - pvh_tt
      - The completion grant is registered after its arbiter, which picks
-       from the current readiness less the registered grant.
+       from the current readiness less the registered grant. A COMP_ACK
+       that meets its tracker's last need loads the register while the
+       arbiter has no request, and only selects at the end, after the
+       reply check and an OR over the trackers that wait for the ack alone.
      - None. A tracker is granted in the same cycle as when its readiness
-       was registered ahead of the arbiter.
+       was registered ahead of the arbiter, or in the cycle after its
+       COMP_ACK.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
        the oldest write still owed W data, which WREADY follows. The read

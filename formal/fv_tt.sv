@@ -257,9 +257,25 @@ module fv_tt
 
   assign alloc_new = i_alloc_valid;
 
+  // The free leaves with the registered grant, in the cycle before the
+  // tracker's state is cleared, so the model drops the tracker a cycle
+  // after the free, together with the unit
+  logic free_seen_r;
+  id_t  free_seen_id_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_seen_r    <= 1'b0;
+      free_seen_id_r <= '0;
+    end else begin
+      free_seen_r    <= free_valid;
+      free_seen_id_r <= free_id;
+    end
+  end
+
   always_comb begin
     freeing = '0;
-    freeing[free_id] = free_valid;
+    freeing[free_seen_id_r] = free_seen_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -880,7 +896,7 @@ module fv_tt
       i_alloc_valid && line_bad(alloc_r.addr) && ((dut_bad & dut_valid) != '0));
   c_reuse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pick && free_valid && (alloc_trk == free_trk));
+      i_pick && free_seen_r && (alloc_trk[ID_W-1:0] == free_seen_id_r));
 
   // A tracker at the head of its line is offered within the bound
   for (genvar t = 0; t < TRACKERS; t++) begin : g_offer

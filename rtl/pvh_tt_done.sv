@@ -4,7 +4,9 @@
 // a cycle. An I/O operation is released without waiting for its stash. The
 // completion grant is registered after its arbiter, and the atomic and I/O
 // readiness before theirs; a tracker that is ready stays ready until its
-// grant takes effect, so the grant is never stale.
+// grant takes effect, so the grant is never stale. A COMP_ACK that meets a
+// tracker's last need is granted from the reply itself while no other
+// tracker is ready, and the free leaves with the registered grant.
 module pvh_tt_done
   import pvh_pkg::*;
   import pvh_tt_pkg::*;
@@ -72,6 +74,8 @@ module pvh_tt_done
 
   typedef logic [ID_W-1:0] id_t;
   typedef logic [TRACKERS-1:0] tvec_t;
+  localparam int unsigned POOL_W = $bits(pool_e);
+  typedef logic [POOL_W-1:0] pool_t;
 
   // ---------------------------------------------------------------------
   // Replies on RSP in. Every tracker checks the reply against its own state
@@ -190,9 +194,11 @@ module pvh_tt_done
   // ---------------------------------------------------------------------
   tvec_t quiet;
   tvec_t quiet_io;
+  tvec_t met_rest;
   tvec_t met;
   tvec_t stash_met;
   tvec_t comp_ready;
+  tvec_t ack_ready;
   tvec_t amo_ready;
   tvec_t io_ready;
 
@@ -207,16 +213,22 @@ module pvh_tt_done
           (i_ctl[t].stash_drop ||
            (!i_ctl[t].preq && !i_cand_hold[t] && !i_ctl[t].flight && !i_ctl[t].parked &&
             !i_ctl[t].ahead_wait));
-      // Every need but the I/O release and the stash
-      met[t] = (!i_ctl[t].need.comp_ack || i_ctl[t].cack) &&
-          (!i_ctl[t].need.data || i_ctl[t].full) && (!i_ctl[t].need.mem_wr || i_ctl[t].wr) &&
+      // Every need but the COMP_ACK, the slot, the I/O release and the stash
+      met_rest[t] = (!i_ctl[t].need.mem_wr || i_ctl[t].wr) &&
           (!i_ctl[t].need.alu || i_ctl[t].alu) && (!i_ctl[t].need.operand || i_ctl[t].opnd) &&
           (!i_ctl[t].fwd_need || i_ctl[t].fwd_done) && (!i_ctl[t].rsp_need || i_ctl[t].rsp_done) &&
           (!i_ctl[t].rdata || i_ctl[t].datin);
+      met[t] = (!i_ctl[t].need.comp_ack || i_ctl[t].cack) &&
+          (!i_ctl[t].need.data || i_ctl[t].full) && met_rest[t];
       // The stash reply is in, and after a drop its RESOLVE has left D3
       stash_met[t] = !i_ctl[t].need.stash || (i_ctl[t].stash_reply && !i_ctl[t].stash_drop);
       comp_ready[t] = quiet[t] && !i_new_mask[t] && met[t] && (!i_ctl[t].need.io || i_ctl[t].io) &&
           stash_met[t];
+      // Every need met but the COMP_ACK, with the slot full from this
+      // cycle's event. It reads registers alone, so the reply only selects.
+      ack_ready[t] = quiet[t] && !i_new_mask[t] && i_ctl[t].need.comp_ack && !i_ctl[t].cack &&
+          (!i_ctl[t].need.data || i_ctl[t].full || i_evt_full[t]) && met_rest[t] &&
+          (!i_ctl[t].need.io || i_ctl[t].io) && stash_met[t];
       io_ready[t] = quiet_io[t] && !i_new_mask[t] && met[t] && i_ctl[t].need.io &&
           !i_ctl[t].io_sent;
       amo_ready[t] = quiet[t] && i_ctl[t].need.alu && !i_ctl[t].amo_sent && i_ctl[t].full &&
@@ -264,9 +276,18 @@ module pvh_tt_done
   tvec_t comp_pick;
   logic  comp_pick_valid;
   id_t   comp_pick_index;
+  logic  comp_waiting;
+  logic  ack_fast;
+  tvec_t comp_grant_nxt;
+  id_t   comp_index_nxt;
+  pool_e comp_pool_nxt;
+  logic  comp_amo_nxt;
+  pool_t pick_pool;
   tvec_t comp_grant_r;
   logic  comp_fire_r;
   id_t   comp_index_r;
+  pool_e comp_pool_r;
+  logic  comp_amo_r;
   tvec_t amo_ready_r;
   tvec_t io_ready_r;
   logic  amo_valid;
@@ -274,17 +295,49 @@ module pvh_tt_done
   logic  io_valid;
   id_t   io_index;
 
+  // Completion on the COMP_ACK. It is taken only while no tracker waits
+  // for the arbiter, so it never delays another completion, and the
+  // tracker it names is ready in the next cycle with the ack in. The
+  // waiting check reads registers, so the reply only selects at the end.
+  assign comp_waiting = ((comp_ready & ~comp_grant_r) != '0);
+  assign ack_fast = i_rsp_in_valid && (i_rsp_in.op == RSP_COMP_ACK) && !comp_waiting &&
+      ((rsp_sel & rsp_expected_v & ack_ready) != '0);
+
+  // The free's pool and atomic flag are selected with the grant, so the
+  // free leaves from registers in the grant's own cycle
+  always_comb begin
+    pick_pool    = '0;
+    comp_amo_nxt = 1'b0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      pick_pool = pick_pool | ({POOL_W{comp_pick[t]}} & POOL_W'(i_info[t].pool));
+      comp_amo_nxt = comp_amo_nxt | (comp_pick[t] && (i_info[t].op == OP_ATOMIC));
+    end
+    comp_pool_nxt  = pool_e'(pick_pool);
+    comp_grant_nxt = comp_pick;
+    comp_index_nxt = comp_pick_index;
+    if (ack_fast) begin
+      comp_grant_nxt = rsp_sel;
+      comp_index_nxt = rsp_id;
+      comp_pool_nxt  = i_info[rsp_id].pool;
+      comp_amo_nxt   = (i_info[rsp_id].op == OP_ATOMIC);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comp_grant_r <= '0;
       comp_fire_r  <= 1'b0;
       comp_index_r <= '0;
+      comp_pool_r  <= POOL_C0;
+      comp_amo_r   <= 1'b0;
       amo_ready_r  <= '0;
       io_ready_r   <= '0;
     end else begin
-      comp_grant_r <= comp_pick;
-      comp_fire_r  <= comp_pick_valid;
-      comp_index_r <= comp_pick_index;
+      comp_grant_r <= comp_grant_nxt;
+      comp_fire_r  <= comp_pick_valid || ack_fast;
+      comp_index_r <= comp_index_nxt;
+      comp_pool_r  <= comp_pool_nxt;
+      comp_amo_r   <= comp_amo_nxt;
       amo_ready_r  <= amo_ready & ~o_amo_grant & ~o_comp_grant;
       io_ready_r   <= io_ready & ~o_io_grant & ~o_comp_grant;
     end
@@ -305,6 +358,10 @@ module pvh_tt_done
   assign o_comp_grant = comp_grant_r;
   assign o_comp_fire = comp_fire_r;
   assign o_comp_id = trk_t'(comp_index_r);
+  assign o_free_valid = comp_fire_r;
+  assign o_free_trk = trk_t'(comp_index_r);
+  assign o_free_pool = comp_pool_r;
+  assign o_free_amo = comp_amo_r;
 
   pvh_arb_rr #(
       .N(TRACKERS)
@@ -332,20 +389,12 @@ module pvh_tt_done
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_free_valid <= 1'b0;
-      o_free_trk <= '0;
-      o_free_pool <= POOL_C0;
-      o_free_amo <= 1'b0;
       o_amo_go_valid <= 1'b0;
       o_amo_go <= '0;
       o_io_done_valid <= 1'b0;
       o_io_done_trk <= '0;
       o_io_done_err <= 1'b0;
     end else begin
-      o_free_valid <= comp_fire_r;
-      o_free_trk <= trk_t'(comp_index_r);
-      o_free_pool <= i_info[comp_index_r].pool;
-      o_free_amo <= (i_info[comp_index_r].op == OP_ATOMIC);
       o_amo_go_valid <= amo_valid;
       o_amo_go <= '{
           trk: trk_t'(amo_index),
@@ -387,6 +436,8 @@ module pvh_tt_done
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_amo_grant & ~amo_ready) == '0);
   a_io_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_io_grant & ~io_ready) == '0);
+  a_ack_fast_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_fast |-> !comp_pick_valid);
   a_comp_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_comp_grant & ~valid_v) == '0);
 

@@ -493,7 +493,8 @@ module pvh_tt_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_wait_r[t] <= OFFER_BOUND);
     a_done_freed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_comp_ready[t] |-> ##[0:COMP_BOUND] i_comp_grant[t] ##1 o_free_valid && (o_free_trk == trk_t'(t)));
+        i_comp_ready[t] |->
+        ##[0:COMP_BOUND] i_comp_grant[t] && o_free_valid && (o_free_trk == trk_t'(t)));
 
     a_park_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

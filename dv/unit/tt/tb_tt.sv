@@ -145,6 +145,20 @@ module tb_tt;
     .o_err_cnt       (err_cnt)
   );
 
+  // The free leaves with the completion grant, a cycle before the grant
+  // clears the tracker, so the model takes it a cycle later, with the clear
+  logic free_seen;
+  trk_t free_seen_trk;
+  pool_e free_seen_pool;
+  logic free_seen_amo;
+
+  always_ff @(posedge clk) begin
+    free_seen      <= rst_n && free_valid;
+    free_seen_trk  <= free_trk;
+    free_seen_pool <= free_pool;
+    free_seen_amo  <= free_amo;
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
@@ -1452,15 +1466,17 @@ module tb_tt;
         sched(t + longint'($urandom_range(10, 1)), EV_IO, k);
       end
     end
-    if (free_valid) begin
+    if (free_seen) begin
       int k;
-      k = int'(free_trk);
+      k = int'(free_seen_trk);
       n_free++;
       if (k >= TRACKERS || !p_comp[k]) begin
         fail($sformatf("tracker %0d completed too early", k));
       end
       if (k < TRACKERS && m[k].live) begin
-        if (free_pool != m[k].pool || free_amo != (m[k].op == OP_ATOMIC)) fail("free fields");
+        if (free_seen_pool != m[k].pool || free_seen_amo != (m[k].op == OP_ATOMIC)) begin
+          fail("free fields");
+        end
         m[k].live = 0;
         if (m[k].need.stash) begin
           if (!m[k].stash_wr_late) n_stash_reply_last++;
@@ -1511,7 +1527,8 @@ module tb_tt;
             else older = 1;
           end
         end
-        just_freed = free_valid && int'(free_trk) != k && m[k].addr == m[int'(free_trk)].addr;
+        just_freed = free_seen && int'(free_seen_trk) != k &&
+            m[k].addr == m[int'(free_seen_trk)].addr;
         if (!older && just_freed) n_same_cycle++;
         m[k].determined = 1;
         if (older) begin
