@@ -114,6 +114,7 @@ module pvh_data_in
   logic [BANKED_SRCS-1:0][BEATS-1:0] q_near;
   logic [BANKED_SRCS-1:0][BEATS-1:0][CNT_W-1:0] q_counts;
   logic [BANKED_SRCS-1:0] hold_r;
+  logic [BEATS-1:0] io_first;
   wr_t [BANKED_SRCS-1:0] in_wr;
   logic dat_valid_r;
   wr_t dat_r;
@@ -205,7 +206,7 @@ module pvh_data_in
           .o_count(q_count)
       );
 
-      assign o_urgent[bank][src] = (q_count >= CNT_W'(DEPTH - 1));
+      assign o_urgent[bank][src] = (q_count >= CNT_W'(DEPTH - 1)) && !io_first[bank];
       assign o_valid[bank][src] = !q_empty || q_arrive;
       assign head[bank][src] = q_empty ? in_wr[src] : q_head;
 
@@ -336,6 +337,14 @@ module pvh_data_in
   assign io_head_valid = !io_q_empty || comb_flush;
   assign io_head = io_q_empty ? comb_r : io_q_head;
 
+  // Memory and DATA in beats are held off at their ports, but I/O beats
+  // cannot be, so a nearly full I/O queue takes the urgency of its head's
+  // bank from the other queues. It comes from registers alone, because a
+  // nearly full queue's head is its stored entry.
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_io_first
+    assign io_first[bank] = (io_q_count >= CNT_W'(DEPTH - 1)) && (io_q_head.beat == (bank != 0));
+  end
+
   // ---------------------------------------------------------------------
   // Atomic writes: at most one per atomic in flight, so the queue never
   // fills
@@ -403,7 +412,7 @@ module pvh_data_in
     assign o_urgent[bank][SRC_IO] = (io_q_count >= CNT_W'(DEPTH - 1));
     assign head[bank][SRC_IO] = io_head;
     assign o_valid[bank][SRC_AMO] = amo_head_valid && (amo_head.beat == (bank != 0));
-    assign o_urgent[bank][SRC_AMO] = (amo_q_count >= AMO_CNT_W'(AMO_CAP - 1));
+    assign o_urgent[bank][SRC_AMO] = (amo_q_count >= AMO_CNT_W'(AMO_CAP - 1)) && !io_first[bank];
     assign head[bank][SRC_AMO] = amo_head;
 
     for (genvar src = 0; src < 4; src++) begin : g_field
@@ -429,6 +438,9 @@ module pvh_data_in
       !(i_pop[0][SRC_IO] && i_pop[1][SRC_IO]) && !(i_pop[0][SRC_AMO] && i_pop[1][SRC_AMO]));
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow == '0);
+  a_io_first_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (io_first != '0) |-> io_head_valid && (io_first[io_head.beat] && !io_first[!io_head.beat]));
   a_drop_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dat_drop |-> dat_valid_r);
   a_dat_taken_open :

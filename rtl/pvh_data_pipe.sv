@@ -131,7 +131,6 @@ module pvh_data_pipe
   } rd_kind_e;
 
   wr_t      [    SRCS-1:0] head;
-  logic     [    SRCS-1:0] urgent_valid;
   logic     [    SRCS-1:0] cand_pick;
   logic     [    SRCS-1:0] grant;
   logic                    sel_any;
@@ -194,16 +193,12 @@ module pvh_data_pipe
   end
 
   // ---------------------------------------------------------------------
-  // Select: a nearly full I/O queue, then any nearly full queue, then
-  // memory data, which may cut through
+  // Select: nearly full queues first, then memory data, which may cut
+  // through. A nearly full I/O queue leaves the others not urgent (see
+  // pvh_data_in).
   // ---------------------------------------------------------------------
-  // Memory and DATA in beats are held off at their ports when their queues
-  // fill, but I/O beats cannot be, so a nearly full I/O queue goes ahead of
-  // the others.
-  assign urgent_valid = i_head_valid & i_head_urgent;
-  assign cand_pick = urgent_valid[SRC_IO] ? SRCS'(1 << SRC_IO) :
-      (urgent_valid != '0) ? urgent_valid : i_head_valid[SRC_LR] ? SRCS'(1 << SRC_LR) :
-      i_head_valid;
+  assign cand_pick = ((i_head_valid & i_head_urgent) != '0) ? (i_head_valid & i_head_urgent) :
+      i_head_valid[SRC_LR] ? SRCS'(1 << SRC_LR) : i_head_valid;
 
   pvh_arb_rr #(
       .N(SRCS)
