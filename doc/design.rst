@@ -1289,7 +1289,8 @@ o_dat_in_ready low and shows the intake no valid, so the credit counts see
 only beats that were taken. The count, the arriving beat and an open port
 then always fit in the queue, which holds by induction from reset and is
 asserted for each of the four queues (``a_queue_fits``). A beat thus never
-meets a full queue, however long the write stage waits. For example, with
+meets a full queue, however long the write stage waits, which the formal
+run data_in proves for any pops. For example, with
 two beats of bank 0 queued and a third arriving, the port closes for the
 next cycle, and a beat it takes in this cycle makes the fourth.
 

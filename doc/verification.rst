@@ -1043,6 +1043,12 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - count and flags, order, nothing lost or duplicated
      - unbounded (PDR)
      - pass, 3 s
+   * - data_in
+     - pvh_data_in, 4 slots
+     - no memory or DATA in beat meets a full queue while both ports keep
+       to their holds, whatever the pops
+     - unbounded (PDR)
+     - pass, 6 s
    * - axim_order
      - pvh_axim, 2 trackers, 2 reads, 2 writes
      - read-after-write and write-after-read order to one line, AW order
@@ -1350,6 +1356,9 @@ counts twice.
    * - fifo
      - 14 harness assertions
      - all, unbounded
+   * - data_in
+     - 1 harness assertion (``a_no_overflow``)
+     - all, unbounded
    * - axim_order
      - 4 harness assertions (``a_raw``, ``a_waw``, ``a_war``, ``a_aw_order``)
      - all, to depth 15
@@ -1482,6 +1491,11 @@ registered head's next entry. All 25 proto rows and all six fifo rows were
 then run (``python3 formal/faults.py proto`` and ``fifo``), and every one
 stops its proof. The proto proof runs the 16-agent build, and the coarse
 branch of the table is proved by proto64.
+
+B01 to B03 were added with data_in. They count one beat fewer in the
+hold, leave out the beat the open port may take, and never hold. Each
+fails ``a_no_overflow`` (``python3 formal/faults.py --jobs 1 data_in``, 14
+to 19 s each).
 
 G01 to G19 were added with proto64, one for each of its 18 harness
 properties and one (G19) that reads the group bits as single agents. They

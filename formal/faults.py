@@ -12,7 +12,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 # Run order, quickest runs first
-ORDER = ["proto", "proto64", "fifo", "dcache_decide", "tt_offer", "tt_done", "tt", "dcache_park", "req_in",
+ORDER = ["proto", "proto64", "fifo", "data_in", "dcache_decide", "tt_offer", "tt_done", "tt", "dcache_park", "req_in",
          "axim_order", "axim_flow"]
 
 

@@ -5,7 +5,7 @@
 FORMAL_MK := $(lastword $(MAKEFILE_LIST))
 BUILD ?= build
 FORMAL_BUILD := $(abspath $(BUILD))/formal
-FORMAL_PROOFS := fifo axim_order axim_flow axim_cover req_in req_in_cover tt tt_offer tt_cover tt_stash_cover \
+FORMAL_PROOFS := fifo data_in axim_order axim_flow axim_cover req_in req_in_cover tt tt_offer tt_cover tt_stash_cover \
   proto proto_cover proto64 proto64_cover tt_done dcache_park dcache_park_cover dcache_decide dcache_decide_cover
 formal_JOBS := $(FORMAL_PROOFS:%=formal-%)
 formal_BEGIN := mkdir -p $(FORMAL_BUILD); rm -f $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/%.result);
