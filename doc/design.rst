@@ -1290,9 +1290,9 @@ only beats that were taken. The count, the arriving beat and an open port
 then always fit in the queue, which holds by induction from reset and is
 asserted for each of the four queues (``a_queue_fits``). A beat thus never
 meets a full queue, however long the write stage waits, which the formal
-run data_in proves for any pops. For example, with
-two beats of bank 0 queued and a third arriving, the port closes for the
-next cycle, and a beat it takes in this cycle makes the fourth.
+run data_in proves for any pops. For example, with two beats of bank 0
+queued and a third arriving, the port closes for the next cycle, and a
+beat it takes in this cycle makes the fourth.
 
 We hold DATA in by its ready and not by its credits. Every agent holds
 four DATA in credits from enable, so holding back the returns would still
@@ -1859,6 +1859,13 @@ loads of the AR and FWD registers keep their one cycle.
        leave the counters a cycle later, and each agent's credit check is
        a register, set from the next count less the cycle's take.
      - None at the ports.
+   * - pvh_data
+     - The R and DATA in holds are registers, set from the queue counts and
+       the registered arriving beats, and reach RREADY, o_dat_in_ready and
+       the RVALID and DATA in valid seen inside through one AND. A nearly
+       full I/O queue takes the other queues' urgency from its count and
+       stored head, so the select keeps its request logic.
+     - A held port waits for a beat that would have fit after a pop.
    * - pvh_data
      - Each beat of a slot has a full flag beside its byte mask, so the
        send and memory write picks no longer reduce the masks. The memory
