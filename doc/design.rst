@@ -702,6 +702,16 @@ tracker, wakes its successor and frees its id. In both cases a grant takes
 effect one cycle after the tracker became ready, one cycle more than the
 needs alone would take, which is off the latency path.
 
+A read's last need is usually its COMP_ACK, which arrives in the cycle
+its slot's full event does. While no tracker waits for the completion
+arbiter, a COMP_ACK that meets every other need of its tracker (the slot
+full or filling in this cycle) loads the grant register directly, so the
+grant takes effect in the cycle after the ack. The free goes to the
+intake from the grant register, with its pool and atomic flag selected
+beside the grant, and reaches the intake's counters in the cycle the
+tracker is cleared. Together the two save a read two cycles of its
+tracker, which the read-bandwidth tests with one class measure.
+
 Every tracker checks a reply on RSP in against its own state, and the
 reply's tracker id only selects the result. Selecting the tracker's state
 by the id first put a 64-to-1 select between RSP in and the check.
@@ -1101,8 +1111,8 @@ A write goes through each bank in these stages.
    * - Stage
      - Work
    * - Select
-     - One queue head is chosen (nearly full queues first, then memory
-       data) and registered.
+     - One queue head is chosen and registered: a nearly full I/O queue
+       first, then any nearly full queue, then memory data.
    * - Write
      - The slot's valid bytes are looked up. A stale write (its tracker was
        freed, or the slot is cleared now) or one that adds no byte is
@@ -1158,8 +1168,40 @@ Tracker allocation is also registered, so a slot is cleared in the cycle
 after allocation, and writes that arrive in that cycle already carry the new
 generation.
 
-No write source can be held off, so the depth of the write queues rests on
-the rates of their sources. The I/O port hands a write's data over after
+In one cycle a bank can be offered a memory beat, a DATA in beat, an I/O
+entry and an atomic result, and its write stage takes at most one write.
+Merges take more of it: a merge keeps later writes to its slot waiting for
+two cycles, its R2 write keeps a direct write out for one, and it waits for
+the read port while an I/O or atomic read asks for it. The sources alone
+give no depth. R may interleave beat 0 of up to 64 reads, and the agents
+may send beat 0 of many write-backs before any beat 1, so memory and DATA
+in together can offer one bank two beats a cycle for dozens of cycles.
+
+Memory beats and DATA in beats are therefore held off at their ports. A
+beat taken at either port reaches its queue one cycle later, from the
+registers of pvh_axim's R stage or from pvh_data's DATA in port register.
+Each source has a hold register, set for the next cycle when, in either
+bank, the queue's count plus the beat arriving now plus one for the beat
+the open port may take now reaches the depth of four. Pops are not counted,
+so the decision comes from registers alone. While R is held, pvh_top keeps
+RREADY low and shows pvh_axim no RVALID. While DATA in is held it keeps
+o_dat_in_ready low and shows the intake no valid, so the credit counts see
+only beats that were taken. The count, the arriving beat and an open port
+then always fit in the queue, which holds by induction from reset and is
+asserted for each of the four queues (``a_queue_fits``). A beat thus never
+meets a full queue, however long the write stage waits, which the formal
+run data_in proves for any pops. For example, with two beats of bank 0
+queued and a third arriving, the port closes for the next cycle, and a
+beat it takes in this cycle makes the fourth.
+
+We hold DATA in by its ready and not by its credits. Every agent holds
+four DATA in credits from enable, so holding back the returns would still
+let 64 beats (256 at 64 agents) arrive back to back, and queues that deep
+would not fit in flops.
+
+The I/O and atomic queues cannot be held off. The atomic queue has one
+entry per atomic that the intake admits, and each atomic writes one
+result, so it never fills. The I/O port hands a write's data over after
 the write's request is taken, as one or two beats in consecutive cycles,
 and it can make its next request only once the last beat has gone. A cycle
 without an I/O beat therefore follows every write. The beats of a write
@@ -1170,8 +1212,11 @@ any three cycles, one for each bank in the case of a two-beat write. For
 example, writes A and B with beats in cycles 1, 2, 4 and 5 push A's beat 0
 in cycle 2, its beat 1 in cycle 3 and B's beats in cycles 5 and 6.
 pvh_data asserts these rules at its port (``a_io_wr_one_slot`` and
-``a_io_wr_gap``), and a beat that still finds the queue full is counted as
-a fatal error.
+``a_io_wr_gap``). A nearly full I/O queue is served ahead of every other
+queue, because the held queues can wait. The I/O queue can still overflow
+when its head's bank waits for about six cycles in a row, for example with
+a merge that a stream of I/O and atomic reads keeps from the read port,
+and a beat that finds the queue full is counted as a fatal error.
 
 A send job waits until its slot is full and its agent holds a credit. Ready
 jobs are registered, and the pick takes one of them into the candidate
@@ -1301,10 +1346,10 @@ handshake in cycle 0.
 No unit on this path adds a queue stage that is not bypassed when empty.
 
 We recomputed the throughput budgets from the figures above. A memory read
-that hits the directory holds its tracker for about 132 cycles with a
+that hits the directory holds its tracker for about 131 cycles with a
 120-cycle memory at zero load: 6 to AR, 120 to the first R beat and one
-more for the second, two to cut the data through to DATA out, and about 3
-for the agent's COMP_ACK to come back and the tracker to free. Under load
+more for the second, two to cut the data through to DATA out, and two for
+the agent's COMP_ACK to come back and the tracker to free. Under load
 the warm test measures 135 cycles, and the budgets below use that figure.
 A PUTX that completes at the push of its line holds its tracker about 17
 cycles at zero load, and a clean eviction about 8.
@@ -1754,6 +1799,13 @@ loads of the AR and FWD registers keep their one cycle.
        a register, set from the next count less the cycle's take.
      - None at the ports.
    * - pvh_data
+     - The R and DATA in holds are registers, set from the queue counts and
+       the registered arriving beats, and reach RREADY, o_dat_in_ready and
+       the RVALID and DATA in valid seen inside through one AND. A nearly
+       full I/O queue takes the other queues' urgency from its count and
+       stored head, so the select keeps its request logic.
+     - A held port waits for a beat that would have fit after a pop.
+   * - pvh_data
      - Each beat of a slot has a full flag beside its byte mask, so the
        send and memory write picks no longer reduce the masks. The memory
        write pick is made a cycle ahead, a round robin over the slots that
@@ -1895,9 +1947,13 @@ loads of the AR and FWD registers keep their one cycle.
        cycle after that of a beat refused at the port.
    * - pvh_tt
      - The completion grant is registered after its arbiter, which picks
-       from the current readiness less the registered grant.
+       from the current readiness less the registered grant. A COMP_ACK
+       that meets its tracker's last need loads the register while the
+       arbiter has no request, and only selects at the end, after the
+       reply check and an OR over the trackers that wait for the ack alone.
      - None. A tracker is granted in the same cycle as when its readiness
-       was registered ahead of the arbiter.
+       was registered ahead of the arbiter, or in the cycle after its
+       COMP_ACK.
    * - pvh_iocoh
      - The sets of operations ready for B and R are registered, and so is
        the oldest write still owed W data, which WREADY follows. The read

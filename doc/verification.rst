@@ -788,7 +788,8 @@ Data-buffer unit test
 2, 3, 24, 25, 33 and 101, at the reduced size (4 agents, 16 trackers) on
 seeds 4 and 5, and with 64 agents on seeds 6 and 7. After directed phases
 for cut-through, a destination without credits, simultaneous errors and
-stashes, tracker lifetimes of every kind (reads, write-backs, I/O writes
+stashes, a flood fills bank 0 as hard as the ports allow, and then tracker
+lifetimes of every kind (reads, write-backs, I/O writes
 and reads, atomics, merges and stashing writes) run at random on the slots
 against a byte model of each slot. Two directed phases close the run, one
 that drops WB_DATA beats beside a clean reply and one that keeps the
@@ -797,6 +798,19 @@ error log and the error counts are checked, with back-pressure, bit flips
 in the banks, poison and a reset in mid-traffic. I/O write beats keep to
 the I/O port's rules, which pvh_data asserts: one slot per write, beats
 that walk up the line, and no beat in the cycle after a write's last beat.
+Memory beats and DATA in beats keep to the port holds: a memory beat comes
+only if R was open in the cycle before, and a DATA in beat only while DATA
+in is open.
+
+In the flood every slot is set up at once, as a read from memory, a
+write-back or a one-beat I/O write, and no fill beat goes until all of
+them are. Then the beats 0 go, a memory beat and a DATA in beat in every
+cycle that their ports are open and an I/O beat every second cycle, all
+for bank 0, and the beats 1 follow once every beat 0 is in. That is twice
+what the bank's write stage takes. The run fails if the flood never held
+R or DATA in. On seed 1 at the full size the 32 memory, 16 DATA in and 16
+I/O beats 0 went in 57 cycles, with R held for 26 cycles and DATA in for
+40.
 
 The error counts and the detail log are checked against the bits that the
 testbench flips. It keeps every flipped bit by bank, row and word, watches
@@ -1154,6 +1168,12 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - count and flags, order, nothing lost or duplicated
      - unbounded (PDR)
      - pass, 3 s
+   * - data_in
+     - pvh_data_in, 4 slots
+     - no memory or DATA in beat meets a full queue while both ports keep
+       to their holds, whatever the pops
+     - unbounded (PDR)
+     - pass, 6 s
    * - axim_order
      - pvh_axim, 2 trackers, 2 reads, 2 writes
      - read-after-write and write-after-read order to one line, AW order
@@ -1462,6 +1482,9 @@ counts twice.
    * - fifo
      - 14 harness assertions
      - all, unbounded
+   * - data_in
+     - 1 harness assertion (``a_no_overflow``)
+     - all, unbounded
    * - axim_order
      - 4 harness assertions (``a_raw``, ``a_waw``, ``a_war``, ``a_aw_order``)
      - all, to depth 15
@@ -1602,6 +1625,11 @@ registered head's next entry. All 25 proto rows and all six fifo rows were
 then run (``python3 formal/faults.py proto`` and ``fifo``), and every one
 stops its proof. The proto proof runs the 16-agent build, and the coarse
 branch of the table is proved by proto64.
+
+B01 to B03 were added with data_in. They count one beat fewer in the
+hold, leave out the beat the open port may take, and never hold. Each
+fails ``a_no_overflow`` (``python3 formal/faults.py --jobs 1 data_in``, 14
+to 19 s each).
 
 G01 to G19 were added with proto64, one for each of its 18 harness
 properties and one (G19) that reads the group bits as single agents. They

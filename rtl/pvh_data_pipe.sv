@@ -194,7 +194,8 @@ module pvh_data_pipe
 
   // ---------------------------------------------------------------------
   // Select: nearly full queues first, then memory data, which may cut
-  // through
+  // through. A nearly full I/O queue leaves the others not urgent (see
+  // pvh_data_in).
   // ---------------------------------------------------------------------
   assign cand_pick = ((i_head_valid & i_head_urgent) != '0) ? (i_head_valid & i_head_urgent) :
       i_head_valid[SRC_LR] ? SRCS'(1 << SRC_LR) : i_head_valid;
