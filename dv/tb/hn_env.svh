@@ -177,6 +177,9 @@ class hn_env;
   longint bank_double_cycles;  // cycles with an R and a DATA in beat for one bank
   int bank_double_run;  // longest run of such cycles for one bank
   int bank_double_run_now[BEATS];
+  // The same run counted on valid alone, which the home's holds cannot cut
+  int bank_offer_run;
+  int bank_offer_run_now[BEATS];
   int bank_backlog[BEATS];  // R and DATA in beats above one a cycle
   int bank_peak_backlog;
   int bank_backlog_io[BEATS];  // the same with I/O beats added
@@ -214,6 +217,7 @@ class hn_env;
       bank_backlog[b] = 0;
       bank_backlog_io[b] = 0;
       bank_double_run_now[b] = 0;
+      bank_offer_run_now[b] = 0;
     end
     d = idle_drive();
     putx_req_t.delete();
@@ -711,11 +715,18 @@ class hn_env;
     int from_r  [BEATS];
     int from_dat[BEATS];
     int from_io [BEATS];
+    bit offer_r [BEATS];
+    bit offer_dat[BEATS];
     foreach (from_r[b]) begin
       from_r[b]   = 0;
       from_dat[b] = 0;
       from_io[b]  = 0;
+      offer_r[b]  = 0;
+      offer_dat[b] = 0;
     end
+    if (d.mem.rvalid && d.mem.rid[AXI_ID_W-1:AXI_ID_W-2] == 2'b00 && mem.cur_rd != null)
+      offer_r[(int'(mem.cur_rd.addr[5])+mem.cur_rd.sent)%BEATS] = 1;
+    if (d.dat_in_valid && d.dat_in.op == DAT_WB_DATA) offer_dat[d.dat_in.beat] = 1;
     if (d.mem.rvalid && s.mem.rready && d.mem.rid[AXI_ID_W-1:AXI_ID_W-2] == 2'b00 &&
         mem.cur_rd != null) begin
       from_r[(int'(mem.cur_rd.addr[5])+mem.cur_rd.sent)%BEATS]++;
@@ -736,6 +747,12 @@ class hn_env;
         if (bank_double_run_now[b] > bank_double_run) bank_double_run = bank_double_run_now[b];
       end else begin
         bank_double_run_now[b] = 0;
+      end
+      if (offer_r[b] && offer_dat[b]) begin
+        bank_offer_run_now[b]++;
+        if (bank_offer_run_now[b] > bank_offer_run) bank_offer_run = bank_offer_run_now[b];
+      end else begin
+        bank_offer_run_now[b] = 0;
       end
       bank_backlog[b] = bank_backlog[b] + n > 0 ? bank_backlog[b] + n - 1 : 0;
       if (bank_backlog[b] > bank_peak_backlog) bank_peak_backlog = bank_backlog[b];

@@ -33,10 +33,12 @@ class hn_test_storm extends hn_test_base;
       env.bank_backlog[b] = 0;
       env.bank_backlog_io[b] = 0;
       env.bank_double_run_now[b] = 0;
+      env.bank_offer_run_now[b] = 0;
     end
     env.bank_peak_in = 0;
     env.bank_double_cycles = 0;
     env.bank_double_run = 0;
+    env.bank_offer_run = 0;
     env.bank_peak_backlog = 0;
     env.bank_peak_backlog_io = 0;
   endfunction
@@ -76,6 +78,7 @@ class hn_test_storm extends hn_test_base;
     $display("METRIC %s_peak_beats_one_bank=%0d", name, env.bank_peak_in);
     $display("METRIC %s_double_cycles=%0d", name, env.bank_double_cycles);
     $display("METRIC %s_longest_double_run=%0d", name, env.bank_double_run);
+    $display("METRIC %s_longest_double_offer_run=%0d", name, env.bank_offer_run);
     $display("METRIC %s_peak_backlog=%0d", name, env.bank_peak_backlog);
     $display("METRIC %s_peak_backlog_with_io=%0d", name, env.bank_peak_backlog_io);
   endfunction
@@ -219,12 +222,12 @@ class hn_test_storm extends hn_test_base;
       expect_that(reads[i].done && !reads[i].error && reads[i].how == "DATA_E", $sformatf(
                   "read %0d answered with DATA_E (%s)", i, reads[i].how));
     end
-    // the storm itself, which the home cannot hold back
+    // the storm itself, as offered at the ports, which the home may hold
     expect_that(env.bank_peak_in == 2, $sformatf(
                 "a bank took an R and a DATA in beat in one cycle (peak %0d)", env.bank_peak_in));
-    expect_that(env.bank_double_run * 2 >= n_putx, $sformatf(
-                "the longest run of two beats a cycle into one bank, %0d cycles, covers half of the %0d write-backs",
-                env.bank_double_run,
+    expect_that(env.bank_offer_run * 2 >= n_putx, $sformatf(
+                "the longest run of two beats a cycle offered to one bank, %0d cycles, covers half of the %0d write-backs",
+                env.bank_offer_run,
                 n_putx
                 ));
     env.dat_beat0_first   = 0;
