@@ -346,8 +346,8 @@ Tests
        their DBIDs with their data held at the agents, and as many reads
        of lines in I wait at memory with R held. Both are let go together
        (DATA in up to three cycles after R, by seed), beat 0s first, so
-       bank 0 of the data buffer takes an R and a DATA in beat in every
-       cycle of the burst. The reads get DATA_E, memory holds the
+       bank 0 of the data buffer is offered an R and a DATA in beat in
+       every cycle of the burst. The reads get DATA_E, memory holds the
        written-back lines and nothing is logged
    * - test_storm_mix
      - random stores, dirty evictions, owner forwards, atomics and partial
@@ -447,8 +447,7 @@ only while memory takes every AR at once, so the other tests run without
 it.
 
 The storm tests drive the data buffer's write queues as hard as the ports
-allow. The home cannot hold back R or DATA in, so the memory model can
-hold R and then send the first beat of every due read before any second
+allow. The memory model can hold R and then send the first beat of every due read before any second
 beat, and the testbench fabric can hold DATA in and send beat 0 of every
 ready write-back first, taken from anywhere in an agent's queue. Either
 can also run in batches, waiting until a number of beats is ready or the
@@ -462,7 +461,10 @@ them, and the peak backlog with and without the I/O beats. While the
 storm runs it also prints the backlog peak each time it rises, so a run
 stopped by an assertion shows how far it got. A test fails if no cycle
 brought two beats to one bank, and test_storm_burst also if the longest
-such run is shorter than half its write-backs.
+run of cycles in which an R and a DATA in beat for one bank are both valid
+is shorter than half its write-backs. That run is counted on valid alone,
+because the home holds both ports while the bank's queues are nearly
+full.
 
 64-agent build
 --------------
@@ -1897,26 +1899,8 @@ before the RTL, and the model runs listed in the design document were run
 and passed. The directed tests below were written later. On the design as
 it ships every unit and top-level test passes in ``make test`` (Verilator)
 and every top-level test in ``make test-sim`` (the simulator), except those
-listed with their reason in ``dv/known_failures.txt`` and the storm tests
-of the full and the 64-agent build, which fail as described next and are
-not in that list.
+listed with their reason in ``dv/known_failures.txt``.
 
-Every full-build run of test_storm_burst, test_storm_mix and
-test_storm_evict_dirty (seeds 1 and 2), and every 64-agent run of
-test_storm_burst and test_storm_mix, stops on ``a_queues_no_overflow`` in
-pvh_data. In test_storm_burst-s1, 31 write-backs and 31 reads are let go
-together, and bank 0 takes an R and a DATA in beat in each of nine
-consecutive cycles before the assertion fires. The other runs stop when
-their backlog peak reaches 7 to 9 beats (the peak lines of the logs of
-``dv-storm_<test>-s<seed>`` and ``dv64-storm_<test>-s<seed>``). The
-reduced build has room for a burst of seven write-backs and seven reads
-only, and there all four runs pass, with a longest run of 7 and 6 cycles
-of two beats to one bank in test_storm_burst on seeds 1 and 2 and at most
-3 beats of backlog in test_storm_mix (``dvr-storm_burst-s1`` and so on).
-The trial design that completed trackers a cycle sooner fails
-test_storm_burst on seeds 1 and 2 and test_storm_mix and
-test_storm_evict_dirty on seed 1 at the same assertion, as it fails
-``dv-read_bw_evict_dirty-s1``.
 Of the stashing tests, test_stash, test_random_stash on seeds 2 and 3 and
 in the reduced build, and test_stash_recovery first failed. test_stash and
 the reduced test_random_stash failed in the testbench, which guessed a
