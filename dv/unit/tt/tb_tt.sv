@@ -334,6 +334,14 @@ module tb_tt;
   int n_group_inv = 0;  // home INV to every agent of several groups
   int n_inv_requester = 0;  // INV_ACK of an atomic's own requester taken
 
+  string goal_names[$];
+  int goal_hits[$];
+
+  function automatic void goal(string name, int hits);
+    goal_names.push_back(name);
+    goal_hits.push_back(hits);
+  endfunction
+
   function automatic longint tick_at(longint c);
     return (c - rst_cycle) / longint'(PRESCALE);
   endfunction
@@ -569,6 +577,7 @@ module tb_tt;
 
   ev_t ev_q[$];
   rsp_ev_t rsp_q[$];
+  rsp_ev_t second_q[$];  // second stash replies from the target
   beat_ev_t beat_q[$];
   pipe_t pipe_q[$];
 
@@ -593,6 +602,7 @@ module tb_tt;
   function automatic void env_reset();
     ev_q.delete();
     rsp_q.delete();
+    second_q.delete();
     beat_q.delete();
     pipe_q.delete();
     for (int k = 0; k < TRACKERS; k++) begin
@@ -778,7 +788,7 @@ module tb_tt;
   // The target's answer to DATA_STASH: a reply, now and then one that comes
   // late enough for the tracker to time out, or a cancel from the data
   // buffer on a poisoned beat
-  function automatic void plan_stash(act_t a, longint t);
+  function automatic longint plan_stash(act_t a, longint t);
     int k;
     int r;
     longint at;
@@ -786,11 +796,38 @@ module tb_tt;
     r = $urandom_range(99);
     at = t + (($urandom_range(99) < 8) ? longint'($urandom_range(1500, 600)) :
               longint'($urandom_range(60, 1)));
+    // A tracker that has not timed out yet gets a late reply more often,
+    // timed past its own timeout, so that the record names the stash phase.
+    // Most stashing writes wait in a chain long enough to time out before
+    // their final pass, and a late reply alone seldom lands in that phase.
+    // Writes to memory keep the usual timing, which lets the stash settle
+    // before the hand-off.
+    if (!m[k].counted && !a.need.mem_wr && cfg.timeout != 0 && $urandom_range(99) < 45) begin
+      longint expiry;
+      expiry = rst_cycle + (m[k].stamp + longint'(cfg.timeout)) * longint'(PRESCALE);
+      if (expiry < t + 100) expiry = t + 100;
+      at = expiry + longint'(TO_GROUPS) + longint'($urandom_range(200, 4));
+    end
     if (r < 12) begin
-      sched(t + longint'($urandom_range(40, 1)), EV_CANCEL, k);
+      at = t + longint'($urandom_range(40, 1));
+      sched(at, EV_CANCEL, k);
     end else begin
       sched_rsp(at, (r < 60) ? RSP_STASH_KEPT : RSP_STASH_DROPPED, int'(a.stash_target), k);
     end
+    return at;
+  endfunction
+
+  // Now and then the target answers a stash twice, or answers one that the
+  // data buffer cancelled. The tracker holds the answer it took for a cycle
+  // or two at least, so the second reply is sent right behind it.
+  function automatic void plan_second(int k, longint t);
+    rsp_msg_t r;
+    if ($urandom_range(99) >= 30) return;
+    r = '0;
+    r.op = ($urandom_range(1) == 0) ? RSP_STASH_KEPT : RSP_STASH_DROPPED;
+    r.src = agent_t'(m[k].hint.target);
+    r.trk = trk_t'(k);
+    second_q.push_back('{at: t + longint'($urandom_range(2, 1)), msg: r, with_beat: 0});
   endfunction
 
   // The decision D3 takes for a pass, and what the other units then do
@@ -800,7 +837,9 @@ module tb_tt;
     int   k;
     int   r;
     bit   drop_pass;
+    longint stash_at;
     k = int'(p.trk);
+    stash_at = t;
     // The RESOLVE after a stash drop or cancel
     drop_pass = (p.kind == PASS_RESOLVE) && (p.reply == RSP_STASH_DROPPED);
     a = '0;
@@ -988,7 +1027,7 @@ module tb_tt;
         a.send_valid = 1;
         a.send_op = DAT_DATA_STASH;
         n_stash_final++;
-        plan_stash(a, t);
+        stash_at = plan_stash(a, t);
       end
     end
 
@@ -1017,10 +1056,21 @@ module tb_tt;
       w_opnd[k] = 1;
       sched(t + longint'($urandom_range(30)), EV_OPND, k);
     end
-    // The memory write of a stashing write is handed over before or after
-    // the target's answer
+    // The memory write of a stashing write is handed over at any time, just
+    // after the target's answer, or well after it. Just after a drop the
+    // I/O port gets its result while the drop's RESOLVE is still owed, and
+    // well after an answer the stash has settled before the hand-off.
     if (a.need.mem_wr) begin
-      sched(t + longint'($urandom_range(a.need.stash ? 80 : 30, 1)), EV_WR, k);
+      longint write_at;
+      write_at = t + longint'($urandom_range(30, 1));
+      if (a.need.stash) begin
+        case ($urandom_range(2))
+          0: write_at = t + longint'($urandom_range(80, 1));
+          1: write_at = stash_at + longint'($urandom_range(3, 1));
+          default: write_at = stash_at + longint'($urandom_range(40, 8));
+        endcase
+      end
+      sched(write_at, EV_WR, k);
     end
     return a;
   endfunction
@@ -1032,6 +1082,7 @@ module tb_tt;
 
   task automatic drive();
     bit wake_now;
+    bit second_rsp;
     int with_beat_rsp;
     int wk;
     int ws;
@@ -1184,8 +1235,27 @@ module tb_tt;
     end
     if ($urandom_range(99) < 2) vcrd_free = 1;
 
+    // A second stash reply from the target, while its tracker still holds the
+    // first. It goes ahead of the ordinary replies, because the tracker may
+    // complete a cycle or two after the first.
+    second_rsp = 0;
+    for (int i = 0; i < second_q.size() && with_beat_rsp < 0; i++) begin
+      if (second_q[i].at <= cycle) begin
+        int k;
+        k = int'(second_q[i].msg.trk);
+        if (!second_rsp && bad_rsp_pct > 0 && m[k].live && m[k].need.stash &&
+            m[k].stash_reply) begin
+          second_rsp = 1;
+          rsp_in_valid = 1;
+          rsp_in = second_q[i].msg;
+        end
+        second_q.delete(i);
+        i--;
+      end
+    end
+
     // One RSP in: the reply with a beat, the oldest due reply, or a stray one
-    begin
+    if (!second_rsp) begin
       int chosen;
       chosen = with_beat_rsp;
       for (int i = 0; i < rsp_q.size() && with_beat_rsp < 0; i++) begin
@@ -1282,7 +1352,6 @@ module tb_tt;
                 a = answered[$urandom_range(answered.size() - 1)];
                 rsp_in.trk = trk_t'(a);
                 rsp_in.src = agent_t'(m[a].hint.target);
-                n_stash_second++;
               end
             end
             default: begin
@@ -1718,10 +1787,12 @@ module tb_tt;
           exp_kept = 1;
           n_stash_kept++;
           stash_settled(k);
+          plan_second(k, t);
         end else if (rsp_in.op == RSP_STASH_DROPPED) begin
           stash_lost(k, t);
           exp_dropped = 1;
           n_stash_dropped++;
+          plan_second(k, t);
         end else begin
           bit data;
           rsp_op_e op;
@@ -1782,6 +1853,9 @@ module tb_tt;
           if (j >= TRACKERS || !m[j].live) n_stash_wrong_trk++;
           else if (stash_waits(j)) n_stash_wrong_agent++;
           else n_stash_not_waiting++;
+          if (j < TRACKERS && m[j].live && m[j].need.stash && m[j].stash_reply &&
+              int'(rsp_in.src) == int'(m[j].hint.target))
+            n_stash_second++;
         end
         // The log names the line of the tracker the reply addressed, or
         // none when that tracker is free or out of range
@@ -1800,6 +1874,7 @@ module tb_tt;
         else begin
           stash_lost(k, t);
           n_stash_cancel++;
+          plan_second(k, t);
         end
       end
     end
@@ -2187,24 +2262,74 @@ module tb_tt;
     end
     repeat (10) step();
 
-    if (n_chain == 0 || n_kill == 0 || n_same_cycle == 0 || n_bypass == 0 || n_park_same == 0 ||
-        n_replay == 0 || n_recover == 0 || n_resolve == 0 || n_amo == 0 || n_io == 0 ||
-        n_rsp_err == 0 || n_timeout == 0 || n_bad == 0 || n_doomed == 0 || n_relook == 0 ||
-        n_timeout_multi == 0 || n_late_owner_one == 0 || n_late_owner_both == 0 ||
-        n_late_recall_one == 0 || n_late_recall_both == 0 || n_io_data_clean == 0 ||
-        n_beat_drop_owner == 0 || n_beat_drop_recall == 0 || n_beat_drop_owed == 0 ||
-        n_beat_with_kept == 0 ||
-        n_stray_not_owed == 0 || n_stray_not_owner == 0 ||
-        n_direct == 0 || n_new_busy == 0 || n_back_to_back == 0 || n_bad_alone == 0 || n_stash_final == 0 ||
-        n_stash_kept == 0 || n_stash_dropped == 0 || n_stash_cancel == 0 ||
-        n_stash_wrong_agent == 0 || n_stash_not_waiting == 0 || n_stash_wrong_trk == 0 ||
-        n_stash_second == 0 ||
-        n_io_before_stash == 0 || n_io_during_drop == 0 || n_stash_wr_late_kept == 0 ||
-        n_stash_wr_late_dropped == 0 || n_stash_reply_last == 0 || n_stash_chain == 0 ||
-        n_phase14 == 0 || n_recover_all == 0 || n_ahead == 0 || n_ahead_used == 0 ||
-        n_ahead_drop == 0 || n_ahead_waited == 0 ||
-        (COARSE && (n_group_inv == 0 || n_inv_requester == 0))) begin
-      fail("coverage goal missed");
+    // Coverage goals, each to be hit at least once
+    goal("chain", n_chain);
+    goal("kill", n_kill);
+    goal("same_cycle", n_same_cycle);
+    goal("bypass", n_bypass);
+    goal("park_same", n_park_same);
+    goal("replay", n_replay);
+    goal("recover", n_recover);
+    goal("resolve", n_resolve);
+    goal("amo", n_amo);
+    goal("io", n_io);
+    goal("rsp_err", n_rsp_err);
+    goal("timeout", n_timeout);
+    goal("bad", n_bad);
+    goal("doomed", n_doomed);
+    goal("relook", n_relook);
+    goal("timeout_multi", n_timeout_multi);
+    goal("late_owner_one", n_late_owner_one);
+    goal("late_owner_both", n_late_owner_both);
+    goal("late_recall_one", n_late_recall_one);
+    goal("late_recall_both", n_late_recall_both);
+    goal("io_data_clean", n_io_data_clean);
+    goal("beat_drop_owner", n_beat_drop_owner);
+    goal("beat_drop_recall", n_beat_drop_recall);
+    goal("beat_drop_owed", n_beat_drop_owed);
+    goal("beat_with_kept", n_beat_with_kept);
+    goal("stray_not_owed", n_stray_not_owed);
+    goal("stray_not_owner", n_stray_not_owner);
+    goal("direct", n_direct);
+    goal("new_busy", n_new_busy);
+    goal("back_to_back", n_back_to_back);
+    goal("bad_alone", n_bad_alone);
+    goal("stash_final", n_stash_final);
+    goal("stash_kept", n_stash_kept);
+    goal("stash_dropped", n_stash_dropped);
+    goal("stash_cancel", n_stash_cancel);
+    goal("stash_wrong_agent", n_stash_wrong_agent);
+    goal("stash_not_waiting", n_stash_not_waiting);
+    goal("stash_wrong_trk", n_stash_wrong_trk);
+    goal("stash_second", n_stash_second);
+    goal("io_before_stash", n_io_before_stash);
+    goal("io_during_drop", n_io_during_drop);
+    goal("stash_wr_late_kept", n_stash_wr_late_kept);
+    goal("stash_wr_late_dropped", n_stash_wr_late_dropped);
+    goal("stash_reply_last", n_stash_reply_last);
+    goal("stash_chain", n_stash_chain);
+    goal("phase14", n_phase14);
+    goal("recover_all", n_recover_all);
+    goal("ahead", n_ahead);
+    goal("ahead_used", n_ahead_used);
+    goal("ahead_drop", n_ahead_drop);
+    goal("ahead_waited", n_ahead_waited);
+    if (COARSE) begin
+      goal("group_inv", n_group_inv);
+      goal("inv_requester", n_inv_requester);
+    end
+    begin
+      string missed;
+      string thin;
+      missed = "";
+      thin = "";
+      foreach (goal_hits[i]) begin
+        if (goal_hits[i] == 0) missed = {missed, " ", goal_names[i]};
+        else if (goal_hits[i] < 3) thin = {thin, $sformatf(" %s %0d", goal_names[i], goal_hits[i])};
+      end
+      $display("coverage goals %0d, hit fewer than 3 times:%s", goal_hits.size(),
+               (thin == "") ? " none" : thin);
+      if (missed != "") fail({"coverage goal missed:", missed});
     end
     $display(
         "allocs %0d frees %0d chained %0d kills %0d (doomed %0d) same-cycle tail %0d bypass %0d",
