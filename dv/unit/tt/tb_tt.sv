@@ -198,6 +198,8 @@ module tb_tt;
     bit          opnd;
     bit          datin;
     agent_vec_t  beat_from;      // agents with a WB_DATA beat in this reply phase
+    agent_vec_t  beat_low;       // agents whose beat 0 is in
+    agent_vec_t  low_owed;       // agents whose beat 1 came ahead of their beat 0
     bit          fwd_need;
     bit          fwd_done;
     bit          rsp_need;
@@ -378,11 +380,17 @@ module tb_tt;
     return int'((longint'(a) >> (HASH_W + ENT_IDX_W)) % longint'(SETS));
   endfunction
 
+  // The data of a reply is in once both of its beats are. A beat 1 that
+  // overtook its beat 0 leaves the tracker waiting for that beat 0.
+  function automatic bit data_in(int k);
+    return m[k].datin && !m[k].low_owed[m[k].owner];
+  endfunction
+
   function automatic bit met_of(int k);
     return (!m[k].need.comp_ack || m[k].cack) && (!m[k].need.data || m[k].full) &&
         (!m[k].need.mem_wr || m[k].wr) && (!m[k].need.alu || m[k].alu) &&
         (!m[k].need.operand || m[k].opnd) && (!m[k].fwd_need || m[k].fwd_done) &&
-        (!m[k].rsp_need || m[k].rsp_done) && (!m[k].rdata || m[k].datin);
+        (!m[k].rsp_need || m[k].rsp_done) && (!m[k].rdata || data_in(k));
   endfunction
 
   function automatic bit quiet(int k);
@@ -573,6 +581,7 @@ module tb_tt;
     int     src;
     bit     last;
     bit     with_rsp;  // held for the cycle of its agent's clean reply
+    bit     overtake;  // beat 1 sent ahead of beat 0
   } beat_ev_t;
 
   ev_t ev_q[$];
@@ -596,6 +605,7 @@ module tb_tt;
   trk_t pick_trk_held = '0;
   line_addr_t last_addr = '0;
   int bad_rsp_pct = 2;
+  int overtake_pct = 0;
 
   bit rst_n_want = 0;
 
@@ -649,11 +659,28 @@ module tb_tt;
     rsp_q.push_back('{at: at, msg: r, with_beat: with_beat});
   endfunction
 
+  // Beat 0 goes first. With +overtake=PCT that share of the data replies
+  // send beat 1 ahead of beat 0, which no agent rule forbids. The trackers
+  // take beat 1 as the last one, so such a tracker can complete before its
+  // beat 0, and data_in flags that.
   function automatic void sched_beats(longint first, longint second, int src, int trk,
-                                      bit with_rsp = 0);
-    beat_q.push_back('{at: first, trk: trk, src: src, last: 0, with_rsp: with_rsp});
-    beat_q.push_back('{at: second, trk: trk, src: src, last: 1, with_rsp: 0});
+                                      bit with_rsp = 0, bit data_reply = 0);
+    bit swap;
+    swap = data_reply && !with_rsp && ($urandom_range(99) < overtake_pct);
+    beat_q.push_back('{at: swap ? second : first, trk: trk, src: src, last: 0, with_rsp: with_rsp,
+                       overtake: 0});
+    beat_q.push_back('{at: swap ? first : second, trk: trk, src: src, last: 1, with_rsp: 0,
+                       overtake: swap});
     w_beats[trk][src] = 1;
+  endfunction
+
+  // Beat 0 of the same agent and tracker is still to be sent
+  function automatic bit low_queued(int i);
+    foreach (beat_q[j]) begin
+      if (beat_q[j].trk == beat_q[i].trk && beat_q[j].src == beat_q[i].src && !beat_q[j].last)
+        return 1;
+    end
+    return 0;
   endfunction
 
   // A planned beat on DATA in, with the events the top raises for it
@@ -662,6 +689,7 @@ module tb_tt;
   int n_stray_not_owed = 0;  // stray beats beside a reply phase that the agent owes nothing
   int n_stray_not_owner = 0;  // and beside a data reply's beats from another agent
   int n_beat_refused = 0;  // planned beats whose agent owes the tracker no data by then
+  int n_beat_overtake = 0;  // beat 1 taken ahead of its agent's beat 0
 
   function automatic void drive_beat(int i);
     int k;
@@ -778,7 +806,7 @@ module tb_tt;
                      $urandom_range(99) < 50) begin
           first  = sent + 1 + longint'($urandom_range(int'(at - sent - 1)));
           second = first + longint'($urandom_range(8, 1));
-          sched_beats(first, second, s, k);
+          sched_beats(first, second, s, k, 0, 1);
         end
         sched_rsp(at, op, s, k);
       end
@@ -1213,8 +1241,11 @@ module tb_tt;
       int oldest;
       oldest = -1;
       for (int i = 0; i < beat_q.size(); i++) begin
+        // An agent sends beat 1 after its beat 0, even when beat 0 is held
+        // for a clean reply
         if (beat_q[i].at <= cycle && !beat_q[i].with_rsp &&
-            (oldest < 0 || beat_q[i].at < beat_q[oldest].at))
+            (oldest < 0 || beat_q[i].at < beat_q[oldest].at) &&
+            !(beat_q[i].last && !beat_q[i].overtake && low_queued(i)))
           oldest = i;
       end
       if (oldest >= 0) begin
@@ -1540,6 +1571,10 @@ module tb_tt;
       if (k >= TRACKERS || !p_comp[k]) begin
         fail($sformatf("tracker %0d completed too early", k));
       end
+      if (k < TRACKERS && m[k].live && m[k].rdata && m[k].low_owed[m[k].owner]) begin
+        fail($sformatf("tracker %0d completed before beat 0 of agent %0d's data reply", k,
+                       m[k].owner));
+      end
       if (k < TRACKERS && m[k].live) begin
         if (free_pool != m[k].pool || free_amo != (m[k].op == OP_ATOMIC)) fail("free fields");
         m[k].live = 0;
@@ -1768,6 +1803,13 @@ module tb_tt;
         if (evt_dat_beat[k]) begin
           m[k].beat_from[dat_beat_src] = 1;
           beat_last[k] = int'(dat_beat_src);
+          if (!evt_dat_in[k]) begin
+            m[k].beat_low[dat_beat_src] = 1;
+            m[k].low_owed[dat_beat_src] = 0;
+          end else if (!m[k].beat_low[dat_beat_src]) begin
+            m[k].low_owed[dat_beat_src] = 1;
+            n_beat_overtake++;
+          end
         end
         m[k].fwd_done |= evt_fwd[k];
         m[k].rsp_done |= evt_rsp[k];
@@ -1841,7 +1883,7 @@ module tb_tt;
           if (data && !w_beats[k][s]) begin
             longint first;
             first = cycle + longint'($urandom_range(30, 0));
-            sched_beats(first, first + longint'($urandom_range(4, 1)), s, k);
+            sched_beats(first, first + longint'($urandom_range(4, 1)), s, k, 0, 1);
           end
         end
       end else begin
@@ -2012,6 +2054,8 @@ module tb_tt;
           m[k].rdata = 0;
           m[k].io_answered = 0;
           m[k].beat_from = '0;
+          m[k].beat_low = '0;
+          m[k].low_owed = '0;
           m[k].recover = act.recover;
           m[k].rkind = (act.recover || act.fwd_op == FWD_RECALL) ? RK_RECALL :
               (act.fwd_op == FWD_INV) ? RK_INV : RK_OWNER;
@@ -2074,6 +2118,8 @@ module tb_tt;
         m[k].rdata = 0;
         m[k].io_answered = 0;
         m[k].datin = 0;
+        m[k].beat_low = '0;
+        m[k].low_owed = '0;
         w_full[k] = 0;
         n_relook++;
         for (int i = 0; i < ev_q.size(); i++) begin
@@ -2203,6 +2249,7 @@ module tb_tt;
     // At 64 agents a beat dropped while other agents still owe data is rare
     // enough that 40,000 cycles often miss it
     if (!$value$plusargs("cycles=%d", cycles)) cycles = COARSE ? 80000 : 40000;
+    if (!$value$plusargs("overtake=%d", overtake_pct)) overtake_pct = 0;
     rst_n = 0;
     cfg = '0;
     cfg.enable = 1;
@@ -2354,6 +2401,7 @@ module tb_tt;
     $display("stray beats from an agent owing no reply %0d, beside another agent's data %0d",
              n_stray_not_owed, n_stray_not_owner);
     $display("planned beats refused because their agent owed no data by then %0d", n_beat_refused);
+    $display("beats 1 taken ahead of their agent's beat 0 %0d", n_beat_overtake);
     $display("stashes %0d: kept %0d dropped %0d cancelled %0d, phase 14 records %0d",
              n_stash_final, n_stash_kept, n_stash_dropped, n_stash_cancel, n_phase14);
     $display(
