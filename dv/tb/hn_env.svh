@@ -182,6 +182,24 @@ class hn_env;
   int bank_backlog_io[BEATS];  // the same with I/O beats added
   int bank_peak_backlog_io;
 
+  // Outbound credits kept at the agents while out_crd_hold is set, and
+  // given to the home once it is cleared
+  bit out_crd_hold;
+
+  // Sink watch: runs of cycles in which a DATA in beat or an R beat is
+  // offered with its ready low, and the data-buffer cycles in which a
+  // merge waits for the read port and in which an I/O or atomic read
+  // takes it, per bank
+  bit sink_watch;
+  int sink_dat_run;
+  int sink_dat_max;
+  longint sink_dat_cycles;
+  int sink_r_run;
+  int sink_r_max;
+  longint sink_r_cycles;
+  longint sink_merge_wait[BEATS];
+  longint sink_slot_reads[BEATS];
+
   function new(hn_cfg c, longint unsigned seed);
     cfg = c;
     chk = new(c);
@@ -527,6 +545,7 @@ class hn_env;
     d.rsp_out_crd = '0;
     d.dat_out_crd = '0;
     foreach (ag[i]) begin
+      if (out_crd_hold) break;
       if (ag[i].give_fwd > 0) begin
         ag[i].give_fwd--;
         ag[i].room_fwd++;
@@ -704,6 +723,46 @@ class hn_env;
     end
     count_bank_beats(s);
     time_evictions(s);
+    if (sink_watch) watch_sink(s);
+  endfunction
+
+  function void clear_sink_watch();
+    sink_dat_run = 0;
+    sink_dat_max = 0;
+    sink_dat_cycles = 0;
+    sink_r_run = 0;
+    sink_r_max = 0;
+    sink_r_cycles = 0;
+    foreach (sink_merge_wait[b]) begin
+      sink_merge_wait[b] = 0;
+      sink_slot_reads[b] = 0;
+    end
+  endfunction
+
+  function void watch_sink(hn_sample_t s);
+    if (d.dat_in_valid && !s.dat_in_ready) begin
+      sink_dat_run++;
+      sink_dat_cycles++;
+      if (sink_dat_run > sink_dat_max) sink_dat_max = sink_dat_run;
+    end else begin
+      sink_dat_run = 0;
+    end
+    if (d.mem.rvalid && !s.mem.rready) begin
+      sink_r_run++;
+      sink_r_cycles++;
+      if (sink_r_run > sink_r_max) sink_r_max = sink_r_run;
+    end else begin
+      sink_r_run = 0;
+    end
+  endfunction
+
+  // Data-buffer strobes of the cycle that just ended, seen inside the home
+  function void count_sink(logic [BEATS-1:0] merge_wait, logic [BEATS-1:0] slot_read);
+    if (!sink_watch) return;
+    for (int b = 0; b < BEATS; b++) begin
+      sink_merge_wait[b] += longint'(merge_wait[b]);
+      sink_slot_reads[b] += longint'(slot_read[b]);
+    end
   endfunction
 
   // Line beats handed to the home in the cycle that just ended, by bank

@@ -84,6 +84,11 @@ interface hn_sram_if (
   logic lw_blocked;
   logic w_beat;
 
+  // Data-buffer read port per bank: a merge that waits for an I/O or
+  // atomic read request, and an I/O or atomic read taken
+  logic [1:0] merge_port_wait;
+  logic [1:0] slot_read;
+
   // The netlist is flat, so the gate-level build has no macro paths
 `ifndef PVH_GLS
   for (genvar b = 0; b < DATA_BANKS; b++) begin : g_dcd
@@ -97,6 +102,8 @@ interface hn_sram_if (
   assign lw_push = tb_top.u_dut.u_data.u_lw.o_lw_valid && tb_top.u_dut.u_data.u_lw.i_lw_ready;
   assign lw_blocked = tb_top.u_dut.u_data.u_lw.o_lw_valid && !tb_top.u_dut.u_data.u_lw.i_lw_ready;
   assign w_beat = tb_top.u_dut.o_m_wvalid && tb_top.u_dut.i_m_wready;
+  assign merge_port_wait = tb_top.u_dut.u_data.merge_due & tb_top.u_dut.u_data.port_asked;
+  assign slot_read = tb_top.u_dut.u_data.io_take | tb_top.u_dut.u_data.amo_take;
 
   logic [DBUF_ROWS-1:0] putx_held;
   logic [DBUF_ROWS-1:0] putx_held_r;
@@ -154,6 +161,8 @@ interface hn_sram_if (
   assign lw_push = 1'b0;
   assign lw_blocked = 1'b0;
   assign w_beat = 1'b0;
+  assign merge_port_wait = '0;
+  assign slot_read = '0;
   assign tag_rd = '0;
   assign tag_wr = '0;
   assign tag_raddr = '{default: 0};
