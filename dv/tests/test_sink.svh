@@ -7,7 +7,7 @@ class hn_test_sink extends hn_test_storm;
   endfunction
 
   function bit knows(string name);
-    return name inside {"sink_held"};
+    return name inside {"sink_held", "sink_held_io_r"};
   endfunction
 
   localparam int SINK_BLOCKS = 1024;
@@ -20,6 +20,7 @@ class hn_test_sink extends hn_test_storm;
   // holds last after DATA in and R are let go
   localparam int SETTLE_QUIET = 400;
   localparam int HELD_CYCLES = 3000;
+  localparam int IO_READ_SETTLE = 600;
 
   // Bound on a run of cycles in which a DATA in or R beat waits with its
   // ready low, while no I/O write beat arrives. The head of a full bank
@@ -31,8 +32,9 @@ class hn_test_sink extends hn_test_storm;
   localparam int HOLD_WRITE_WAIT = 3;
   localparam int HOLD_REGISTER_CYCLES = 2;
   localparam int HOLD_PER_READ = 3;
-  // The I/O read engine stops once its R queue and the read in flight
-  // fill its four entries
+  // With the I/O slave's R held, the read engine stops once its R queue
+  // and the read in flight fill its four entries. With R open, each I/O
+  // read asks each bank at most once.
   localparam int IO_READS_HELD = 4;
 
   function line_addr_t sink_line(int a, int k);
@@ -67,7 +69,7 @@ class hn_test_sink extends hn_test_storm;
     expect_that(quiet >= SETTLE_QUIET, $sformatf("setup settled within %0d cycles", bound));
   endtask
 
-  function void hold_outbound(bit on);
+  function void hold_outbound(bit on, bit io_open);
     int pct;
     pct = on ? 0 : 100;
     cfg.fwd_ready_pct = pct;
@@ -77,8 +79,8 @@ class hn_test_sink extends hn_test_storm;
     env.mem.ar_ready_pct = pct;
     env.mem.aw_ready_pct = pct;
     env.mem.w_ready_pct = pct;
-    env.io.r_ready_pct = pct;
-    env.io.b_ready_pct = pct;
+    env.io.r_ready_pct = io_open ? 100 : pct;
+    env.io.b_ready_pct = io_open ? 100 : pct;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -94,7 +96,11 @@ class hn_test_sink extends hn_test_storm;
   // queued at the agents and every due read must be taken while the holds
   // last, and each run of cycles with a beat waiting on a low ready must
   // end within the bound above. Then the holds end and everything completes.
-  task test_sink_held();
+  // With io_open the I/O slave's R and B stay open in the storm, and more
+  // I/O reads, all of beat 0, wait in the I/O slave with their data in, so
+  // that the read engine asks bank 0 for a beat every second cycle while
+  // the recall data merges there.
+  task test_sink_held(bit io_open, string name);
     hn_op ops[$];
     hn_op dirty[$];
     hn_io_op io_ops[$];
@@ -128,6 +134,7 @@ class hn_test_sink extends hn_test_storm;
     usable = cfg.trackers - SINK_SPARE_TRACKERS;
     n_io_wr = (usable / 8 > 1) ? usable / 8 : 1;
     n_io_rd = (usable / 8 > 2) ? usable / 8 : 2;
+    if (io_open) n_io_rd = (usable / 2 < IO_TRK_CAP - n_io_wr) ? usable / 2 : IO_TRK_CAP - n_io_wr;
     n_amo = usable / 16;
     if (n_amo < 1) n_amo = 1;
     if (n_amo > AMO_CAP / 2) n_amo = AMO_CAP / 2;
@@ -135,7 +142,7 @@ class hn_test_sink extends hn_test_storm;
     n_rd = usable - n_io_wr - n_io_rd - 2 * n_amo - n_wb;
     n_dirty = n_wb + n_io_wr + n_amo;
     n_cold = n_rd + n_io_rd + n_amo;
-    reads_want = n_cold;
+    reads_want = io_open ? n_cold - n_io_rd : n_cold;
     $display("%0d write-backs, %0d I/O writes and %0d atomics over dirty lines", n_wb, n_io_wr,
              n_amo);
     $display("%0d loads, %0d I/O reads and %0d atomics over cold lines", n_rd, n_io_rd, n_amo);
@@ -154,6 +161,27 @@ class hn_test_sink extends hn_test_storm;
     foreach (dirty[i]) begin
       expect_that(dirty[i].done && !dirty[i].error && dirty[i].final_state == CS_M, $sformatf(
                   "store %0d holds its line in M (%s)", i, dirty[i].how));
+    end
+
+    // With the I/O R open in the storm, its reads take their lines from
+    // memory first. The read engine then fills its R queue, held here, and
+    // waits with the rest of the reads done, to ask bank 0 for them as soon
+    // as R opens.
+    if (io_open) begin
+      env.io.r_ready_pct = 0;
+      for (int j = 0; j < n_io_rd; j++) begin
+        hn_io_op rd;
+        rd = new();
+        rd.id = j % (1 << IO_ID_W);
+        rd.beats = 1;
+        rd.addr = {sink_line(j % cfg.agents, COLD_LINE + (n_cold + j) / cfg.agents), 6'd0};
+        env.io.push(rd);
+        io_ops.push_back(rd);
+      end
+      t0 = env.now;
+      while (env.now - t0 < IO_READ_SETTLE) @(negedge vif.clk);
+      expect_that(env.mem.rds.size() == 0, $sformatf(
+                  "the I/O reads' lines came from memory (%0d reads left)", env.mem.rds.size()));
     end
 
     // data that needs DATA in, kept at the agents
@@ -208,6 +236,7 @@ class hn_test_sink extends hn_test_storm;
         ops.push_back(op);
       end else if (j < n_rd + n_io_rd) begin
         hn_io_op rd;
+        if (io_open) continue;
         rd = new();
         rd.id = j % (1 << IO_ID_W);
         // one-beat reads of beat 0 as often as two-beat ones
@@ -236,7 +265,7 @@ class hn_test_sink extends hn_test_storm;
                 ));
 
     // every outbound channel held, then DATA in and R let go
-    hold_outbound(1);
+    hold_outbound(1, io_open);
     repeat (4) @(negedge vif.clk);
     fwd0 = env.n_fwd;
     rsp0 = env.n_rsp_out;
@@ -258,16 +287,16 @@ class hn_test_sink extends hn_test_storm;
       if (drained_r < 0 && env.mem.rds.size() == 0) drained_r = env.now - t0;
     end
     env.sink_watch = 0;
-    $display("METRIC sink_held_dat_in_beats=%0d", beats_before);
-    $display("METRIC sink_held_dat_in_drained_cycles=%0d", drained_dat);
-    $display("METRIC sink_held_r_drained_cycles=%0d", drained_r);
-    $display("METRIC sink_held_dat_in_wait_cycles=%0d", env.sink_dat_cycles);
-    $display("METRIC sink_held_dat_in_longest_wait=%0d", env.sink_dat_max);
-    $display("METRIC sink_held_r_wait_cycles=%0d", env.sink_r_cycles);
-    $display("METRIC sink_held_r_longest_wait=%0d", env.sink_r_max);
+    $display("METRIC %s_dat_in_beats=%0d", name, beats_before);
+    $display("METRIC %s_dat_in_drained_cycles=%0d", name, drained_dat);
+    $display("METRIC %s_r_drained_cycles=%0d", name, drained_r);
+    $display("METRIC %s_dat_in_wait_cycles=%0d", name, env.sink_dat_cycles);
+    $display("METRIC %s_dat_in_longest_wait=%0d", name, env.sink_dat_max);
+    $display("METRIC %s_r_wait_cycles=%0d", name, env.sink_r_cycles);
+    $display("METRIC %s_r_longest_wait=%0d", name, env.sink_r_max);
     for (int b = 0; b < BEATS; b++) begin
-      $display("METRIC sink_held_bank%0d_merge_port_waits=%0d", b, env.sink_merge_wait[b]);
-      $display("METRIC sink_held_bank%0d_slot_reads=%0d", b, env.sink_slot_reads[b]);
+      $display("METRIC %s_bank%0d_merge_port_waits=%0d", name, b, env.sink_merge_wait[b]);
+      $display("METRIC %s_bank%0d_slot_reads=%0d", name, b, env.sink_slot_reads[b]);
     end
 
     // what the holds allowed, and what the home did under them
@@ -278,21 +307,33 @@ class hn_test_sink extends hn_test_storm;
                 "every DATA in beat taken under the holds (%0d left)", dat_beats_queued()));
     expect_that(drained_r >= 0, $sformatf(
                 "every due read returned under the holds (%0d left)", env.mem.rds.size()));
-    expect_that(env.sink_dat_cycles > 0 && env.sink_r_cycles > 0, $sformatf(
-                "DATA in and R were each held at least once (%0d and %0d cycles)",
-                env.sink_dat_cycles,
-                env.sink_r_cycles
-                ));
+    if (io_open) begin
+      expect_that(env.sink_dat_cycles + env.sink_r_cycles > 0, $sformatf(
+                  "DATA in or R was held at least once (%0d and %0d cycles)",
+                  env.sink_dat_cycles,
+                  env.sink_r_cycles
+                  ));
+      expect_that(env.sink_slot_reads[0] >= n_io_rd - IO_READS_HELD, $sformatf(
+                  "the I/O reads left after the held R queue read bank 0 in the storm (%0d reads)",
+                  env.sink_slot_reads[0]
+                  ));
+    end else begin
+      expect_that(env.sink_dat_cycles > 0 && env.sink_r_cycles > 0, $sformatf(
+                  "DATA in and R were each held at least once (%0d and %0d cycles)",
+                  env.sink_dat_cycles,
+                  env.sink_r_cycles
+                  ));
+    end
     bound = HOLD_WRITES_AHEAD * HOLD_WRITE_WAIT + HOLD_REGISTER_CYCLES +
-        HOLD_PER_READ * (IO_READS_HELD + 2 * n_amo);
-    $display("METRIC sink_held_wait_bound=%0d", bound);
+        HOLD_PER_READ * ((io_open ? n_io_rd : IO_READS_HELD) + 2 * n_amo);
+    $display("METRIC %s_wait_bound=%0d", name, bound);
     expect_that(env.sink_dat_max <= bound, $sformatf(
                 "the longest DATA in wait, %0d cycles, is within %0d", env.sink_dat_max, bound));
     expect_that(env.sink_r_max <= bound, $sformatf(
                 "the longest R wait, %0d cycles, is within %0d", env.sink_r_max, bound));
 
     // the holds end and everything completes
-    hold_outbound(0);
+    hold_outbound(0, io_open);
     env.dat_beat0_first   = 0;
     env.mem.r_beat0_first = 0;
     wait_all(ops, 50000);
@@ -316,14 +357,15 @@ class hn_test_sink extends hn_test_storm;
                     "write-back %0d completed (%s)", i, ops[i].how));
       end
     end
-    check_memory_image("sink_held");
-    check_no_error_logged("sink_held");
+    check_memory_image(name);
+    check_no_error_logged(name);
     finish_test();
   endtask
 
   task run_named(string name);
     case (name)
-      "sink_held": test_sink_held();
+      "sink_held": test_sink_held(0, name);
+      "sink_held_io_r": test_sink_held(1, name);
       default: ;
     endcase
   endtask
