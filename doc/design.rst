@@ -1194,6 +1194,28 @@ run data_in proves for any pops. For example, with two beats of bank 0
 queued and a third arriving, the port closes for the next cycle, and a
 beat it takes in this cycle makes the fourth.
 
+The holds wait on no channel, because the write stage never does. A write
+waits for a merge in flight on its own slot (two cycles) and for a merge's
+R2 write (one cycle), and a merge also waits while an I/O or atomic read
+asks for the bank's read port. Those reads stop when their own outputs
+wait. The I/O read engine asks only while its R queue has room, and the
+atomic unit only while its pipeline and result queue do, so holding the
+I/O slave's R or the DATA out credits ends the reads instead of
+lengthening the wait. The memory write jobs and the send jobs yield the
+read port to a due merge, so AW, W and DATA out never reach the write
+stage either.
+
+A port stays held only while one of its bank queues is full, and it opens
+two cycles after the write stage pops that queue. The head of a full
+memory or DATA in queue waits behind the write in the write stage and at
+most one write of the other of the two queues, and each waits at most
+three cycles. With no nearly full I/O or atomic queue, a hold therefore
+lasts at most 8 cycles, plus 3 for each I/O or atomic read asked of the
+bank in the meantime, since such a read may itself wait two cycles for a
+merge on its slot. For example, with the I/O slave's R held the read
+engine stops after four reads, so a hold then lasts at most 20 cycles
+plus 3 for each atomic that executes.
+
 We hold DATA in by its ready and not by its credits. Every agent holds
 four DATA in credits from enable, so holding back the returns would still
 let 64 beats (256 at 64 agents) arrive back to back, and queues that deep

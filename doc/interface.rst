@@ -214,7 +214,11 @@ and RSP in and DATA in credits come back when the message arrives. The
 home's inbound ready is high whenever it is enabled and out of reset, so RSP
 in always sinks. o_dat_in_ready alone may also go low when the home is
 enabled, while the data buffer's queues for DATA in beats are nearly full,
-and a DATA in transfer then waits as on any valid/ready channel. A transfer
+and a DATA in transfer then waits as on any valid/ready channel. The hold
+waits on no other channel, so FWD, RSP out, DATA out credits or ready,
+the memory master's AW and W and the I/O slave's R and B may all be held
+without lengthening it. The design description states how long it can
+last (Data buffer). A transfer
 from an agent with no credit left is a protocol error: it is logged and
 dropped, and its credit is not returned.
 
@@ -761,7 +765,8 @@ data of different IDs may come in any order and with beats interleaved.
 RUSER or an error RRESP marks the data poisoned, and an error BRESP logs a
 memory error. BREADY is high except in reset. RREADY is low in reset and
 while the data buffer's queues for read beats are nearly full, so read data
-may wait with RVALID high. W carries the
+may wait with RVALID high. As for DATA in, this hold waits on no other
+channel. W carries the
 lines in AW order and may lead its AW, as AXI4 allows.
 
 A GETS, GET_INSTR or GETX to a line whose directory block is not in the

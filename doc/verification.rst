@@ -356,6 +356,25 @@ Tests
    * - test_storm_evict_dirty
      - the dirty-eviction mix of test_read_bw_evict_dirty, every access a
        store, with R and DATA in sent in batches
+   * - test_sink_held
+     - write-backs past their DBIDs, recalls under partial I/O writes and
+       recalls for atomics keep their DATA in beats at the agents, and
+       loads, I/O reads and atomics of cold lines wait at memory with R
+       held. Then FWD, RSP out and DATA out (ready low, credits kept at
+       the agents), AR, AW, W and the I/O slave's R and B are held for
+       3,000 cycles, and DATA in and R are let go, first beats first.
+       Every queued beat and every due read must be taken while the holds
+       last, with no outbound handshake, and no beat may wait on a low
+       ready for longer than the hold bound of the design description
+       (8 cycles plus 3 for each of the four I/O reads and each atomic).
+       Then the holds end, and every operation, the memory image and an
+       empty error log are checked
+   * - test_sink_held_io_r
+     - test_sink_held with the I/O slave's R and B open in the storm. Its
+       I/O reads, all of beat 0, have their lines before the storm and
+       wait behind the held R queue of the read engine, so that bank 0 is
+       asked for them while the storm runs, and the bound counts 3 cycles
+       for each of them
    * - test_review_ahead_owner_race
      - a GETS to a line that another agent holds in M or E reaches the home
        from 16 cycles before to 12 after the last beat of its block's
