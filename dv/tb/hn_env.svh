@@ -199,6 +199,7 @@ class hn_env;
   longint sink_r_cycles;
   longint sink_merge_wait[BEATS];
   longint sink_slot_reads[BEATS];
+  bit sink_dbuf_pending;  // a write waited in the data buffer in the last cycle
 
   function new(hn_cfg c, longint unsigned seed);
     cfg = c;
@@ -757,7 +758,9 @@ class hn_env;
   endfunction
 
   // Data-buffer strobes of the cycle that just ended, seen inside the home
-  function void count_sink(logic [BEATS-1:0] merge_wait, logic [BEATS-1:0] slot_read);
+  function void count_sink(logic [BEATS-1:0] merge_wait, logic [BEATS-1:0] slot_read,
+                            logic write_pending);
+    sink_dbuf_pending = write_pending;
     if (!sink_watch) return;
     for (int b = 0; b < BEATS; b++) begin
       sink_merge_wait[b] += longint'(merge_wait[b]);

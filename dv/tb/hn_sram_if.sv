@@ -88,6 +88,8 @@ interface hn_sram_if (
   // atomic read request, and an I/O or atomic read taken
   logic [1:0] merge_port_wait;
   logic [1:0] slot_read;
+  // A write waits in a queue or in a write stage of the data buffer
+  logic dbuf_write_pending;
 
   // The netlist is flat, so the gate-level build has no macro paths
 `ifndef PVH_GLS
@@ -104,6 +106,8 @@ interface hn_sram_if (
   assign w_beat = tb_top.u_dut.o_m_wvalid && tb_top.u_dut.i_m_wready;
   assign merge_port_wait = tb_top.u_dut.u_data.merge_due & tb_top.u_dut.u_data.port_asked;
   assign slot_read = tb_top.u_dut.u_data.io_take | tb_top.u_dut.u_data.amo_take;
+  assign dbuf_write_pending = (tb_top.u_dut.u_data.head_valid != '0) ||
+      tb_top.u_dut.u_data.g_bank[0].u_pipe.x_valid_r || tb_top.u_dut.u_data.g_bank[1].u_pipe.x_valid_r;
 
   logic [DBUF_ROWS-1:0] putx_held;
   logic [DBUF_ROWS-1:0] putx_held_r;
@@ -163,6 +167,7 @@ interface hn_sram_if (
   assign w_beat = 1'b0;
   assign merge_port_wait = '0;
   assign slot_read = '0;
+  assign dbuf_write_pending = 1'b0;
   assign tag_rd = '0;
   assign tag_wr = '0;
   assign tag_raddr = '{default: 0};

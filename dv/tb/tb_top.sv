@@ -360,7 +360,7 @@ module tb_top
     env.count_d1_hold(u_sram.d1_hold, u_sram.d1_hold_write);
     env.count_rates(u_sram.pass_fire, u_sram.putx_live, u_sram.putx_alloc, u_sram.lw_ready,
                     u_sram.lw_push, u_sram.lw_blocked, u_sram.w_beat);
-    env.count_sink(u_sram.merge_port_wait, u_sram.slot_read);
+    env.count_sink(u_sram.merge_port_wait, u_sram.slot_read, u_sram.dbuf_write_pending);
     dv = env.step(s, cycle);
     if (tests != null && !tests.test_over && cycle > tests.test_cycle_limit) tests.time_out();
     rst_n <= dv.rst_n;

@@ -123,6 +123,7 @@ class hn_test_sink extends hn_test_storm;
     longint t0;
     longint drained_dat;
     longint drained_r;
+    longint drained_buf;
     r = new(seed * 53 + 37);
     cfg.place_carveout(SINK_BLOCKS);
     bring_up();
@@ -279,17 +280,21 @@ class hn_test_sink extends hn_test_storm;
     t0 = env.now;
     drained_dat = -1;
     drained_r = -1;
+    drained_buf = -1;
     $display("[%0d] DATA in and R let go with every outbound channel held, %0d beats queued",
              env.now, beats_before);
     while (env.now - t0 < HELD_CYCLES) begin
       @(negedge vif.clk);
       if (drained_dat < 0 && dat_beats_queued() == 0) drained_dat = env.now - t0;
       if (drained_r < 0 && env.mem.rds.size() == 0) drained_r = env.now - t0;
+      if (drained_dat >= 0 && drained_r >= 0 && drained_buf < 0 && !env.sink_dbuf_pending)
+        drained_buf = env.now - t0;
     end
     env.sink_watch = 0;
     $display("METRIC %s_dat_in_beats=%0d", name, beats_before);
     $display("METRIC %s_dat_in_drained_cycles=%0d", name, drained_dat);
     $display("METRIC %s_r_drained_cycles=%0d", name, drained_r);
+    $display("METRIC %s_buffer_drained_cycles=%0d", name, drained_buf);
     $display("METRIC %s_dat_in_wait_cycles=%0d", name, env.sink_dat_cycles);
     $display("METRIC %s_dat_in_longest_wait=%0d", name, env.sink_dat_max);
     $display("METRIC %s_r_wait_cycles=%0d", name, env.sink_r_cycles);
@@ -307,6 +312,8 @@ class hn_test_sink extends hn_test_storm;
                 "every DATA in beat taken under the holds (%0d left)", dat_beats_queued()));
     expect_that(drained_r >= 0, $sformatf(
                 "every due read returned under the holds (%0d left)", env.mem.rds.size()));
+    expect_that(drained_buf >= 0 && !env.sink_dbuf_pending,
+                "the data buffer wrote every beat it took under the holds");
     if (io_open) begin
       expect_that(env.sink_dat_cycles + env.sink_r_cycles > 0, $sformatf(
                   "DATA in or R was held at least once (%0d and %0d cycles)",
