@@ -363,10 +363,11 @@ Tests
        held. Then FWD, RSP out and DATA out (ready low, credits kept at
        the agents), AR, AW, W and the I/O slave's R and B are held for
        3,000 cycles, and DATA in and R are let go, first beats first.
-       Every queued beat and every due read must be taken while the holds
-       last, with no outbound handshake, and no beat may wait on a low
-       ready for longer than the hold bound of the design description
-       (8 cycles plus 3 for each of the four I/O reads and each atomic).
+       Every queued beat and every due read must be taken and written
+       into the data buffer while the holds last, with no outbound
+       handshake, and no beat may wait on a low ready for longer than the
+       hold bound of the design description (8 cycles plus 3 for each of
+       the four I/O reads and each atomic).
        Then the holds end, and every operation, the memory image and an
        empty error log are checked
    * - test_sink_held_io_r
@@ -1936,6 +1937,11 @@ The trial design that completed trackers a cycle sooner fails
 test_storm_burst on seeds 1 and 2 and test_storm_mix and
 test_storm_evict_dirty on seed 1 at the same assertion, as it fails
 ``dv-read_bw_evict_dirty-s1``.
+test_sink_held and test_sink_held_io_r pass on seeds 1 and 2 in the full
+and reduced builds. In ``dv-sink_held-s1`` the 66 DATA in beats are taken
+within 126 cycles of the release and written within 128 while every
+outbound channel is held, and no DATA in or R beat waits on a low ready
+for more than 3 cycles, against a bound of 38.
 Of the stashing tests, test_stash, test_random_stash on seeds 2 and 3 and
 in the reduced build, and test_stash_recovery first failed. test_stash and
 the reduced test_random_stash failed in the testbench, which guessed a
