@@ -380,6 +380,22 @@ static void push_wexp(wexp_t *w) {
   match_w();
 }
 
+/* A request of the line that was served before x and still owes its write.
+ * Its tracker completed at the push, so x may hold that tracker now and the
+ * AW names it. x was decided only after that request completed, so that
+ * request's first output came before x's. */
+static txn_t *served_before(const line_t *ln, const txn_t *x) {
+  txn_t *z = NULL;
+
+  for (txn_t *y = ln->head; y; y = y->lnext) {
+    if (y == x || y->phase != PH_BOUND || y->bad || !y->wr_left) continue;
+    if (y->trk >= 0 && y->trk != x->trk) continue;
+    if (y->t_bind >= x->t_bind) continue;
+    if (!z || y->t_bind < z->t_bind) z = y;
+  }
+  return z;
+}
+
 void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
                    int burst) {
   uint64_t a = (uint64_t)addr;
@@ -410,15 +426,24 @@ void hn_model_m_aw(long long cycle, int id, long long addr, int len, int size,
   }
   check_line_addr("memory write", a);
 
-  /* The write belongs to the request on its own tracker. The line's list
-   * is in arrival order, and a request and an I/O write that arrive close
-   * together may be allocated and served in either order, so two of them
-   * can owe a write at once. Only a request whose tracker is not yet known
-   * can take a write by its place in the list. */
+  /* The write belongs to the request on its own tracker, unless a request
+   * served before that one still owes its write on the same tracker. The
+   * line's list is in arrival order, and a request and an I/O write that
+   * arrive close together may be allocated and served in either order, so
+   * two of them can owe a write at once. Only a request whose tracker is
+   * not yet known can take a write by its place in the list. */
   ln = hn_line(lidx, 1);
   for (txn_t *y = ln->head; y && !x; y = y->lnext)
     if (y->phase == PH_BOUND && y->wr_left && y->trk == (id & (TRK_MAX - 1)))
       x = y;
+  if (x) {
+    txn_t *z = served_before(ln, x);
+    if (z) {
+      TRACE("AW on tracker %d taken for #%d, served before #%d", x->trk,
+            z->serial, x->serial);
+      x = z;
+    }
+  }
   for (txn_t *y = ln->head; y && !x; y = y->lnext)
     if (y->phase == PH_BOUND && y->wr_left && y->trk < 0) x = y;
   if (!x) {

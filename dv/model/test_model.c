@@ -1541,6 +1541,49 @@ static void test_io_write_meets_atomic(void) {
   CHECK(hn_model_errors() >= 1, "strobes of the I/O write not checked");
 }
 
+/* A partial I/O write on I whose B leaves at its push, before its memory
+ * write, and an atomic that then gets the freed tracker. The AW of the I/O
+ * write names that tracker, and its memory write must still come first. */
+#define IO_UPPER_STRB 0xd88c249dLL
+
+static void io_upper_write_then_atomic(long long n, int trk) {
+  hn_model_s_aw(cyc, 4, PA(n) + 32, 0, 5, 1, 0);
+  hn_model_s_w(cyc, IO_UPPER_STRB, 1);
+  tick(2);
+  hn_model_s_b(cyc, 4, 0);
+  tick(1);
+  hn_model_req(cyc, HN_REQ_ATOMIC, 1, 8, LN(n), QOS0, 0, 0, 0);
+  tick(2);
+  hn_model_rsp_out(cyc, HN_RSP_DBID, HOME, 1, 8, trk, 0, 0, 0);
+  tick(1);
+  hn_model_dat_in(cyc, HN_DAT_OPERAND, 1, HOME, 8, trk, 0, 0);
+  tick(1);
+}
+
+static void test_io_write_tracker_reused(void) {
+  setup(4, 16);
+  io_upper_write_then_atomic(0x180, 4);
+  mem_write(4, 0x180, 0, IO_UPPER_STRB);
+  mem_read(4, 0x180);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, 4, 0, 0, 0, 0);
+  tick(1);
+  mem_write(4, 0x180, ALL_STRB, ALL_STRB);
+  rsp_in(HN_RSP_COMP_ACK, 1, 4);
+  CHECK(hn_model_dir_state(LN(0x180)) == HN_DIR_I, "state %d",
+        hn_model_dir_state(LN(0x180)));
+  CHECK(finish() == 0, "I/O write's AW on the atomic's tracker");
+
+  /* the atomic's write ahead of the I/O write's */
+  setup(4, 16);
+  io_upper_write_then_atomic(0x181, 4);
+  mem_read(4, 0x181);
+  hn_model_dat_out(cyc, HN_DAT_ATOMIC_RESULT, HOME, 1, 8, 4, 0, 0, 0, 0);
+  tick(1);
+  mem_write(4, 0x181, ALL_STRB, ALL_STRB);
+  CHECK(hn_model_errors() >= 1,
+        "atomic's write ahead of the I/O write not flagged");
+}
+
 /* ------------------------------------------------------------------ */
 /* Stashing writes */
 
@@ -2953,6 +2996,7 @@ int main(void) {
   test_wb_ack_trails_getx();
   test_io_read_then_getx();
   test_io_write_meets_atomic();
+  test_io_write_tracker_reused();
   test_poison();
   test_poisoned_atomic_dirty();
   test_stray_operand();
