@@ -498,8 +498,8 @@ void hn_model_m_w(long long cycle, long long strb, int last, int user) {
 }
 
 void hn_model_m_b(long long cycle, int id, int resp) {
-  (void)resp;
   hn_at(cycle);
+  TRACE("B id 0x%02x resp %d", id, resp);
   if (hn.aw_open[id & (AXI_IDS - 1)] == 0) {
     hn_err(NULL, 0, "memory B on id 0x%02x with no write outstanding", id);
     return;
