@@ -55,6 +55,8 @@ module pvh_tt_pass
   // behind it
   localparam int unsigned HEAD_WAIT = 4;
   localparam int unsigned HEAD_WAIT_W = $clog2(HEAD_WAIT + 1);
+  // Tracker pairs of the same-set table
+  localparam int unsigned PAIRS = TRACKERS * (TRACKERS - 1) / 2;
 
   typedef logic [SET_W-1:0] pset_t;
   typedef logic [TRACKERS-1:0] tvec_t;
@@ -82,6 +84,15 @@ module pvh_tt_pass
   logic new_load;
   logic new_park;
   tvec_t new_onehot;
+  tvec_t new_mate;
+  pset_t pick_set;
+  logic new_with_pick;
+
+  // Same-set table
+  logic [PAIRS-1:0] mate_r;
+  logic [PAIRS-1:0] mate_nxt;
+  tvec_t [TRACKERS-1:0] mate;
+  tvec_t pick_mate;
 
   // Sets taken
   logic [NEW_TOOK-1:0] took_valid_r;
@@ -96,13 +107,14 @@ module pvh_tt_pass
   tvec_t arb_grant;
   logic arb_valid;
   logic head_ok;
-  pset_t arb_set;
+  tvec_t reach_above;
+  tvec_t reach_all;
+  tvec_t head_reach;
   logic [HEAD_WAIT_W-1:0] head_wait_r;
   logic [HEAD_WAIT_W-1:0] head_wait_nxt;
   logic held_r;
   logic pick_valid_r;
   tvec_t pick_r;
-  pset_t pick_set_r;
   logic pick_yield_r;
   logic pick_load;
   logic pick_free;
@@ -135,7 +147,7 @@ module pvh_tt_pass
     end
   end
 
-  assign new_first = new_go && !new_busy && (!pick_valid_r || (new_set != pick_set_r));
+  assign new_first = new_go && !new_busy && !new_with_pick;
   assign new_load = cand_free && new_first && !(direct && take);
   assign pick_load = cand_free && pick_valid_r && !new_load;
   assign pick_free = !pick_valid_r || pick_load;
@@ -147,7 +159,7 @@ module pvh_tt_pass
   // request in this cycle, so the pick finds it in the next.
   assign new_park = pick_free && (arb_req == '0) && new_go && !o_bypass && !i_link &&
       !(took_valid_r[0] && (took_set_r[0] == new_set)) && !(cand_valid_r && (cand_set == new_set)) &&
-      !(pick_valid_r && (pick_set_r == new_set));
+      !new_with_pick;
 
   always_comb begin
     new_onehot = '0;
@@ -173,6 +185,59 @@ module pvh_tt_pass
   end
 
   // ---------------------------------------------------------------------
+  // Same-set table
+  // ---------------------------------------------------------------------
+
+  // A line register changes only when its tracker is allocated, so the
+  // table is written then, from the new set against every line. It is read
+  // only for trackers allocated since reset, which have a line, and like the
+  // lines it has no reset.
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      new_mate[t] = (i_line[t][SET_LSB+:SET_W] == new_set);
+    end
+  end
+
+  always_comb begin
+    int unsigned pair;
+    pair = 0;
+    mate_nxt = mate_r;
+    mate = '0;
+    for (int unsigned low = 0; low < TRACKERS; low++) begin
+      mate[low][low] = 1'b1;
+      for (int unsigned high = low + 1; high < TRACKERS; high++) begin
+        if (i_alloc_valid && new_onehot[low]) begin
+          mate_nxt[pair] = new_mate[high];
+        end else if (i_alloc_valid && new_onehot[high]) begin
+          mate_nxt[pair] = new_mate[low];
+        end
+        mate[low][high] = mate_r[pair];
+        mate[high][low] = mate_r[pair];
+        pair++;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mate_r <= mate_nxt;
+  end
+
+  // Trackers of the pick's set. The arbiter reads this rather than a set
+  // register of the pick, which would put a 64-way select of the granted
+  // tracker's set between one pick and the next. The pick register is zero
+  // while the pick is empty.
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      pick_mate[t] = ((mate[t] & pick_r) != '0);
+    end
+  end
+
+  // The new lookup is compared with the pick's set, selected from the
+  // lines, which keeps the late allocation register off the wide OR
+  assign pick_set = pick_pass.addr[SET_LSB+:SET_W];
+  assign new_with_pick = pick_valid_r && (pick_set == new_set);
+
+  // ---------------------------------------------------------------------
   // Arbiter
   // ---------------------------------------------------------------------
 
@@ -183,8 +248,7 @@ module pvh_tt_pass
       pset_t set;
       set = i_line[t][SET_LSB+:SET_W];
       arb_req[t] = i_ctl[t].valid && i_ctl[t].preq && !pick_r[t];
-      set_busy[t] = (pick_valid_r && (set == pick_set_r)) ||
-          (cand_valid_r && (set == cand_set)) || (new_go && (set == new_set));
+      set_busy[t] = pick_mate[t] || (cand_valid_r && (set == cand_set)) || (new_go && new_mate[t]);
       for (int unsigned age = 0; age < PICK_TOOK; age++) begin
         set_busy[t] = set_busy[t] || (took_valid_r[age] && (set == took_set_r[age]));
       end
@@ -202,12 +266,17 @@ module pvh_tt_pass
   assign arb_valid = (arb_ok != '0);
   assign head_ok = ((head & arb_ok) != '0);
 
+  // The head's prefix OR comes from the requests themselves, which keeps
+  // the head's one-hot out of the pointer's path
+  assign reach_above = TRACKERS'(prefix_or(PICK_W'(arb_req & above_r)));
+  assign reach_all = TRACKERS'(prefix_or(PICK_W'(arb_req)));
+  assign head_reach = reach_above[TRACKERS-1] ? reach_above : reach_all;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       above_r <= '1;
     end else if (pick_free && (arb_req != '0)) begin
-      above_r <= head_ok ? TRACKERS'(prefix_or(PICK_W'(head)) << 1) :
-          TRACKERS'(prefix_or(PICK_W'(head)));
+      above_r <= head_ok ? (head_reach << 1) : head_reach;
     end
   end
 
@@ -233,27 +302,16 @@ module pvh_tt_pass
     end
   end
 
-  always_comb begin
-    arb_set = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (arb_grant[t]) begin
-        arb_set = arb_set | i_line[t][SET_LSB+:SET_W];
-      end
-    end
-  end
-
   // The pick is registered to keep the arbiter apart from the wide mux. It
   // lets at most one new lookup into the candidate ahead of it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       pick_r <= '0;
-      pick_set_r <= '0;
       pick_yield_r <= 1'b0;
     end else if (pick_free) begin
       pick_valid_r <= arb_valid || new_park;
       pick_r <= new_park ? new_onehot : arb_grant;
-      pick_set_r <= new_park ? new_set : arb_set;
       pick_yield_r <= 1'b0;
     end else if (new_load) begin
       pick_yield_r <= 1'b1;
@@ -368,10 +426,35 @@ module pvh_tt_pass
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
   tvec_t arb_live;
+  tvec_t tracker_valid;
+  tvec_t seen_r;
+  logic  mate_ok;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       arb_live[t] = i_ctl[t].valid && i_ctl[t].preq && !i_ctl[t].blocked;
+      tracker_valid[t] = i_ctl[t].valid;
+    end
+  end
+
+  // Trackers allocated since reset, whose table entries must match their lines
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else if (i_alloc_valid) begin
+      seen_r <= seen_r | new_onehot;
+    end
+  end
+
+  always_comb begin
+    mate_ok = 1'b1;
+    for (int unsigned low = 0; low < TRACKERS; low++) begin
+      for (int unsigned high = low + 1; high < TRACKERS; high++) begin
+        if (seen_r[low] && seen_r[high] && (mate[low][high] !=
+            (i_line[low][SET_LSB+:SET_W] == i_line[high][SET_LSB+:SET_W]))) begin
+          mate_ok = 1'b0;
+        end
+      end
     end
   end
 
@@ -388,6 +471,8 @@ module pvh_tt_pass
   ));
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot(pick_r));
+  a_pick_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pick_valid_r |-> (pick_r == '0));
   a_pick_wants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_r & ~arb_live) == '0);
   a_doomed_is_lookup :
@@ -397,14 +482,17 @@ module pvh_tt_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_bad |-> $past(
       o_pass_valid && i_pass_ready
   ));
-  // The pick and the candidate are of different sets, and the pick's set
-  // follows its tracker's line
+  // The pick and the candidate are of different sets, and the table
+  // matches the lines of the trackers allocated since reset
   a_pick_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid_r && cand_valid_r |-> (pick_set_r != cand_set));
-  a_pick_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid_r |-> (pick_set_r == pick_pass.addr[SET_LSB+:SET_W]));
+      pick_valid_r && cand_valid_r |-> (pick_set != cand_set));
+  a_pick_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_r & ~seen_r) == '0);
+  a_valid_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tracker_valid & ~seen_r) == '0);
+  a_mate_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mate_ok);
   a_grant_free_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (arb_grant & set_busy) == '0);
   // A pick lets one new lookup go first, and none goes ahead of a head
