@@ -842,8 +842,8 @@ pvh_tt keeps together with its update.
      - free list, line and request registers, and the bad-address check and
        the line compare of the allocation register
    * - pvh_tt_pass
-     - pass arbiter with its set masks, the pick and the registered
-       candidate, the new lookup's bypass and kill
+     - pass arbiter with its set masks and same-set table, the pick and the
+       registered candidate, the new lookup's bypass and kill
    * - pvh_tt_done
      - reply checking, readiness, the look-up after a recovery, and the
        completion, atomic and I/O arbiters with their output registers
@@ -931,11 +931,24 @@ The arbiter skips every tracker whose set is that of the pick, of the
 candidate, of the new lookup in the allocation register or of the pass
 taken in the cycle before. A pick reaches D0 two cycles after it is made,
 and these are exactly the sets that are then still in D1 to D3. The set
-compares run on registers (the line registers, the pick's set register,
-the candidate and a register of the last take's set), so they stay off the
-D0 ready. As a result the pick and the candidate are always of different
-sets (``a_pick_apart``). A killed pass leaves the pipeline in D1 and is not
+compares run on registers (the line registers, the candidate and a
+register of the last take's set), so they stay off the D0 ready. As a
+result the pick and the candidate are always of different sets
+(``a_pick_apart``). A killed pass leaves the pipeline in D1 and is not
 counted.
+
+The pick's set is not compared with the lines. A same-set table holds one
+bit for every pair of trackers, TRACKERS × (TRACKERS - 1) / 2 registers
+(2,016 at 64 trackers), and the pick's one-hot register selects the bits
+of its own tracker. A line changes only when its tracker is allocated, so
+the bits of the new tracker are written then, from the new set compared
+with every other line, and ``a_mate_table`` checks the table against the
+lines of every tracker allocated since reset. A set register for the pick
+would need a select of the granted tracker's set behind the round robin,
+in the loop from one pick to the next, and at 64 trackers that loop misses
+the clock in full-size synthesis. The new lookup is compared with the
+pick's set taken from the pick's pass, which the pick register selects
+early in the cycle.
 
 The round robin keeps a head, the first request from its pointer. While
 the head's set is busy the pointer stays on it, and trackers of free sets
