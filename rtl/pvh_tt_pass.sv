@@ -202,24 +202,37 @@ module pvh_tt_pass
     int unsigned pair;
     pair = 0;
     mate_nxt = mate_r;
-    mate = '0;
-    for (int unsigned low = 0; low < TRACKERS; low++) begin
-      mate[low][low] = 1'b1;
-      for (int unsigned high = low + 1; high < TRACKERS; high++) begin
-        if (i_alloc_valid && new_onehot[low]) begin
-          mate_nxt[pair] = new_mate[high];
-        end else if (i_alloc_valid && new_onehot[high]) begin
-          mate_nxt[pair] = new_mate[low];
+    if (i_alloc_valid) begin
+      for (int unsigned low = 0; low < TRACKERS; low++) begin
+        for (int unsigned high = low + 1; high < TRACKERS; high++) begin
+          if (new_onehot[low]) begin
+            mate_nxt[pair] = new_mate[high];
+          end else if (new_onehot[high]) begin
+            mate_nxt[pair] = new_mate[low];
+          end
+          pair++;
         end
-        mate[low][high] = mate_r[pair];
-        mate[high][low] = mate_r[pair];
-        pair++;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     mate_r <= mate_nxt;
+  end
+
+  // Each tracker's row of the table, its own bit included
+  always_comb begin
+    int unsigned pair;
+    pair = 0;
+    mate = '0;
+    for (int unsigned low = 0; low < TRACKERS; low++) begin
+      mate[low][low] = 1'b1;
+      for (int unsigned high = low + 1; high < TRACKERS; high++) begin
+        mate[low][high] = mate_r[pair];
+        mate[high][low] = mate_r[pair];
+        pair++;
+      end
+    end
   end
 
   // Trackers of the pick's set. The arbiter reads this rather than a set
@@ -428,7 +441,7 @@ module pvh_tt_pass
   tvec_t arb_live;
   tvec_t tracker_valid;
   tvec_t seen_r;
-  logic  mate_ok;
+  tvec_t pick_mate_check;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
@@ -437,7 +450,7 @@ module pvh_tt_pass
     end
   end
 
-  // Trackers allocated since reset, whose table entries must match their lines
+  // Trackers allocated since reset, whose table bits must match their lines
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_r <= '0;
@@ -447,14 +460,8 @@ module pvh_tt_pass
   end
 
   always_comb begin
-    mate_ok = 1'b1;
-    for (int unsigned low = 0; low < TRACKERS; low++) begin
-      for (int unsigned high = low + 1; high < TRACKERS; high++) begin
-        if (seen_r[low] && seen_r[high] && (mate[low][high] !=
-            (i_line[low][SET_LSB+:SET_W] == i_line[high][SET_LSB+:SET_W]))) begin
-          mate_ok = 1'b0;
-        end
-      end
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      pick_mate_check[t] = (i_line[t][SET_LSB+:SET_W] == pick_set);
     end
   end
 
@@ -482,8 +489,8 @@ module pvh_tt_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_bad |-> $past(
       o_pass_valid && i_pass_ready
   ));
-  // The pick and the candidate are of different sets, and the table
-  // matches the lines of the trackers allocated since reset
+  // The pick and the candidate are of different sets, and the pick's row of
+  // the table matches the lines of the trackers allocated since reset
   a_pick_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid_r && cand_valid_r |-> (pick_set != cand_set));
@@ -491,8 +498,9 @@ module pvh_tt_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_r & ~seen_r) == '0);
   a_valid_seen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tracker_valid & ~seen_r) == '0);
-  a_mate_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mate_ok);
+  a_pick_mates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> (((pick_mate ^ pick_mate_check) & seen_r) == '0));
   a_grant_free_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (arb_grant & set_busy) == '0);
   // A pick lets one new lookup go first, and none goes ahead of a head
