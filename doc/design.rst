@@ -942,13 +942,13 @@ bit for every pair of trackers, TRACKERS × (TRACKERS - 1) / 2 registers
 (2,016 at 64 trackers), and the pick's one-hot register selects the bits
 of its own tracker. A line changes only when its tracker is allocated, so
 the bits of the new tracker are written then, from the new set compared
-with every other line, and ``a_mate_table`` checks the table against the
-lines of every tracker allocated since reset. A set register for the pick
-would need a select of the granted tracker's set behind the round robin,
-in the loop from one pick to the next, and at 64 trackers that loop misses
-the clock in full-size synthesis. The new lookup is compared with the
-pick's set taken from the pick's pass, which the pick register selects
-early in the cycle.
+with every other line. In simulation ``a_pick_mates`` checks the pick's
+bits against the lines of every tracker allocated since reset. A set
+register for the pick would need a select of the granted tracker's set
+behind the round robin, in the loop from one pick to the next, and at 64
+trackers that loop misses the clock in full-size synthesis. The new lookup
+is compared with the pick's set taken from the pick's pass, which the pick
+register selects early in the cycle.
 
 The round robin keeps a head, the first request from its pointer. While
 the head's set is busy the pointer stays on it, and trackers of free sets
