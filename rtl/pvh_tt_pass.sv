@@ -202,16 +202,14 @@ module pvh_tt_pass
     int unsigned pair;
     pair = 0;
     mate_nxt = mate_r;
-    if (i_alloc_valid) begin
-      for (int unsigned low = 0; low < TRACKERS; low++) begin
-        for (int unsigned high = low + 1; high < TRACKERS; high++) begin
-          if (new_onehot[low]) begin
-            mate_nxt[pair] = new_mate[high];
-          end else if (new_onehot[high]) begin
-            mate_nxt[pair] = new_mate[low];
-          end
-          pair++;
+    for (int unsigned low = 0; low < TRACKERS; low++) begin
+      for (int unsigned high = low + 1; high < TRACKERS; high++) begin
+        if (i_alloc_valid && new_onehot[low]) begin
+          mate_nxt[pair] = new_mate[high];
+        end else if (i_alloc_valid && new_onehot[high]) begin
+          mate_nxt[pair] = new_mate[low];
         end
+        pair++;
       end
     end
   end
