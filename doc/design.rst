@@ -603,8 +603,8 @@ beat has come in its reply phase and which agent sent the latest one. A
 clean reply (ACCEPTS, EJECT or RECALL_ACK) from that agent after one or
 both of its beats, or in the cycle of the second, is a protocol error, and
 pvh_tt_done takes it as the reply that carries data (PUTS, PUTX or
-RECALL_DATA). The tracker then waits for the last beat, and its RESOLVE or
-RECOVER pass uses the data as in the tables above. Replies to the forward
+RECALL_DATA). The tracker then waits for the agent's other beat, and its
+RESOLVE or RECOVER pass uses the data as in the tables above. Replies to the forward
 of an I/O read carry data anyway and are exempt. One source per tracker is
 enough, because only one agent can hold dirty data. If two agents send
 data in one phase, only a clean reply from the agent of the latest beat is
@@ -630,10 +630,31 @@ therefore give two PROTOCOL errors whether or not other agents still owe
 their replies. For example, in a recovery at 4 agents, agent 1's RECALL_ACK
 with its beat 0 and beat 1 a cycle later give two errors while agents 0, 2
 and 3 still owe their RECALL replies. The tracker still records the dropped
-beat as its latest beat, and a dropped beat 1 as the last beat of a data
-reply. An atomic's slot also waits for a line, but only an I/O read's slot
-takes WB_DATA for it, so an atomic refuses owner beats after a clean
-RECALL_ACK and reads its line from memory.
+beat as its latest beat and sets the flag of its beat index (see below). An
+atomic's slot also waits for a line, but only an I/O read's slot takes
+WB_DATA for it, so an atomic refuses owner beats after a clean RECALL_ACK
+and reads its line from memory.
+
+An agent may send the two WB_DATA beats of a line in either order, because
+no channel keeps order and no agent rule orders them. Each tracker
+therefore keeps one flag for beat 0 and one for beat 1. Every WB_DATA beat
+that the port check lets in sets the flag of its index, and both flags are
+cleared at allocation and at the look-up after a recovery. A reply with
+data counts as in only once both flags are set, so completion, the look-up
+after a recovery and the I/O release all wait for the second beat to
+arrive, whichever it is. For example, an owner that answers the RECALL of a
+full-line I/O write with RECALL_DATA, beat 1 and, 200 cycles later, beat 0
+keeps the tracker until beat 0 is in, although the write needs nothing of
+the recalled data. Without the wait the late beat 0 would be refused as a
+PROTOCOL error, or taken by the tracker's next user. The flags are set from
+the same per-tracker DATA in events as before, so the port-to-register
+path gains one AND and no compare. They do not record the agent of each
+beat. With one agent sending data in a phase, as the agent rules require,
+the two flags are that agent's beats. When agents break the rules and two
+of them send data in one phase, a beat of one can stand in for a beat of
+the other, and a beat that comes after the completion is refused at the
+port. A flag pair per agent would cover that case too, at 2 × AGENTS bits
+a tracker.
 
 The port check follows the beat's source as well as its tracker. A tracker
 takes WB_DATA from an agent whose owner or recall reply is still due, from

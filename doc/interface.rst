@@ -231,6 +231,8 @@ behind it.
 A line is two 256-bit beats, beat 0 holding bytes 0 to 31. The home sends
 beat 0 then beat 1 of a line, usually back to back, but beats of different
 lines may interleave, and every beat names its transaction and beat index.
+An agent may send the two WB_DATA beats of a line in either order, and the
+home holds the tracker until both have arrived.
 
 No channel keeps order between two messages, not even from one sender to one
 receiver. Where an order matters the protocol waits for an answer.
@@ -594,7 +596,7 @@ beats of its WB_DATA for that tracker, or in the cycle of the second, the home
 cannot tell which of the two is wrong. It then keeps the data and takes the
 reply as the one that carries data, ACCEPTS as PUTS, EJECT as PUTX and
 RECALL_ACK as RECALL_DATA. One PROTOCOL error is logged with the line
-address, the tracker waits for the second beat if it has not come yet, and
+address, the tracker waits for the other beat if it has not come yet, and
 the operation ends exactly as after the reply that it is taken as. A clean
 reply in the same cycle as the first beat is taken as clean, and that beat
 counts as one that comes after the reply. When the reply leaves the

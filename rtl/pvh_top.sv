@@ -345,10 +345,11 @@ module pvh_top
   assign dat_in_fire = i_dat_in_valid && o_dat_in_ready && dat_in_ok;
   assign dat_in_is_operand = (i_dat_in.op == DAT_OPERAND);
 
-  // A reply that carries data keeps its tracker until the last beat is in,
-  // so no beat can reach the slot after the tracker is reused. The slot may
-  // already be full (an I/O full-line write), so its full event can't tell.
-  // A beat that pvh_data refuses raises no event either.
+  // A reply that carries data keeps its tracker until both beats are in,
+  // in either order, so no beat can reach the slot after the tracker is
+  // reused. The slot may already be full (an I/O full-line write), so its
+  // full event can't tell. evt_dat_in marks beat 1 and evt_dat_beat any
+  // beat. A beat that pvh_data refuses raises no event either.
   always_comb begin
     evt_dat_in   = '0;
     evt_dat_beat = '0;

@@ -67,13 +67,13 @@ module pvh_tt
     input logic [TRACKERS-1:0] i_evt_operand,
     input logic [TRACKERS-1:0] i_evt_alu,
     input logic [TRACKERS-1:0] i_evt_io,
-    input logic [TRACKERS-1:0] i_evt_dat_in,
 
     // DATA_STASH cancelled on a poisoned beat
     input logic [TRACKERS-1:0] i_evt_stash_cancel,
 
-    // Any WB_DATA beat and its source
+    // Any WB_DATA beat, the beats that are beat 1, and the beat's source
     input logic   [TRACKERS-1:0] i_evt_dat_beat,
+    input logic   [TRACKERS-1:0] i_evt_dat_in,
     input agent_t                i_dat_beat_src,
 
     // Trackers that accept DATA in beats from the beat's source, and the
@@ -472,7 +472,10 @@ module pvh_tt
         c.alu = c.alu | i_evt_alu[t];
         c.io = c.io | i_evt_io[t];
         c.opnd = c.opnd | i_evt_operand[t];
-        c.datin = c.datin | i_evt_dat_in[t];
+        // An agent may send beat 1 of its data ahead of beat 0, so each
+        // beat has a flag of its own
+        c.dat_beats[0] = c.dat_beats[0] | (i_evt_dat_beat[t] && !i_evt_dat_in[t]);
+        c.dat_beats[1] = c.dat_beats[1] | i_evt_dat_in[t];
         c.fwd_done = c.fwd_done | i_evt_fwd[t];
         c.rsp_done = c.rsp_done | i_evt_rsp[t];
         if (i_evt_dat_beat[t]) begin
@@ -619,7 +622,7 @@ module pvh_tt
             c.wr = 1'b0;
             c.full = 1'b0;
             c.rdata = 1'b0;
-            c.datin = 1'b0;
+            c.dat_beats = '0;
           end
 
           if (comp_grant[t]) begin
@@ -739,6 +742,8 @@ module pvh_tt
   a_act_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_act.valid |-> act_trk_ok && flight_v[i_act.trk[ID_W-1:0]]);
+  a_beat1_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_evt_dat_in & ~i_evt_dat_beat) == '0);
 
   // The free list and the allocation register account for every tracker
   a_free_count :

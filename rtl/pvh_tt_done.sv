@@ -217,7 +217,7 @@ module pvh_tt_done
       met_rest[t] = (!i_ctl[t].need.mem_wr || i_ctl[t].wr) &&
           (!i_ctl[t].need.alu || i_ctl[t].alu) && (!i_ctl[t].need.operand || i_ctl[t].opnd) &&
           (!i_ctl[t].fwd_need || i_ctl[t].fwd_done) && (!i_ctl[t].rsp_need || i_ctl[t].rsp_done) &&
-          (!i_ctl[t].rdata || i_ctl[t].datin);
+          (!i_ctl[t].rdata || (i_ctl[t].dat_beats == '1));
       met[t] = (!i_ctl[t].need.comp_ack || i_ctl[t].cack) &&
           (!i_ctl[t].need.data || i_ctl[t].full) && met_rest[t];
       // The stash reply is in, and after a drop its RESOLVE has left D3

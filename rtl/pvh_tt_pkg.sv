@@ -5,6 +5,9 @@ package pvh_tt_pkg;
   localparam int unsigned STAMP_W = 16;
   typedef logic [STAMP_W-1:0] stamp_t;
 
+  // One flag for each beat of a line
+  typedef logic [BEATS-1:0] beat_set_t;
+
   // Replies a tracker waits for
   typedef enum logic [1:0] {
     RK_OWNER  = 2'd0,
@@ -46,7 +49,7 @@ package pvh_tt_pkg;
     logic        alu;
     logic        io;
     logic        opnd;
-    logic        datin;        // last DATA in beat of a reply with data arrived
+    beat_set_t   dat_beats;    // DATA in beats of a reply with data, by beat
     logic        beat_in;      // a WB_DATA beat arrived in this reply phase
     agent_t      beat_src;     // and the agent that sent it
     logic        fwd_need;     // FWD or RSP job armed and not yet sent
