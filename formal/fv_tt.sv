@@ -800,6 +800,8 @@ module fv_tt
       // and never beside that reply
       assume ((i_evt_stash_cancel & ~stash_wait_r) == '0);
       assume ((i_evt_stash_cancel & stash_accept) == '0);
+      // The top marks beat 1 only on a tracker that takes the beat
+      assume ((i_evt_dat_in & ~i_evt_dat_beat) == '0);
     end
   end
 
@@ -905,6 +907,66 @@ module fv_tt
     a_head_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[t] <= WAIT_W'(OFFER_BOUND));
   end
+
+  // ---------------------------------------------------------------------
+  // Beats of a data reply. An agent may send beat 1 ahead of beat 0. The
+  // model notes each WB_DATA beat that a live tracker takes, by beat, from
+  // its allocation or its look-up after a recovery. A tracker whose reply
+  // carried data completes, looks up again or releases its I/O operation
+  // only once both beats are in.
+  // ---------------------------------------------------------------------
+  logic  [TRACKERS-1:0][BEATS-1:0] beats_r;
+  tvec_t                           overtook_r;  // beat 1 came while beat 0 was owed
+  logic                            h_beats_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats_r    <= '0;
+      overtook_r <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if ((alloc_new && (alloc_id == id_t'(t))) || u_tt.relook_pick[t]) begin
+          beats_r[t]    <= '0;
+          overtook_r[t] <= 1'b0;
+        end else if (dut_valid[t] && i_evt_dat_beat[t]) begin
+          beats_r[t][i_evt_dat_in[t]] <= 1'b1;
+          if (i_evt_dat_in[t] && !beats_r[t][0]) begin
+            overtook_r[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    h_beats_ok = 1'b1;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (dut_valid[t]) begin
+        h_beats_ok = h_beats_ok && (u_tt.ctl_r[t].dat_beats == beats_r[t]) &&
+            (!overtook_r[t] || beats_r[t][1]);
+      end
+    end
+    if (i_rst_n) begin
+      h_beats : assert (h_beats_ok);
+    end
+  end
+
+  a_free_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !free_valid || !u_tt.ctl_r[free_id].rdata || (beats_r[free_id] == '1));
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_beats
+    a_relook_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !u_tt.relook_pick[t] || !u_tt.ctl_r[t].rdata || (beats_r[t] == '1));
+    a_io_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !u_tt.io_grant[t] || !u_tt.ctl_r[t].rdata || (beats_r[t] == '1));
+  end
+
+  c_overtook_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_valid && u_tt.ctl_r[free_id].rdata && overtook_r[free_id]);
 
   // ---------------------------------------------------------------------
   // Progress once the replies are in. The pipeline side is free, so each

@@ -57,8 +57,11 @@ module pvh_tt_sva
     input logic     [TRACKERS-1:0] i_relook_pick,
     input logic     [TRACKERS-1:0] i_comp_grant,
 
-    // WB_DATA beats and the drop of one beside a clean reply
+    // WB_DATA beats, the beats that are beat 1, the I/O release and the
+    // drop of a beat beside a clean reply
     input logic [TRACKERS-1:0] i_evt_dat_beat,
+    input logic [TRACKERS-1:0] i_evt_dat_in,
+    input logic [TRACKERS-1:0] i_io_grant,
     input logic                o_beat_drop,
     input logic [TRACKERS-1:0] o_dat_expect
 );
@@ -540,6 +543,37 @@ module pvh_tt_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_beat_drop |-> beat_r[rsp_id_r] && !o_dat_expect[rsp_id_r]);
 
+  // Beats of a data reply, by beat, from the allocation or the look-up
+  // after a recovery. An agent may send beat 1 ahead of beat 0, and a
+  // tracker whose reply carried data neither completes, nor looks up again,
+  // nor releases its I/O operation before both beats are in.
+  logic [BEATS-1:0] beats_r[TRACKERS];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (!i_rst_n || (i_alloc_valid && (i_alloc_tracker == trk_t'(t))) || i_relook_pick[t]) begin
+        beats_r[t] <= '0;
+      end else if (i_ctl[t].valid && i_evt_dat_beat[t]) begin
+        beats_r[t][i_evt_dat_in[t]] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_beats
+    a_beats_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ctl[t].valid |-> (i_ctl[t].dat_beats == beats_r[t]));
+    a_free_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_comp_grant[t] && i_ctl[t].rdata |-> (beats_r[t] == '1));
+    a_relook_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_relook_pick[t] && i_ctl[t].rdata |-> (beats_r[t] == '1));
+    a_io_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_io_grant[t] && i_ctl[t].rdata |-> (beats_r[t] == '1));
+  end
+
 endmodule
 
 bind pvh_tt pvh_tt_sva #(
@@ -589,6 +623,8 @@ bind pvh_tt pvh_tt_sva #(
     .i_relook_pick   (relook_pick),
     .i_comp_grant    (comp_grant),
     .i_evt_dat_beat  (i_evt_dat_beat),
+    .i_evt_dat_in    (i_evt_dat_in),
+    .i_io_grant      (io_grant),
     .o_beat_drop     (o_beat_drop),
     .o_dat_expect    (o_dat_expect)
 );
