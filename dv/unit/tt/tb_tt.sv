@@ -622,6 +622,10 @@ module tb_tt;
   int overtake_pct = 0;
 
   bit rst_n_want = 0;
+  // Cycles out of reset, up to the three that the unit's copies of the
+  // configuration take to settle. The intake picks nothing before, as the
+  // home is still disabled then.
+  int unsigned out_of_reset = 0;
 
   function automatic void env_reset();
     ev_q.delete();
@@ -1434,7 +1438,7 @@ module tb_tt;
 
     // New operation on a line of the small set, now and then on the line
     // of the pick before
-    if (gen_on && alloc_avail && $urandom_range(99) < alloc_pct) begin
+    if (gen_on && alloc_avail && out_of_reset >= 3 && $urandom_range(99) < alloc_pct) begin
       int r;
       pick = 1;
       r = $urandom_range(99);
@@ -2217,6 +2221,8 @@ module tb_tt;
     pick_req_held = pick_req;
     pick_trk_held = alloc_trk;
     if (pick) last_addr = pick_req.addr;
+    if (!rst_n) out_of_reset = 0;
+    else if (out_of_reset < 3) out_of_reset++;
     cycle++;
   endtask
 
