@@ -64,7 +64,7 @@ DV_LIST := smoke:1 latency:1 table_i:1 table_s:1 table_p:1 table_wb:1 table_err:
   review_ahead_io_chained:1 review_ahead_io_chained:2 review_ahead_decerr:1 review_ahead_decerr:2 \
   review_ahead_neighbour_recovery:1 review_ahead_neighbour_recovery:2 review_chain_burst:1 \
   review_chain_burst:2 review_hot_set_wait:1 review_hot_set_wait:2 review_victim_after_hit:1 \
-  review_victim_after_hit:2
+  review_victim_after_hit:2 beat_order:1 beat_order:2
 # test:seed, reduced build
 DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conflict:1 retry:1 \
   reset_mid:1 ecc_single:1 ecc_double:1 ecc_neighbour:1 grant_before_retry:1 atomic_retry:1 \
@@ -83,7 +83,8 @@ DV_LIST_R := smoke:1 table_p:1 putx_fwd_getx:1 random:1 random_amo_io:1 set_conf
   review_ahead_io_write:2 review_ahead_io_chained:1 review_ahead_io_chained:2 \
   review_ahead_decerr:1 review_ahead_decerr:2 review_ahead_neighbour_recovery:1 \
   review_ahead_neighbour_recovery:2 review_chain_burst:1 review_chain_burst:2 \
-  review_hot_set_wait:1 review_hot_set_wait:2 review_victim_after_hit:1 review_victim_after_hit:2
+  review_hot_set_wait:1 review_hot_set_wait:2 review_victim_after_hit:1 review_victim_after_hit:2 \
+  beat_order:1 beat_order:2
 # test:seed, 64-agent build
 DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic_sharer:1 \
   coarse_gets_then_readers:1 coarse_getx_all_groups:1 coarse_flush_all_groups:1 coarse_recovery:1 \
@@ -96,7 +97,7 @@ DV_LIST_64 := latency:1 coarse_random:1 coarse_upgrade_regrouped:1 coarse_atomic
   review_ahead_owner_race:2 review_ahead_evict_cross:1 review_ahead_evict_cross:2 \
   review_ahead_error:1 review_ahead_error:2 review_ahead_neighbour_recovery:1 \
   review_ahead_neighbour_recovery:2 review_chain_burst:1 review_chain_burst:2 \
-  review_victim_after_hit:1 review_victim_after_hit:2
+  review_victim_after_hit:1 review_victim_after_hit:2 beat_order:1 beat_order:2
 
 dv_name = $(firstword $(subst :, ,$(1)))-s$(lastword $(subst :, ,$(1)))
 DV_FULL := $(foreach t,$(DV_LIST),dv-$(call dv_name,$(t)))

@@ -200,6 +200,11 @@ class hn_agent;
   int timed_beat_lag;
   int timed_beat_gap = 1;
 
+  // Tests may have this agent send beat 1 of every write-back line first
+  // and beat 0 this many cycles later, which no agent rule forbids. -1
+  // keeps beat 0 first.
+  int beat0_lag = -1;
+
   // Messages to the home that must reach it in order across the RSP and
   // DATA channels, each queued once the one before it has been taken
   typedef struct {
@@ -284,6 +289,7 @@ class hn_agent;
     recall_ack_after = -1;
     clean_with_first_beat = 0;
     timed_clean_reply = 0;
+    beat0_lag = -1;
     ordered.delete();
     ordered_out.delete();
   endfunction
@@ -385,10 +391,19 @@ class hn_agent;
   endfunction
 
   function void send_wb_line(int txn, trk_t trk, line_data_t d);
-    send_dat(DAT_WB_DATA, txn, trk, 1'b0, d[0+:BEAT_W]);
-    send_dat(DAT_WB_DATA, txn, trk, 1'b1, d[BEAT_W+:BEAT_W]);
+    if (beat0_lag >= 0) begin
+      send_dat(DAT_WB_DATA, txn, trk, 1'b1, d[BEAT_W+:BEAT_W]);
+      send_dat(DAT_WB_DATA, txn, trk, 1'b0, d[0+:BEAT_W]);
+      dat_q_t[$] = dat_q_t[$] + 64'(beat0_lag);
+      chk.note($sformatf("%s sends beat 1 of tracker %0d first, beat 0 %0d cycles later", name(),
+                         trk, beat0_lag));
+    end else begin
+      send_dat(DAT_WB_DATA, txn, trk, 1'b0, d[0+:BEAT_W]);
+      send_dat(DAT_WB_DATA, txn, trk, 1'b1, d[BEAT_W+:BEAT_W]);
+    end
     if (poison_wb_beat >= 0) begin
-      dat_q[dat_q.size()-2+poison_wb_beat].poison = 1'b1;
+      if (dat_q[dat_q.size()-1].beat == 1'(poison_wb_beat)) dat_q[dat_q.size()-1].poison = 1'b1;
+      else dat_q[dat_q.size()-2].poison = 1'b1;
       chk.note($sformatf("%s poisons beat %0d of its write-back", name(), poison_wb_beat));
       poison_wb_beat = -1;
     end

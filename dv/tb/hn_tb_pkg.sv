@@ -37,5 +37,6 @@ package hn_tb_pkg;
   `include "test_model_ahead.svh"
   `include "test_storm.svh"
   `include "test_review.svh"
+  `include "test_beat_order.svh"
   `include "hn_tests.svh"
 endpackage

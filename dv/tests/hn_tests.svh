@@ -28,6 +28,7 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   hn_test_model_ahead t_model_ahead;
   hn_test_storm t_storm;
   hn_test_review t_review;
+  hn_test_beat_order t_beat_order;
   t_basic = new(c, e, v, name, s);
   if (t_basic.knows(name)) return t_basic;
   t_table = new(c, e, v, name, s);
@@ -82,6 +83,8 @@ function automatic hn_test_base hn_make_test(string name, hn_cfg c, hn_env e, vi
   if (t_storm.knows(name)) return t_storm;
   t_review = new(c, e, v, name, s);
   if (t_review.knows(name)) return t_review;
+  t_beat_order = new(c, e, v, name, s);
+  if (t_beat_order.knows(name)) return t_beat_order;
   // nobody knows it, so the base reports it and fails
   return t_basic;
 endfunction
