@@ -964,9 +964,20 @@ module fv_tt
         !u_tt.io_grant[t] || !u_tt.ctl_r[t].rdata || (beats_r[t] == '1));
   end
 
-  c_overtook_free :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_valid && u_tt.ctl_r[free_id].rdata && overtook_r[free_id]);
+  // A data reply met with both beats in after beat 1 came first. The free
+  // that follows lies beyond the cover depth, and tt_done bounds the
+  // completion of a tracker whose needs are met.
+  tvec_t overtook_met;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      overtook_met[t] = dut_valid[t] && u_tt.ctl_r[t].rdata && overtook_r[t] &&
+          (beats_r[t] == '1) && u_tt.u_done.met[t];
+    end
+  end
+
+  c_overtook_met :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) overtook_met != '0);
 
   // ---------------------------------------------------------------------
   // Progress once the replies are in. The pipeline side is free, so each
