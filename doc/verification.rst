@@ -161,6 +161,16 @@ Tests
        data, so both beats are dropped with one PROTOCOL error each, counted
        behind the UNCORR record in ERR_LOST. Memory and the GETS's DATA_E
        keep memory's line, and the model's entry shows the outcome
+   * - test_beat_order
+     - owners send beat 1 of their WB_DATA first and beat 0 200 cycles
+       later (the agents' beat0_lag knob) for the RECALL of a full-line I/O
+       write, an invalidate by address of a line in M, a recovery's RECALL,
+       a PUTX and a FWD_GETS answered with PUTS. The test checks the beat
+       cycles at the port, memory, the model's entry, that no error is
+       logged (one UNCORR for the recovery) and that the model saw no rule
+       break. Loads from every agent, more than there are trackers, then
+       reuse the round's tracker id, and a later GETS or GETX shows the
+       line's state
    * - test_timeout_phase
      - ERR_INFO and ERR_ADDR of the timeout record of a tracker held waiting
        for COMP_ACK, an owner reply, its chain predecessor and its data
@@ -734,6 +744,23 @@ run. The count reached that bound in every run. The 4-agent runs allocated
 both. At 16 agents the runs allocated 0 to 5 I/O and 11 to 18 RAS requests
 while due, and the first 64-agent run none and one.
 
+Tracker unit test
+-----------------
+
+``make unit_tt`` runs the trackers' own bench at the full size (seeds 1 to
+3), at the reduced size (4 agents, 16 trackers and 16 sets, seeds 11 to 13)
+and at 64 agents (seeds 21 and 22), from random initial state with
+assertions on. Every seed runs twice, the second time with
+``+overtake=20``, which has a fifth of the data replies send beat 1 ahead
+of beat 0. A model of the trackers follows every cycle. It fails a run
+whose tracker completes before the model allows it or more than
+3 × TRACKERS cycles after, or looks up again after a recovery in any other
+cycle than the one it predicts. A tracker whose data reply came from a
+single agent must also not complete before that agent's beat 0. The bench
+holds its requests for three cycles after each reset, because the unit's
+copies of the configuration take that long to settle and the home is
+still disabled then.
+
 Line writes
 -----------
 
@@ -1227,9 +1254,11 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
        after its stash reply, the RESOLVE after a drop and its memory write
        hand-off; a WB_DATA beat dropped beside a clean reply was for the
        reply's tracker and from the reply's agent, from which that tracker
-       takes no data in the cycle of the drop
+       takes no data in the cycle of the drop; a tracker whose reply carried
+       data is freed, looks up again after a recovery or releases its I/O
+       operation only with both WB_DATA beats in, in either order
      - unbounded (k-induction)
-     - pass, 8 s
+     - pass, 13 s (``make formal-tt``)
    * - tt_offer
      - as tt
      - a tracker at the head of its line is offered to D0 within
@@ -1247,9 +1276,10 @@ the scenarios the proofs rely on are reached, so no proof passes vacuously.
      - as tt
      - a chained tracker served, a killed pass, a reused tracker, a woken
        tracker's replay let through D1, a last reply, a beat dropped beside
-       a clean reply
+       a clean reply, a data reply met with both beats in after its beat 1
+       came first
      - cover, depth 16
-     - pass, 8 s
+     - pass, 16 s (``make formal-tt_cover``)
    * - tt_stash_cover
      - as tt
      - a stash kept and one dropped up to the completion, a cancel, an I/O
@@ -1529,7 +1559,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 ``formal/faults.tsv`` lists one-line faults, at least one for each
-property the proof runs check (120 rows), and ``formal/faults.py`` plants
+property the proof runs check (126 rows), and ``formal/faults.py`` plants
 each in a copy of ``rtl/`` and ``formal/`` under the build folder and runs
 the named proof once, two at a time (``make formal-faults``, or the script
 with row ids or run names). A fault passes the check when its proof fails,
@@ -1619,6 +1649,15 @@ formal/faults.py --jobs 1 tt tt_offer tt_done``, 979 s in all). T13, T14, T15
 and T25 fail their proof at the row property, and the other 21 end the tt
 proof undecided, so every one stops its proof. T05 ends it at ``h_cand``,
 as it did before the change.
+
+T26 to T28 plant faults in the trackers' flags for the two beats of a data
+reply: beat 1 taken as the last beat, beat 1 setting both flags, and the
+look-up after a recovery keeping them. They and the 18 other rows on
+``pvh_tt.sv`` and ``pvh_tt_done.sv`` (T02 to T04, T06, T08 to T11 and T15
+to T24) were run after the change (``python3 formal/faults.py --jobs 1``
+with those ids, 364 s in all), and all 21 stop their proof. T15 fails
+tt_done at ``a_done_freed``, and the others end the tt proof undecided,
+T26 at ``a_relook_beats`` and T27 and T28 at ``h_beats``.
 
 The coarse mode rewrote the lines of six transition-table rows (P02, P03,
 P05, P09, P10 and P21), and the registered FIFO head moved F03's line. Each
