@@ -65,8 +65,8 @@ class hn_test_beat_order extends hn_test_replies;
   // there are trackers, so that tracker trk is given out again. Each is
   // checked by the checker and the model like any other.
   task reuse_tracker(trk_t trk, longint base, string what);
-    hn_op ops[$];
-    bit seen;
+    hn_op ops  [$];
+    bit   seen;
     seen = 0;
     for (int k = 0; k < cfg.trackers + cfg.agents; k++) begin
       ops.push_back(start(AOP_LOAD, k % cfg.agents, ln(base + longint'(k))));
@@ -97,8 +97,8 @@ class hn_test_beat_order extends hn_test_replies;
   // ---------------------------------------------------------------------
   // RECALL for a full-line I/O write, which drops the recalled data
   task round_io_write(line_addr_t x, longint base);
-    hn_op op;
-    trk_t trk;
+    hn_op  op;
+    trk_t  trk;
     string what;
     what = "RECALL for a full-line I/O write, beat 1 first";
     store(ag(0), x, op);
