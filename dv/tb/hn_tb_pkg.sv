@@ -38,5 +38,6 @@ package hn_tb_pkg;
   `include "test_storm.svh"
   `include "test_review.svh"
   `include "test_sink.svh"
+  `include "test_beat_order.svh"
   `include "hn_tests.svh"
 endpackage
