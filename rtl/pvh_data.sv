@@ -107,6 +107,7 @@ module pvh_data
 
   localparam int unsigned SLOT_W = $clog2(TRACKERS);
   localparam int unsigned SRCS = 4;
+  localparam int unsigned SRC_DAT = 1;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [LINE_BYTES-1:0] mask_t;
@@ -240,6 +241,7 @@ module pvh_data
   // ---------------------------------------------------------------------
   // Write sources
   // ---------------------------------------------------------------------
+  logic  [BEATS-1:0][SRCS-1:0] head_offer;
   logic  [BEATS-1:0][SRCS-1:0] head_valid;
   logic  [BEATS-1:0][SRCS-1:0] pop;
   logic  [BEATS-1:0][SRCS-1:0] urgent;  // queue nearly full, served first
@@ -315,7 +317,7 @@ module pvh_data
       .i_amo_dword (i_amo_wr_dword),
       .i_amo_en    (i_amo_wr_en),
       .i_amo_data  (i_amo_wr_data),
-      .o_valid     (head_valid),
+      .o_valid     (head_offer),
       .o_urgent    (urgent),
       .o_slot      (head_slot),
       .o_gen       (head_gen),
@@ -330,6 +332,35 @@ module pvh_data
       .o_dat_hold  (o_dat_in_hold),
       .o_overflow  (overflow)
   );
+
+  // I/O data owed to a slot, from its first beat until the write's data is
+  // complete. A write fills only bytes that are not valid yet, and an
+  // owner's recall data is older than the I/O write, so a DATA in beat for
+  // such a slot waits at its queue head until the I/O beats are claimed.
+  // Memory data may still take the bank ahead of the I/O beat, which is
+  // why the recall reply can otherwise arrive first.
+  logic [TRACKERS-1:0] io_started_r;
+  logic [TRACKERS-1:0] io_owed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      io_started_r <= '0;
+    end else begin
+      io_started_r <= io_started_r & ~clear_onehot_r;
+      if (i_io_wr_valid) begin
+        io_started_r[i_io_wr_trk[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign io_owed = io_started_r & ~io_loaded_r;
+
+  always_comb begin
+    head_valid = head_offer;
+    for (int unsigned bank = 0; bank < BEATS; bank++) begin
+      head_valid[bank][SRC_DAT] = head_offer[bank][SRC_DAT] && !io_owed[head_slot[bank][SRC_DAT]];
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Bank pipelines
@@ -1047,6 +1078,13 @@ module pvh_data
     a_last_moved_io :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         last_moved_r[bank] |-> x_io_valid[bank]);
+  end
+  // No byte of an I/O write's slot is claimed by another source before
+  // the write's own beats, which would turn the newer I/O bytes away
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_io_first_claim
+    a_io_claims_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        x_claim[bank] && !x_from_io[bank] |-> !io_owed[x_slot[bank]]);
   end
   a_alloc_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
