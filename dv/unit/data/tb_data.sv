@@ -480,6 +480,7 @@ module tb_data;
   int   n_amo_kept;  // poisoned atomics on lines recalled dirty, written
   int   n_write_first;  // memory write before any copy beat
   int   n_copy_merge;  // an I/O beat merged over copy bytes
+  int   n_io_order;  // owner beats taken while their slot's I/O data was not yet in
   int   stash_sent_at;
   int   stash_cancel_at;
   int   pct_out_stall;
@@ -1544,6 +1545,7 @@ module tb_data;
       if (phase == P_FLOOD && flood_beat0) flood_dat++;
       dat_in.op = DAT_WB_DATA;
       dat_in.trk = trk_t'(s);
+      if (phase == P_IO_ORDER && kind[s] == K_IO_MERGE && !dut.io_loaded_r[s]) n_io_order++;
       dat_in.beat = st.beat;
       dat_in.poison = st.poison;
       dat_in.data = st.data;
@@ -1955,6 +1957,7 @@ module tb_data;
     P_STASH,  // stashes to a target without credits, and the other cases
     P_STASH_RELEASE,
     P_FLOOD,  // memory and DATA in beats for bank 0 at the ports' full rate
+    P_IO_ORDER,  // owner beats under I/O writes that wait behind memory beats
     P_RANDOM,
     P_DRAIN,
     P_DROP,  // write-back beats dropped a cycle after the port took them
@@ -2031,6 +2034,50 @@ module tb_data;
     end
     return 0;
   endfunction
+
+  // Half the slots read both beats from memory, which takes bank 0 ahead of
+  // the I/O queue. The others take a strobed I/O write to beat 0 and then
+  // the owner's beats a cycle later, which must still merge below it.
+  task automatic start_io_order_lives();
+    step_t st;
+    for (int s = 0; s < n_trk; s++) begin
+      bit io = (s % 2 == 1);
+      start_life(s, io ? K_IO_MERGE : K_READ);
+      steps[s].delete();
+      steps[s].push_back(mk(S_ALLOC));
+      st = mk(S_ACT);
+      st.send = !io;
+      steps[s].push_back(st);
+      if (io) begin
+        st = mk(S_IO_WR);
+        st.beat = 0;
+        st.strb = random_strb() | strb_t'(1);
+        st.poison = 0;
+        st.last = 1;
+        steps[s].push_back(st);
+        for (int beat = 0; beat < 2; beat++) begin
+          st = mk(S_DAT, (beat == 0) ? 1 : 0);
+          st.beat = 1'(beat);
+          st.poison = 0;
+          steps[s].push_back(st);
+        end
+        st = mk(S_ACT);
+        st.wr = WR_FULL;
+        steps[s].push_back(st);
+        steps[s].push_back(mk(S_WAIT_WR));
+      end else begin
+        for (int beat = 0; beat < 2; beat++) begin
+          st = mk(S_LR);
+          st.beat = 1'(beat);
+          st.poison = 0;
+          steps[s].push_back(st);
+        end
+        steps[s].push_back(mk(S_WAIT_SENT));
+      end
+      steps[s].push_back(mk(S_END));
+    end
+    flood_hold = 1;
+  endtask
 
   // Write-backs and owner data merged under I/O writes, whose beats the
   // port takes and the trackers may drop in the next cycle
@@ -2372,10 +2419,9 @@ module tb_data;
             fail("the flood never held R or DATA in");
         end
         if (!flood_hold && !flood_beat0 && live_count() == 0) begin
-          phase = P_RANDOM;
+          phase = P_IO_ORDER;
           phase_cycles = 0;
-          traffic_on = 1;
-          reset_at = LIVES / 2 + int'(rng.below(LIVES / 4));
+          start_io_order_lives();
         end else if (phase_cycles > 4000) begin
           for (int t = 0; t < n_trk; t++) begin
             if (live[t] && steps[t].size() > 0) begin
@@ -2387,6 +2433,22 @@ module tb_data;
           fail("the flood did not finish");
           flood_hold = 0;
           flood_beat0 = 0;
+          phase = P_DONE;
+        end
+      end
+      P_IO_ORDER: begin
+        if (flood_hold && flood_set_up()) flood_hold = 0;
+        if (!flood_hold && live_count() == 0) begin
+          $display("data: I/O order, %0d owner beats came before their slot's I/O data was in",
+                   n_io_order);
+          if (n_io_order == 0) fail("no owner beat came while its I/O write waited");
+          phase = P_RANDOM;
+          phase_cycles = 0;
+          traffic_on = 1;
+          reset_at = LIVES / 2 + int'(rng.below(LIVES / 4));
+        end else if (phase_cycles > 4000) begin
+          fail("the I/O order case did not finish");
+          flood_hold = 0;
           phase = P_DONE;
         end
       end
