@@ -1159,6 +1159,21 @@ claims none of them and sets no poison bit. A flag per slot and beat records
 that the copy has filled the beat, and a later write into that beat merges
 even where no byte is valid, so the written bytes win in either order.
 
+An I/O write's beats must be claimed before its owner's recall data,
+because a write fills only bytes that are not valid yet and the I/O write
+is the newer of the two. The I/O beats reach pvh_data_in before the
+look-up reaches D3, but memory beats take a bank ahead of the I/O queue, so
+a recall reply could still win the bank and fill the whole beat, and the
+I/O beat would then add nothing. pvh_data therefore keeps a flag per slot
+from the I/O write's first beat until its data is complete, and a DATA in
+queue head for a flagged slot is not offered to its bank. The head's slot
+selects the flag from flops, beside the other queue heads' requests.
+``a_io_claims_first`` asserts that no other source claims a byte of a slot
+whose I/O data is owed. For example, a partial write of bytes 0 to 3 whose
+beat waits behind memory beats in bank 0 keeps agent 2's recalled beat 0
+in the DATA in queue until bytes 0 to 3 are claimed, and the recalled
+bytes then fill the rest.
+
 Inbound signals are registered before they reach counters or arbiters.
 A DATA in beat is checked against the trackers that expect it at the port,
 takes its slot generation there and enters its queue one cycle later.
@@ -1215,6 +1230,12 @@ bank in the meantime, since such a read may itself wait two cycles for a
 merge on its slot. For example, with the I/O slave's R held the read
 engine stops after four reads, so a hold then lasts at most 20 cycles
 plus 3 for each atomic that executes.
+A DATA in head that waits for its slot's I/O beats adds that wait, in which
+the I/O beats stand behind at most three other I/O entries and behind the
+bank's memory beats. Memory beats can arrive for one bank in every cycle
+for as many reads as are in flight (64 at the full size), so the hold can
+last that much longer. It still waits on no channel, because the I/O beats
+never wait for DATA in and the R hold does not depend on it.
 
 We hold DATA in by its ready and not by its credits. Every agent holds
 four DATA in credits from enable, so holding back the returns would still

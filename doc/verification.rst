@@ -810,8 +810,8 @@ Data-buffer unit test
 2, 3, 24, 25, 33 and 101, at the reduced size (4 agents, 16 trackers) on
 seeds 4 and 5, and with 64 agents on seeds 6 and 7. After directed phases
 for cut-through, a destination without credits, simultaneous errors and
-stashes, a flood fills bank 0 as hard as the ports allow, and then tracker
-lifetimes of every kind (reads, write-backs, I/O writes
+stashes, a flood fills bank 0 as hard as the ports allow, an I/O order
+case follows, and then tracker lifetimes of every kind (reads, write-backs, I/O writes
 and reads, atomics, merges and stashing writes) run at random on the slots
 against a byte model of each slot. Two directed phases close the run, one
 that drops WB_DATA beats beside a clean reply and one that keeps the
@@ -833,6 +833,15 @@ what the bank's write stage takes. The run fails if the flood never held
 R or DATA in. On seed 1 at the full size the 32 memory, 16 DATA in and 16
 I/O beats 0 went in 57 cycles, with R held for 26 cycles and DATA in for
 40.
+
+In the I/O order case half the slots read both beats from memory into bank
+0, and the other half each take a strobed I/O write to beat 0 and then the
+owner's two beats a cycle later, as a partial write over a recalled line
+does. Memory beats take the bank ahead of the I/O queue, so owner beats
+arrive while their slot's I/O beat still waits. The byte model expects the
+I/O bytes over the owner's, and the run fails unless at least one owner
+beat was taken before its slot's I/O data was in. On seed 1 at the full
+size 13 owner beats were (``make unit_data``).
 
 The error counts and the detail log are checked against the bits that the
 testbench flips. It keeps every flipped bit by bank, row and word, watches
