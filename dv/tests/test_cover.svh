@@ -11,6 +11,10 @@ class hn_test_cover extends hn_test_errors;
   localparam int CH_IO_B = 6;
   localparam int CH_MEM_AW = 7;
   localparam int RESET_CHANNELS = 8;
+
+  // DATA in has a round of its own after the others
+  localparam int CH_DAT_IN = 8;
+  localparam int DAT_IN_WRITE_BACKS = 8;
   localparam int RESET_ROUNDS = 4;
 
   // Cycles a reset round waits for every wanted channel at once
@@ -303,6 +307,7 @@ class hn_test_cover extends hn_test_errors;
       CH_IO_W: return "I/O W";
       CH_IO_AR: return "I/O AR";
       CH_MEM_AW: return "memory AW";
+      CH_DAT_IN: return "DATA in";
       default: return "I/O B";
     endcase
   endfunction
@@ -312,8 +317,13 @@ class hn_test_cover extends hn_test_errors;
     return 0;
   endfunction
 
+  // DATA in valid at the falling edge before
+  bit dat_in_was;
+
   // Seen at a falling edge. The outbound readies are held low, so a valid
-  // the home showed in the cycle before is still up.
+  // the home showed in the cycle before is still up. DATA in cannot be held
+  // from here, so it counts once it has been valid at two edges in a row,
+  // which puts it in flight at the reset edge however the reset lines up.
   function int in_flight();
     int v;
     v = 0;
@@ -325,6 +335,7 @@ class hn_test_cover extends hn_test_errors;
     v[CH_IO_W] = env.d.io.wvalid;
     v[CH_IO_AR] = env.d.io.arvalid;
     v[CH_IO_B] = io_write_open();
+    v[CH_DAT_IN] = env.d.dat_in_valid && dat_in_was;
     return v;
   endfunction
 
@@ -375,9 +386,11 @@ class hn_test_cover extends hn_test_errors;
     longint t0;
     int now_busy;
     t0 = env.now;
+    dat_in_was = 0;
     do begin
       @(negedge vif.clk);
       now_busy = in_flight() & want;
+      dat_in_was = env.d.dat_in_valid;
     end while (now_busy != want && !(env.now - t0 > RESET_WAIT && now_busy != 0) &&
                env.now - t0 < 4 * RESET_WAIT);
     got = now_busy;
@@ -424,6 +437,26 @@ class hn_test_cover extends hn_test_errors;
     for (int ch = 0; ch < RESET_CHANNELS; ch++) begin
       expect_that(hit[ch], $sformatf("a reset found %s in flight", channel_name(ch)));
     end
+
+    // DATA in: write-backs get their DBIDs with the data kept at the
+    // agents, which then send it all at once into a reset
+    for (int k = 0; k < DAT_IN_WRITE_BACKS; k++) begin
+      store(ag(k), ln(2300 + k), op);
+      ops.push_back(op);
+    end
+    wait_all(ops, 20000);
+    ops.delete();
+    env.dat_hold = 1;
+    for (int k = 0; k < DAT_IN_WRITE_BACKS; k++) begin
+      op = mk(AOP_EVICT, ag(k), ln(2300 + k));
+      env.push(op);
+      ops.push_back(op);
+    end
+    wait_all(ops, 20000);
+    ops.delete();
+    env.dat_hold = 0;
+    reset_in_flight(1 << CH_DAT_IN, got);
+    expect_that(got[CH_DAT_IN], "a reset found DATA in in flight");
 
     // traffic after the last reset
     gen_ops(r, 8, 2000, 24, 3000, 40, 50, MIX_DEFAULT, ops);
