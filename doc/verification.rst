@@ -188,9 +188,10 @@ Tests
        its line is recovered, and both tag copies of a clean way made
        uncorrectable log FATAL and the block is read again from memory
    * - test_cover_reset
-     - resets with REQ, FWD, RSP out, memory W, I/O W, I/O AR and an I/O
-       write in flight, each followed by an access in the first cycle
-       after reset and a new bring-up
+     - resets with REQ, FWD, RSP out, memory AW and W, I/O W, I/O AR and
+       an I/O write in flight, and last with the DATA in beats of eight
+       write-backs let go together, each followed by an access in the first
+       cycle after reset and a new bring-up
    * - test_cover_saturation
      - the protocol error counter, preset by the testbench three below its
        top, stops at all ones after five bad requests and starts again from
