@@ -1494,19 +1494,21 @@ When the 15 agents read the lines of one warm block at about the same time,
 block after block (``dv-read_bw_walk``), every pass of the block goes to
 one set, and one set takes at most one pass every four cycles. The pass
 scheduler keeps D0 on passes of free sets (see "Pass scheduling"). Seeds 1
-to 8 measure 0.851, 0.849, 0.845, 0.848, 0.851, 0.850, 0.847 and 0.843
-beats a cycle, so only seeds 1 and 5 reach the target (seed 6 prints 0.850
-but lies below it). With all 16 agents reading every line of each block
-(``dv-read_bw_walk_all``) seeds 1 to 8 measure 0.849, 0.853, 0.853, 0.853,
-0.847, 0.854, 0.849 and 0.853. As in the one-class test, class 0's 60
+to 8 measure 0.868, 0.864, 0.866, 0.865, 0.867, 0.860, 0.858 and 0.866
+beats a cycle. With all 16 agents reading every line of each block
+(``dv-read_bw_walk_all``) seeds 1 to 8 measure 0.864, 0.860, 0.865, 0.855,
+0.856, 0.865, 0.863 and 0.864. As in the one-class test, class 0's 60
 trackers limit the reads, so a read's life and gap must stay within 141
-cycles. In ``dv-read_bw_walk-s1`` each read holds a class-0 tracker for
-141.1 cycles, against 141.2 at the target, split as in the table below.
-D0 takes a tracker pass in 0.425 of the cycles and has no pass on offer
-with no tracker asking in 0.321, so the pass scheduler is no longer the
-limit. In the other cycles the pick is on its way to the candidate
-(0.078), every tracker that asks waits for a busy set (0.062), or a new
-lookup offered straight from the allocation register finds its set busy
+cycles. The table below splits a read's use of its class-0 tracker in
+``dv-read_bw_walk-s1`` with the scheduler in place but before a COMP_ACK
+went straight into its completion grant, when the total was 141.1 cycles
+and the seeds gave 0.843 to 0.851. That change takes up to two cycles off
+the step from COMP_ACK to the free. On that tree
+D0 took a tracker pass in 0.425 of the cycles and had no pass on offer
+with no tracker asking in 0.321, so the pass scheduler is not the
+limit. In the other cycles the pick was on its way to the candidate
+(0.078), every tracker that asked waited for a busy set (0.062), or a new
+lookup offered straight from the allocation register found its set busy
 (0.111). We counted these figures with counters added for that
 measurement only.
 

@@ -2025,11 +2025,10 @@ test_read_bw_one_class_cold missed the read-bandwidth target (0.843 on
 seeds 1 to 3) until a read that misses the directory cache read its line
 ahead, and passes now (1.000 on seeds 1 to 8). test_err_count and the
 trackers' unit bench were aimed again at what they test, because the read
-ahead moved their timing. With the set-aware pass scheduler
-test_read_bw_walk measures 0.843 to 0.851 on seeds 1 to 8 and
-test_read_bw_walk_all 0.847 to 0.854, at the target. Seeds 1 and 5 of the
-first and seeds 2, 3, 4, 6 and 8 of the second pass, and the other seeds
-are listed there.
+ahead moved their timing. With the set-aware pass scheduler and the
+completion that takes a COMP_ACK straight into its grant,
+test_read_bw_walk measures 0.858 to 0.868 on seeds 1 to 8 and
+test_read_bw_walk_all 0.855 to 0.865, and both pass.
 
 Directed tests from the model findings
 --------------------------------------
